@@ -1,0 +1,8 @@
+MODEL_TESTS := dv/model/tests
+
+# pytest exits non-zero on any failure, on a collection error and when no test is collected
+.PHONY: test-model
+test-model:
+	$(PYTHON) -m pytest -q -p no:cacheprovider $(MODEL_TESTS)
+
+TEST_TARGETS += test-model
