@@ -1,0 +1,615 @@
+========================
+Felsite-SCL architecture
+========================
+
+Felsite-SCL is built around successive-cancellation list decoder engines that
+run a node schedule in lockstep for all paths of the list. A scheduler places
+every decode on an engine at admission and fixes its load, decode start and
+completion cycles from closed-form durations, so the engine always finishes
+on the committed cycle. A shared job path fetches descriptors, holds the
+demapper's soft bits per monitoring occasion, recovers the mother-code LLRs
+and writes results. A polar encoder with rate matching shares the rings and
+the memory port.
+
+What is seen at the ports and registers, including the admission arithmetic
+and the instruction costs, is specified in the Felsite-SCL interface
+specification. This document describes how the block is built and gives the
+decoding arithmetic that fixes payload, status and metric bit for bit.
+
+The RTL of the job path (fsl_regs, fsl_dma, fsl_llr_buf, fsl_sched,
+fsl_ratercv and the top level), of the encoder, and of the gNB uplink rate
+recovery is not yet built. Sections that describe them give the design those
+units are built to.
+
+
+Builds
+======
+
+One RTL serves both builds, selected by the top-level parameters of the
+interface specification. There is one clock and one synchronous reset. Every
+decoder unit is parameterized down to N = 32, and the engine alone down to
+N = 8 for directed tests. ``LIST_SIZE`` can be 2, 4 or 8, and the formal
+proofs run at 2 and 4. Downlink polar codes never exceed n = 9, so the UE
+build's engines stop at N = 512.
+
+
+Dataflow
+========
+
+.. code-block:: text
+
+    s_axil --> fsl_regs --------------------------------------------> irq
+                 | ring indices, credits
+    m_axi <--> fsl_dma --> descriptors --> fsl_sched (job queue, fsl_construct)
+                 ^  ^                          | load and decode start pulses
+                 |  +-- payload -- fsl_enc --> m_axis_enc
+                 |                 (own fsl_construct)
+                 +-- result queue <-- fsl_dec x ENGINES <-- fsl_ratercv
+                                      (fsl_construct, fsl_pe,       ^
+                                       fsl_psum, fsl_path,          |
+                                       fsl_crc, sequencer)     fsl_llr_buf
+                                                                    ^
+    slot_time, symbol_strobe --> fsl_sched, fsl_regs           s_axis_llr
+
+Firmware writes descriptors into a submission ring and writes its doorbell in
+fsl_regs. fsl_dma fetches descriptors in ring order with several reads
+outstanding. It reserves the job-queue entry, the result credit and the
+completion slot before it issues each read, so read data is always accepted
+at once and a job never waits for result space. Each ring has its own queue
+and credits, so neither ring can block the other.
+
+fsl_sched checks each decode descriptor and obtains T_cons, T_core and T_out
+from its own fsl_construct instance, behind an eight-entry cache keyed by
+mode, A and E, so that the candidates of a blind search, which share their
+configuration, cost one construction. T_rr and T_crc are closed forms that
+the scheduler evaluates itself. At the job's decision cycle the
+scheduler admits or refuses it, picks the engine and fixes the load start,
+decode start and completion cycles.
+
+At load start fsl_ratercv reads the job's LLRs from fsl_llr_buf, descrambles
+them, recovers the N channel LLRs and writes them into the engine's shadow
+channel buffer. At the same time the engine's fsl_construct writes the node
+schedule and leaf map into the shadow schedule store, and fsl_crc builds the
+job's CRC table. At decode start the engine swaps shadow and active stores and
+runs the schedule. On the completion cycle it hands status, payload and metric
+to the result queue, and fsl_dma writes the record.
+
+Encode jobs queue in fsl_enc, start at their tick, fetch their payload through
+fsl_dma and stream coded bits on ``m_axis_enc``.
+
+
+Units
+=====
+
+.. list-table:: Units
+   :header-rows: 1
+   :widths: 16 64 20
+
+   * - Unit
+     - Function
+     - Instances
+   * - fsl_regs
+     - AXI4-Lite slave, registers, ring bases, sizes and indices, doorbell
+       checks, credits, interrupt coalescing, sticky errors. Not yet built.
+     - 1
+   * - fsl_dma
+     - AXI4 master, descriptor fetch, encoder payload fetch, result queue and
+       record writes. Not yet built.
+     - 1
+   * - fsl_llr_buf
+     - LLR stream slave, two occasion buffers, sequence numbers, release
+       watermark and drops, one read port of 16 LLRs. Not yet built.
+     - 1
+   * - fsl_sched
+     - Decode job queue, start-tick gating, decision cadence, latency and
+       engine choice, deadline refusal, load and decode start pulses,
+       timestamps, completion check. Not yet built.
+     - 1
+   * - fsl_construct
+     - N, frozen set from the 1,024-entry reliability ROM, rate-matching
+       pre-freezing, PC and CRC leaf positions, input interleaver, node
+       schedule, latency figure.
+     - 1 + ``ENGINES`` + 1
+   * - fsl_ratercv
+     - Descrambling, coded-bit deinterleaving (uplink), bit de-selection with
+       repetition combining, puncturing and shortening, sub-block
+       deinterleaving, 16 LLRs per cycle. Not yet built, and its uplink part
+       is present only when ``DEC_UPLINK`` is 1.
+     - 1, shared
+   * - fsl_dec
+     - Engine: sequencer, channel and schedule stores, and the four units
+       below.
+     - ``ENGINES``
+   * - fsl_pe
+     - 64 min-sum processing elements per path, stage LLR banks, lazy-copy
+       read crossbar, node reductions.
+     - per engine
+   * - fsl_psum
+     - Partial sums per path, combine cascade, node codewords.
+     - per engine
+   * - fsl_path
+     - Path metrics, candidates, two-stage 2L-to-L selection, slot
+       assignment, pointer tables, normalization.
+     - per engine
+   * - fsl_crc
+     - Per-path CRC and PC state, failed flags, c-registers, CRC table,
+       RNTI match, winner choice, payload and CRC recheck.
+     - per engine
+   * - fsl_enc
+     - Encode job queue, CRC with RNTI mask, input interleaver, PC bits,
+       polar transform at 64 bits per cycle, rate matching, coded-bit
+       interleaving, stream out. Not yet built.
+     - 1
+
+Shared pieces are the include file of definitions (``rtl/fsl_defs.vh``), the
+RAM wrappers ``fsl_ram_sp`` and ``fsl_ram_1r1w``, which map arrays over 4,096
+bits to macros and keep smaller ones in flops, a FIFO, and one bound
+SystemVerilog checker per unit.
+
+
+Memories
+========
+
+.. list-table:: Memories
+   :header-rows: 1
+   :widths: 24 14 30 32
+
+   * - Store
+     - Unit
+     - Size
+     - Access
+   * - Occasion buffers
+     - fsl_llr_buf
+     - 2 x 16,384 x 6 bits
+     - The stream writes one while fsl_ratercv reads the other.
+   * - Decode job queue
+     - fsl_sched
+     - 64 parsed jobs
+     - FIFO.
+   * - Result queue
+     - fsl_dma
+     - one entry per result credit
+     - FIFO, payload inline.
+   * - Channel LLRs
+     - fsl_dec
+     - 2 x N x 8 bits per engine
+     - The shadow half is written by fsl_ratercv, the active half read by
+       fsl_pe.
+   * - Stage LLRs of 128 or more
+     - fsl_pe
+     - (N/64 - 2) x 512 bits per path
+     - Single port.
+   * - Stage LLRs of 64 or fewer, partial sums
+     - fsl_pe, fsl_psum
+     - 127 x 8 bits and N - 1 bits per path
+     - Registers.
+   * - Schedule, leaf map, CRC table
+     - fsl_dec, fsl_crc
+     - sized from a sweep of every legal configuration, double-buffered
+     - Written at load, read during the decode.
+   * - Deinterleaving and combining stores
+     - fsl_ratercv
+     - 8,192 x 6 bits (gNB only), N x 8 bits
+     - 16 LLRs per cycle.
+
+
+Scheduler and timing
+====================
+
+The admission arithmetic of the interface specification is a chain of
+wrap-safe maxima, adds, a compare and an engine choice through the free-time
+registers. It takes about 5.9 ns, so it cannot close in one 2.083 ns cycle.
+The scheduler therefore takes at most one decision per C_ADM cycles and
+pipelines each decision over the D_ADM cycles between the decision cycle and
+the earliest load start. T_load, T_core + T_out and the sum of all three are
+computed when the job enters the queue, so the decision itself only adds and
+compares.
+
+Each free-time and the previous decision time is a busy flag and a 32-bit
+stamp. The flag is cleared by an equality compare with the cycle counter.
+Every admitted completion lies within its budget of its tick, so a stamp whose
+flag is set is less than 2^30 cycles ahead of the counter and wrap-safe
+compares on it are exact. A stamp whose flag is clear is never compared.
+
+Load start and decode start are pulses that the scheduler raises when the
+counter equals the committed stamps. The engine asserts its done on exactly
+T_core + T_out cycles after decode start, because every instruction has a
+fixed cost and the read-out has a fixed length. The scheduler compares the
+engine's done with the committed completion and flags ``TIMING`` on a
+mismatch. A job cancelled at load start still gets its decode start and done
+pulses, with the engine idle, so later commitments hold.
+
+Load durations
+--------------
+
+The three load durations run in parallel in different units, and T_load is
+the largest of them.
+
+.. list-table:: Load durations
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Term
+     - Unit
+     - Closed form
+   * - T_rr
+     - fsl_ratercv
+     - To be fixed with the unit, which is not built. It is a function of N,
+       E, mode and LLR range. It includes the PDCCH REG-order read, and for
+       uplink jobs one walk of the coded-bit deinterleaver of
+       sum over r = 0 to T - 1 of ceil((T - r) / 16) cycles for a triangle of
+       T rows (576 cycles at E = 8,192).
+   * - T_cons
+     - fsl_construct
+     - Not yet fixed. The unit reports it on its ``t_cons`` output, and its
+       closed form is entered here together with the unit.
+   * - T_crc
+     - fsl_crc
+     - Not yet fixed. Its closed form is entered here together with the
+       unit.
+
+
+Fixed-point arithmetic
+======================
+
+Channel LLRs arrive in the 6-bit format of the interface specification. Rate
+recovery turns them into 8-bit channel LLRs, and every LLR inside the engine is
+8-bit two's complement saturated symmetrically to [-127, +127].
+
+.. list-table:: Arithmetic
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Operation
+     - Definition
+   * - f(a, b)
+     - sign(a) sign(b) min(\|a\|, \|b\|), where sign(0) counts as positive.
+   * - g(a, b, u)
+     - sat(b + a) when u = 0, sat(b - a) when u = 1, with sat saturating to
+       [-127, +127]. Here a = alpha[i] is from the upper half of the node and
+       b = alpha[i + half] from the lower half.
+   * - h(x)
+     - Hard decision, 1 when x < 0, otherwise 0.
+   * - Penalty
+     - Exact sum of LLR magnitudes, 14 bits.
+   * - Metric update
+     - pm' = min(pm + delta, 4095), with delta exact.
+   * - Normalization
+     - After every step that changes metrics, the smallest metric of the
+       live slots is subtracted from every live slot. Dead slots hold 0.
+
+Path metrics are unsigned 12-bit values that saturate at 4095 rather than
+wrap. Ties are broken by index everywhere: the lower candidate index in
+selection, the lower slot and then the lower RNTI index at read-out, and the
+lowest LLR index for the least reliable bit of a single parity check node.
+
+
+Code construction
+=================
+
+fsl_construct follows 38.212 5.3.1. It selects N with n_max of 9 for DCI and
+BCH and 10 for UCI, takes the K + n_PC most reliable positions from the
+reliability sequence after rate-matching pre-freezing, places the UCI
+parity-check bits of 38.212 5.3.1.2, and applies the input interleaver of
+38.212 5.3.1.1 for DCI and BCH. The result is a leaf map of N entries, one per
+u index.
+
+The CRC encoder's output is
+c = (a_0, ..., a_(A-1), p_0, ..., p_(L_crc - 1)), with L_crc parity bits. For
+DCI the 24 leading ones of 38.212 7.3.2 enter the CRC computation but not c.
+For DCI and BCH the information leaves, in increasing u index, carry
+c'_k = c[Pi(k)]. For UCI they carry c_k in order, skipping the PC positions.
+
+.. list-table:: Leaf map entry, 11 bits
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Type
+     - Code
+     - Meaning and ``cidx`` [7:0]
+   * - FROZEN
+     - 0
+     - u = 0. ``cidx`` is 0.
+   * - PAYLOAD
+     - 1
+     - Payload bit a_cidx, cidx < A.
+   * - CRC
+     - 2
+     - Unmasked CRC bit, cidx = A + k for parity bit k.
+   * - CRC_MASKED
+     - 3
+     - RNTI-masked CRC bit (DCI, the last 16 parity bits), cidx = A + k.
+   * - PC
+     - 4
+     - Parity-check bit. ``cidx`` is 0.
+
+The type is in bits [10:8] and ``cidx`` in bits [7:0]. Every CRC bit follows
+in decoding order all payload bits that it depends on. A construction that
+breaks this is an error of the construction, never a legal code.
+
+For engine tests without the job path there is a RAW mode with no CRC. Every
+information leaf is PAYLOAD with ``cidx`` equal to its ordinal among the
+information leaves, and there is no PC bit. RAW is never a job mode.
+
+
+Node schedule
+=============
+
+The decoder walks the code tree as a list of instructions built by one
+recursive decomposition. A node at stage s covers leaves [b, b + 2^s). The
+root is stage n at b = 0, and the list ends with END. The rules are checked
+in this order:
+
+#. When s <= 6 and every leaf is FROZEN, the node is R0(s).
+#. When s = 0, a PAYLOAD, CRC or CRC_MASKED leaf is LEAF, and a PC leaf is PC.
+#. When s <= 6 and the node holds no CRC, CRC_MASKED or PC leaf, the node is
+   R1(s) when every leaf is PAYLOAD, REP(s) when only the last leaf is
+   PAYLOAD and the rest are FROZEN, and SPC(s) when s >= 2, only the first
+   leaf is FROZEN and the rest are PAYLOAD.
+#. Otherwise the node emits F(s), the left child's decomposition at b, G(s),
+   the right child's decomposition at b + 2^(s-1), and C(s).
+
+Special nodes are capped at 64 leaves, so their LLRs always sit in registers.
+A CRC or PC leaf is never merged into a special node. Under this order a
+two-leaf node of FROZEN then PAYLOAD is REP(1), and a single frozen leaf is
+R0(0).
+
+.. list-table:: Instruction word, 32 bits
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Bits
+     - Field
+     - Contents
+   * - [3:0]
+     - op
+     - F 0, G 1, C 2, R0 3, REP 4, R1 5, SPC 6, LEAF 7, PC 8, END 15.
+   * - [7:4]
+     - stage
+     - s.
+   * - [17:8]
+     - leaf
+     - First leaf b of the node. For F, G and C, the node being split or
+       combined.
+   * - [20:18]
+     - type
+     - Leaf type for LEAF and PC, otherwise 0.
+   * - [28:21]
+     - cidx
+     - ``cidx`` for LEAF, otherwise 0.
+   * - [31:29]
+     - zero
+     - Always 0.
+
+END is op 15 with every other field 0. The cost of each instruction, and so
+T_core, is given in the interface specification. Its parts come from the
+datapath. An F or G whose source is the channel buffer reads both halves in
+one cycle per beat. A source stage held in single-port RAM takes three
+cycles per beat, one to read each half and one to write. A split takes four
+cycles, and the fold of a special node handles eight leaves per cycle.
+
+
+Node semantics
+==============
+
+Every instruction acts on every live slot at once. For a node, alpha is the
+slot's 2^s node LLRs and x its node codeword.
+
+.. list-table:: Node semantics
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Node
+     - Semantics
+   * - F(s), G(s), C(s)
+     - F(s) forms the left child's LLRs from stage s with f. G(s) forms the
+       right child's LLRs with g, using the left child's partial sums. C(s)
+       forms beta_s = (beta_left xor beta_right, beta_right).
+   * - R0(s)
+     - Metric update by the sum of \|alpha_i\| over alpha_i < 0. No split,
+       and x = 0.
+   * - LEAF
+     - One split with pen[b] = \|alpha\| when b differs from h(alpha), else 0.
+       u = b.
+   * - PC
+     - No split. u = z[t mod 5] for leaf index t, and the metric grows by
+       \|alpha\| when u differs from h(alpha).
+   * - REP(s)
+     - One split with pen[0] the sum of \|alpha_i\| over alpha_i < 0 and
+       pen[1] the sum of \|alpha_i\| over alpha_i > 0. Every bit of x is b.
+   * - R1(s)
+     - x starts at h(alpha). Splits run for j = 0 to 2^s - 1 in index order,
+       with pen[b] = \|alpha_j\| when b differs from h_j, else 0, and set
+       x_j = b.
+   * - SPC(s)
+     - With h = h(alpha), p the XOR of h, and m the index of the smallest
+       \|alpha_i\| (the lowest index on a tie), a metric update comes first.
+       When p = 1 the metric grows by \|alpha_m\| and x_m = 1 - h_m, and
+       otherwise x = h. Then 2^s - 1 splits run over the positions j other
+       than m in increasing order, with pen[b] = 0 when b = h_j, and
+       otherwise \|alpha_j\| + \|alpha_m\| when x_m = h_m and
+       \|alpha_j\| - \|alpha_m\| when it does not. Choosing b other than h_j
+       sets x_j = b and toggles x_m.
+
+The SPC penalty is never negative, because alpha_m has the smallest
+magnitude. The position m depends on the slot's own LLRs, so the split
+sequence of an SPC node differs between slots.
+
+
+List decisions
+==============
+
+A split gives two candidates for each live slot l, with index 2l + b. The
+branch b is the decided bit: u for a leaf, x_j for an R1 or SPC split, the
+repeated value for REP. A candidate's metric is min(pm[l] + pen[l][b], 4095).
+Candidates of dead slots are invalid.
+
+Selection keeps the min(L, number of valid) candidates that are smallest in
+the order of (metric, candidate index), so the lower index wins a tie and an
+invalid candidate always loses. Survivors are then placed in slots. When
+candidate 2l survives it stays in slot l, and otherwise candidate 2l + 1
+stays in slot l if it survives. When both survive, the b = 1 child needs a
+free slot. Free slots are those whose parent had no survivor, which includes
+the dead slots. The extra children, in increasing candidate index, take the
+free slots in increasing slot index. Metrics are then normalized.
+
+A child copies its parent's whole state. Small state is copied directly. The
+stage LLR banks, partial sums and node LLRs are copied lazily through pointer
+tables. ``ptr[l][s]`` names the bank that holds slot l's stage-s LLRs. An
+instruction at stage s reads bank ``ptr[l][s]`` through the crossbar, writes
+stage s - 1 of slot l's own bank and sets ``ptr[l][s-1] = l``, and a clone
+copies its parent's pointer row. No bank's stage s - 1 is read while an
+instruction at stage s runs, which is the property that the formal proof of
+lazy-copy safety checks. Only left-child partial sums are stored, and a right
+child's result is combined upward in a cascade, so it never overwrites a slot
+that another path still references.
+
+A split is issued in cycle c, its selection is valid in cycle c + 2, every
+slot's state is updated at the end of that cycle, and the next split can be
+issued in cycle c + 4. A metric-only update issued in cycle c has stable
+metrics from cycle c + 2.
+
+At decode start slot 0 is live with metric 0, failed flag clear and the
+initial CRC state, and every other slot is dead.
+
+
+CRC, parity check and failed flags
+==================================
+
+Each slot holds a linear state {crc[L_crc], z[5]}, a failed flag and a
+c-register of its decided payload and CRC bits in c order. The initial crc is
+the CRC register contribution of the 24 leading ones followed by A zeros for
+DCI, and 0 otherwise. z starts at 0.
+
+Each information leaf has a row. A PAYLOAD leaf j at u index t has the crc
+part x^(A - 1 - j + L_crc) mod g(x), the contribution of a_j alone to the
+parity bits, and the z part e[t mod 5]. A CRC or CRC_MASKED leaf for parity
+bit k has the crc part e_k and the z part e[t mod 5]. FROZEN and PC leaves have no row. A
+decided information bit of value 1 XORs its row into the state, so the state
+is the same in any order of decisions.
+
+After a slot decides an unmasked CRC bit k, its failed flag is ORed with
+crc[k]. A failed slot stays live, keeps its slot and metric, and competes in
+every later selection. Its children inherit the flag. Failed slots are left
+out of the final choice. Refilling a failed slot from a surviving path would
+turn each CRC bit into one more pruning decision, so the list would only keep
+paths that agree with the CRC bits seen so far, and the final CRC would
+accept a wrong path far more often. Keeping the failed path preserves the
+CRC's error detection. The 16 RNTI-masked bits of a DCI CRC are never
+checked during decoding, because one candidate is searched for several RNTIs
+at once. If every slot fails, decoding still runs to the committed cycle and
+ends ``NOT_FOUND``.
+
+A PC leaf at u index t takes u = z[t mod 5] from the slot's own state, so
+the branch that breaks the parity is never a candidate. It makes no split and
+no state update, as in 38.212 5.3.1.2, where only non-PC information bits
+update the register.
+
+A LEAF split applies its row and c-register bit to each new slot at
+selection. A special node other than R0 applies its bits once, at its end.
+There every slot has its node codeword x, computes u = x G with
+G = F^(kron s) and F = [[1, 0], [1, 1]], and folds the u of each PAYLOAD
+leaf of the node into its state and c-register, eight leaves per cycle. No
+check reads the state before the node ends, since no CRC or PC leaf sits
+inside a special node. The fold is what makes SPC nodes work. A split that
+flips x_j in an SPC node also toggles x_m, where m differs per slot, and one
+codeword bit changes many u bits. A single row per split, broadcast to all
+slots, cannot express that, and folding from u at the node's end needs no
+codeword-domain transform of the rows and no per-split row broadcast.
+
+
+Read-out
+========
+
+After END, the crc part of each slot's state is its residual. For DCI,
+residual bits 8 to 23 are compared with each listed RNTI, with the RNTI's most
+significant bit at bit 8, and a slot passes when any of the first
+``RNTI_COUNT`` RNTIs matches. For BCH and UCI a slot passes when the residual
+is zero.
+
+The winner is the live, non-failed, passing slot with the smallest metric, the
+lower slot on a tie, and its lowest matching RNTI index. The result is
+``FOUND`` with payload a_0 to a_(A-1) from the winner's c-register, its
+normalized metric and the RNTI index (0 for BCH and UCI). With no winner the
+result is ``NOT_FOUND`` with payload, metric and RNTI index 0. fsl_crc
+rechecks the winner's payload and CRC with a plain LFSR. A recheck that
+disagrees with the slot's validity is a design error and is asserted. In RAW
+mode the winner is the live slot with the smallest metric (the lower slot on a
+tie), and the result is ``FOUND`` with the information bits in ordinal order.
+
+
+Rate recovery and the LLR buffer
+================================
+
+fsl_llr_buf and fsl_ratercv are not yet built.
+
+fsl_llr_buf fills its two occasion buffers alternately and keeps each until
+the release watermark passes it and no admitted job still has to load from
+it. It counts, per occasion, the admitted jobs that have not finished loading.
+The buffer is banked so that one read port delivers 16 LLRs from any LLR
+offset per cycle, and candidates that overlap read the same stored LLRs.
+
+PDCCH scrambling restarts at each candidate's first bit, so one CCE is
+scrambled differently in overlapping candidates of different aggregation
+levels, and the demapper cannot remove it. The buffer therefore holds
+scrambled LLRs and fsl_ratercv descrambles per job. The Gold sequence's x2
+register is advanced past Nc = 1600 by a fixed GF(2) matrix, so the first
+output is ready in one step.
+
+fsl_ratercv runs 16 LLRs wide. For a PDCCH candidate it reads the candidate's
+REGs in frequency-then-symbol order, which for interleaved or multi-symbol
+CORESETs is not CCE order. It descrambles, deinterleaves the coded bits of
+uplink jobs (38.212 5.4.1.3) through an E-sized banked store, de-selects the
+bits of 38.212 5.4.1.2 into an N-sized combining buffer, and sub-block
+deinterleaves (38.212 5.4.1.1) into the engine's shadow channel buffer.
+
+.. list-table:: De-selection into the combining buffer
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Rate matching
+     - Combining
+   * - Repetition (E > N)
+     - e_k adds into y_(k mod N) in increasing k, saturating to
+       [-127, +127] after every addition.
+   * - Puncturing
+     - y_0 to y_(N-E-1) are 0, and y_(N-E+k) = e_k.
+   * - Shortening
+     - y_k = e_k, and y_E to y_(N-1) are +127.
+   * - None (E = N)
+     - y_k = e_k.
+
+No skew of the triangular interleaver's cells over 16 banks is conflict-free
+for beats that straddle a row or a column, so the deinterleaver never lets a
+beat straddle one. Cell (r, c) is in bank (r + c) mod 16 at word
+r x 8 + c / 16, and a rotate repacks the output.
+
+
+Encoder
+=======
+
+fsl_enc is not yet built. It is a pipeline, so consecutive jobs overlap. Its
+stages are payload fetch, CRC attachment with the RNTI mask (and the 24
+leading ones for DCI), input interleaving, PC bits, the polar transform at 64
+bits per cycle (G_64 within a word, then the stages across words), rate
+matching with bit selection and, for UCI, the triangular coded-bit
+interleaver. Back-pressure on ``m_axis_enc`` stalls only the encoder. Its own
+fsl_construct instance gives the frozen set and interleaver positions.
+
+
+Reference model
+===============
+
+One Python fixed-point transaction model, written from the specification,
+gives payload, status, metric and every cycle figure, and generates the test
+vectors. py3gpp is the named outside reference but covers only part of the
+chain. Its polar encoder and decoder fix N = 2^n_max and have no PC bits, its
+decoder is plain SC whatever the list size, and its rate matching and
+recovery handle repetition only. The model is checked against py3gpp bit for
+bit where py3gpp applies (CRC with mask, input interleaver, sub-block
+interleaver, repetition rate matching, and encoding when N = 2^n_max), and
+follows 38.212 directly elsewhere.
+
+Later work, outside this design, covers list sizes 16 and 32, fast list
+decoding of rate-1 and single parity check nodes, early termination,
+concurrent search of several CORESETs and soft-output decoding.

@@ -1,0 +1,184 @@
+===========================
+Felsite-SCL design review
+===========================
+
+The architecture was reviewed before design work by working concrete cases
+through it, and the parts that changed as a result were reviewed again. Each
+fault found is listed below with its failing case, its severity and the fix
+now in the design. The last column names the test or run that covers the
+case.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 40 9 36 15
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test
+   * - The last decode leaves the free-time stamps near some cycle C0, and the
+       next tick comes 5.12 s (2.46e9 cycles, past 2^31) later. A wrap-safe
+       max reads the old stamps as future times, so the job is refused
+       ``DEADLINE``, and so is every job until the counter wraps.
+     - high
+     - Every free-time is a busy flag and a stamp, and the flag clears when
+       the counter reaches the stamp. Budgets are below 2^30. Its test needs a
+       narrowed counter and idle gaps of 2^31 cycles plus and minus one.
+     - not yet written
+   * - Three jobs share one tick. The first is refused ``DEADLINE`` at the
+       boundary, and the second, decided a cycle later, is still given
+       tick + D_ADM as its earliest load start. That cycle is already past,
+       so the job starts late and ``TIMING`` fires. After 63 refusals the
+       error is 63 cycles.
+     - high
+     - Each pop, refusals included, has a decision cycle
+       d_k = max(tick_k, d_(k-1) + C_ADM), and load start is computed from
+       d_k. A job not ready by d_k is refused ``LATE``. Its tests need a boundary
+       refusal followed by an admission on idle engines, and 64 jobs on one
+       tick.
+     - not yet written
+   * - The admission arithmetic (three-way wrap-safe max, add, max, add,
+       compare, engine choice) is a loop of about 5.9 ns through the
+       free-times and cannot close at one decision per 2.083 ns cycle.
+     - high
+     - Decisions run at the fixed cadence C_ADM, which is part of the formula
+       firmware uses, and the latency sums of each job are computed when it
+       is queued. Synthesis checks the path.
+     - not yet written
+   * - An AL8 candidate on CCEs 0 to 7 and an AL4 candidate on CCEs 4 to 7
+       need different scrambling on CCE 4 (c(432) in one, c(0) in the
+       other). The demapper cannot descramble LLRs that both share, so every
+       overlapping candidate fails its CRC.
+     - high
+     - Rate recovery descrambles per job with the Gold sequence seeded from
+       the descriptor's c_init, index 0 at the job's first LLR. Its test needs
+       overlapping candidates of two aggregation levels with real
+       scrambling.
+     - not yet written
+   * - Encode jobs for symbol 12 sit ahead of decode jobs for symbol 10 in
+       one in-order queue, so the decodes are refused ``LATE``. A modulator
+       that holds ``m_axis_enc`` blocks every decode queued behind an encode
+       job.
+     - high
+     - Each ring has its own queue and credits, and decodes never wait on
+       the encoder. Its test stalls ``m_axis_enc`` during a blind search.
+     - not yet written
+   * - Occasion 21 overflows, so all its jobs end ``INPUT_ERROR``, the one
+       flagged last included. Its buffer is never released, the next occasion
+       is missed as well, and the LLR stream stays back-pressured until
+       reset.
+     - high
+     - Occasions are released by watermark, moved by the decision of a
+       last-flagged job whatever its outcome or by a firmware release write.
+       Late occasions at or below the watermark are dropped and counted.
+       Its tests need an overflowed occasion followed by normal ones, and an
+       occasion that no job names.
+     - not yet written
+   * - A UE monitors two RNTIs. Pruning on the RNTI-masked CRC bits kills the
+       transmitted path whenever the job carries the other RNTI, so every
+       candidate needs one job per RNTI. 48 candidates become 96 jobs, more
+       than the job queue holds and beyond the 72,000-cycle target.
+     - medium
+     - Only unmasked CRC bits are checked during decoding. At read-out each
+       path's masked residual is compared with up to four RNTIs from the
+       descriptor, and the record gives the matching index. Its test sends a
+       DCI masked with the second listed RNTI.
+     - not yet written
+   * - 64 candidates fill the job queue and eight more descriptor reads are
+       issued. Their data cannot be accepted, read data stalls, and an
+       encoder payload read waits behind them until the next slot.
+     - medium
+     - A descriptor read is issued only after a job-queue entry is reserved
+       for it, and read data is never stalled. Its test fills the decode
+       queue during an encode job.
+     - not yet written
+   * - The modulator stalls for 80 us. A UCI encode job for symbol 3 then
+       starts two symbols late and reports ``DONE``, so its bits land in the
+       wrong symbol and firmware cannot tell.
+     - medium
+     - Encode descriptors carry a latest start, a job that has not started by
+       then is refused ``LATE`` without streaming, and records carry the
+       observed start. Its test stalls the stream across a job's latest
+       start.
+     - not yet written
+   * - At E = 8,192 (a triangle of 128 rows) either natural bank skew lets
+       beats that straddle a row or column of the coded-bit interleaver hit
+       one bank twice, about 128 times per walk. The stall count then depends
+       on row lengths modulo 16, and one bank overflows a 512-word macro.
+     - medium
+     - Beats never straddle a row or column. Cell (r, c) is in bank
+       (r + c) mod 16 at word r x 8 + c / 16, a rotate repacks the output,
+       and the walk's closed-form cycle count is part of T_rr. Its test needs E
+       at triangle sizes T(T+1)/2 and one either side.
+     - not yet written
+   * - A 64-leaf rate-1 node at any payload ordinal needs 64 CRC rows folded
+       at its end. Done at once that is about 110,000 multiplexers per
+       engine, and done serially it is up to 64 cycles that T_core does not
+       count.
+     - medium
+     - The fold handles eight leaves per cycle, and its cycles are counted
+       in T_core as fold(s) in the cost of every special node. The first fix,
+       codeword-domain rows with one broadcast row per split, was withdrawn
+       because it fails in single parity check nodes (see below). Its test is
+       the bit-exact comparison with the model on DCI with distributed CRC.
+     - not yet written
+   * - Three-cycle beats on stages held in single-port RAM add 96 cycles to a
+       decode at N = 1024, where the plan estimated under 60.
+     - low
+     - The figure was corrected. Both cycle targets keep their margin by
+       estimate, about 34,000 of 72,000 cycles for the UE and about 1,600 of
+       3,000 for the gNB.
+     - not yet written
+   * - A slot whose path fails an unmasked CRC bit is refilled with a copy of
+       a surviving path. For BCH and UCI, where every CRC bit is unmasked,
+       every path left at the end has then passed all CRC bits, so the best
+       one is reported ``FOUND`` even when it is wrong, and the CRC no longer
+       detects errors.
+     - high
+     - Failed flags. A failed path keeps its slot and metric and competes in
+       every selection, its descendants inherit the flag, and failed paths
+       are left out of the final choice.
+     - not yet written
+   * - In a two-symbol CORESET an AL2 candidate on CCEs 0 and 1 covers
+       resource blocks 0 to 5 in both symbols. 38.211 7.3.2.5 orders its bits
+       frequency first, all of symbol 0 and then symbol 1, but reading 108
+       LLRs per CCE in CCE order takes resource blocks 0 to 2 of both symbols
+       first. The bit order is wrong and the candidate fails its CRC.
+       Interleaved CORESETs fail the same way.
+     - high
+     - The descriptor carries the CORESET duration and the CCE-to-REG mapping
+       (REG bundle size, interleaver size, shift index). Rate recovery reads
+       the candidate's REGs in frequency-then-symbol order, and the cost of
+       that read is part of T_rr.
+     - not yet written
+   * - Both occasion buffers are held, so occasion q is back-pressured. The
+       job flagged last of q is decided and moves the watermark to q. When a
+       buffer frees, q arrives at or below the watermark and is dropped, and
+       the admitted jobs that still have to load from it end
+       ``INPUT_MISSING``.
+     - high
+     - An occasion at or below the watermark is dropped only when no
+       admitted job still has to load from it. Otherwise it is stored and
+       released after the last such load.
+     - not yet written
+   * - After an idle gap longer than 2^31 cycles, the held previous decision
+       time d_(k-1) + C_ADM looks like a future time to a wrap-safe max. The
+       next job's decision cycle, and every cycle derived from it, is then
+       wrong by a whole counter period, and the job is refused or dispatched
+       on a cycle that is already past.
+     - medium
+     - The previous decision time is held as a busy flag and a stamp, like
+       the free-times, and the flag clears when the counter reaches the
+       stamp.
+     - not yet written
+   * - In a single parity check node, choosing the branch other than h_j also
+       toggles x_m, where m is the least reliable position of that slot, and
+       each codeword bit changes several u bits. One codeword-domain CRC row
+       per split, broadcast to all paths, accounts only for x_j, so a path
+       that toggled x_m carries a wrong CRC state into its later CRC checks.
+     - high
+     - CRC rows stay in the u domain. Each special node computes u = x G at
+       its end and folds the u of its payload leaves into the CRC state, with
+       the fold's cycles in T_core. No split updates the CRC state inside a
+       special node.
+     - not yet written

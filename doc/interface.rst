@@ -1,0 +1,1563 @@
+====================================
+Felsite-SCL interface specification
+====================================
+
+Felsite-SCL decodes and encodes the polar-coded control channels of 5G NR.
+Firmware writes job descriptors into rings in memory and writes a doorbell
+register. The block fetches each descriptor over its AXI4 master, decodes the
+job from soft bits that the demapper has streamed into an occasion buffer, and
+writes a 64-byte record into the completion ring. Every decode that is
+admitted finishes on a cycle that firmware can compute before it submits the
+job. Encode jobs produce rate-matched coded bits on a stream to the modulator.
+
+This specification covers everything seen at the ports and registers. The
+decoding arithmetic that fixes payload, status and metric bit for bit, and the
+node schedule that fixes the decode time, are given in the Felsite-SCL
+architecture document. Section numbers such as 38.212 5.3.1 refer to the 3GPP
+NR specifications TS 38.211 and TS 38.212.
+
+
+Top level
+=========
+
+The top module is ``fsl_top``. It has one clock and one synchronous reset.
+Both builds have the same ports and differ only in their parameters.
+
+.. list-table:: Parameters
+   :header-rows: 1
+   :widths: 18 12 12 58
+
+   * - Parameter
+     - UE build
+     - gNB build
+     - Meaning
+   * - ``ENGINES``
+     - 2
+     - 1
+     - Number of decoder engines.
+   * - ``DEC_N_MAX``
+     - 512
+     - 1024
+     - Largest mother code length N that the engines decode.
+   * - ``DEC_UPLINK``
+     - 0
+     - 1
+     - Uplink control decoding (parity-check bits and coded-bit
+       deinterleaving) is present.
+   * - ``LIST_SIZE``
+     - 8
+     - 8
+     - List size L of the decoder.
+
+The encoder is the same in both builds and encodes every mode up to N = 1024.
+
+
+Ports
+=====
+
+.. list-table:: Clock, reset, timer and interrupt
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 480 MHz. Every port is synchronous to it.
+   * - ``rst``
+     - in
+     - 1
+     - Synchronous reset, active high.
+   * - ``slot_time``
+     - in
+     - 32
+     - Slot-time count from the radio timer, sampled only on cycles where
+       ``symbol_strobe`` is high.
+   * - ``symbol_strobe``
+     - in
+     - 1
+     - One strobe for every cycle on which it is high. The timer pulses it
+       for one cycle per OFDM symbol, and successive strobes carry
+       increasing ``slot_time`` values.
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, active high, level. Driven from a register.
+
+.. list-table:: AXI4-Lite slave ``s_axil`` (registers)
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_axil_awaddr``
+     - in
+     - 12
+     - Write byte address. Bits [1:0] are ignored.
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1
+     - Write address handshake.
+   * - ``s_axil_wdata``
+     - in
+     - 32
+     - Write data.
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - Write strobes. Only all four set is a legal write.
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1
+     - Write data handshake.
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - Write response, OKAY (0) or SLVERR (2).
+   * - ``s_axil_bvalid``, ``s_axil_bready``
+     - out, in
+     - 1
+     - Write response handshake.
+   * - ``s_axil_araddr``
+     - in
+     - 12
+     - Read byte address. Bits [1:0] are ignored.
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 1
+     - Read address handshake.
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     - Read data.
+   * - ``s_axil_rresp``
+     - out
+     - 2
+     - Read response, OKAY (0) or SLVERR (2).
+   * - ``s_axil_rvalid``, ``s_axil_rready``
+     - out, in
+     - 1
+     - Read data handshake.
+
+.. list-table:: AXI4-Stream slave ``s_axis_llr`` (soft bits from the demapper)
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_axis_llr_tdata``
+     - in
+     - 96
+     - Sixteen 6-bit LLRs. Lane i (0 to 15) is in bits [6i+5:6i].
+   * - ``s_axis_llr_tuser``
+     - in
+     - 16
+     - Occasion sequence number, read on the first beat of an occasion
+       and ignored on the others.
+   * - ``s_axis_llr_tlast``
+     - in
+     - 1
+     - Marks the last beat of an occasion.
+   * - ``s_axis_llr_tvalid``, ``s_axis_llr_tready``
+     - in, out
+     - 1
+     - Beat handshake.
+
+.. list-table:: AXI4 master ``m_axi`` (descriptors, payloads and records)
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``m_axi_araddr``
+     - out
+     - 64
+     - Read byte address.
+   * - ``m_axi_arid``
+     - out
+     - 4
+     - Read ID, always 0.
+   * - ``m_axi_arlen``
+     - out
+     - 8
+     - Beats minus one.
+   * - ``m_axi_arsize``
+     - out
+     - 3
+     - Always 4 (16-byte beats).
+   * - ``m_axi_arburst``
+     - out
+     - 2
+     - Always 1 (INCR).
+   * - ``m_axi_arcache``
+     - out
+     - 4
+     - Always 4'b0011 (normal, non-cacheable, bufferable).
+   * - ``m_axi_arprot``
+     - out
+     - 3
+     - Always 0.
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1
+     - Read address handshake.
+   * - ``m_axi_rdata``
+     - in
+     - 128
+     - Read data.
+   * - ``m_axi_rid``
+     - in
+     - 4
+     - Ignored.
+   * - ``m_axi_rresp``
+     - in
+     - 2
+     - Any value other than OKAY is an error.
+   * - ``m_axi_rlast``
+     - in
+     - 1
+     - Last beat of a burst.
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1
+     - Read data handshake.
+   * - ``m_axi_awaddr``
+     - out
+     - 64
+     - Write byte address.
+   * - ``m_axi_awid``
+     - out
+     - 4
+     - Write ID, always 0.
+   * - ``m_axi_awlen``, ``m_axi_awsize``, ``m_axi_awburst``,
+       ``m_axi_awcache``, ``m_axi_awprot``
+     - out
+     - 8, 3, 2, 4, 3
+     - As on the read channel.
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1
+     - Write address handshake.
+   * - ``m_axi_wdata``
+     - out
+     - 128
+     - Write data.
+   * - ``m_axi_wstrb``
+     - out
+     - 16
+     - Always all ones.
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - Last beat of a burst.
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - 1
+     - Write data handshake.
+   * - ``m_axi_bid``
+     - in
+     - 4
+     - Ignored.
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     - Any value other than OKAY is an error.
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1
+     - Write response handshake.
+
+.. list-table:: AXI4-Stream master ``m_axis_enc`` (coded bits to the modulator)
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``m_axis_enc_tdata``
+     - out
+     - 64
+     - Coded bits. Bit i of beat b is coded bit 64b + i of the job.
+   * - ``m_axis_enc_tuser``
+     - out
+     - 16
+     - Tag of the job, on every beat.
+   * - ``m_axis_enc_tlast``
+     - out
+     - 1
+     - Marks the last beat of a job.
+   * - ``m_axis_enc_tvalid``, ``m_axis_enc_tready``
+     - out, in
+     - 1
+     - Beat handshake.
+
+AXI4-Lite slave
+---------------
+
+The slave handles one write and one read at a time, and the two proceed
+independently. It asserts ``s_axil_awready`` and ``s_axil_wready`` together,
+on a cycle where both ``s_axil_awvalid`` and ``s_axil_wvalid`` are high and
+no write response is waiting, so address and data may arrive in either order.
+A write takes effect at the end of its handshake cycle, and ``s_axil_bvalid``
+rises on the next cycle. ``s_axil_arready`` is high while no read response is
+waiting. Read data is the register's value on the read handshake cycle and is
+returned with ``s_axil_rvalid`` on the next cycle. Reads have no side effects.
+
+A write whose ``s_axil_wstrb`` is not 4'b1111, and any access to an offset
+that the register map does not list, gets SLVERR. Such a write changes
+nothing, and such a read returns zero. A write to a read-only register, and a
+read of the write-only register, get OKAY and do nothing or return zero.
+
+AXI4 master
+-----------
+
+Every transaction uses ID 0, INCR bursts of 16-byte beats and the fixed cache
+and protection values in the port table, so the interconnect returns read data
+and write responses in issue order. Data is little-endian: byte j of a block
+is in beat j/16, bits [8(j mod 16)+7 : 8(j mod 16)]. Each transaction is
+aligned to its own size and never crosses a 4 KB boundary.
+
+.. list-table:: Transactions on ``m_axi``
+   :header-rows: 1
+   :widths: 25 12 20 43
+
+   * - Transaction
+     - Bytes (beats)
+     - Address
+     - Use
+   * - Descriptor read
+     - 64 (4)
+     - ring base + 64 x slot
+     - One descriptor of the decode or encode submission ring.
+   * - Payload read
+     - 32 (2)
+     - descriptor ``PAYLOAD`` field, 32-byte aligned
+     - Payload of an encode job.
+   * - Record write
+     - 64 (4)
+     - completion base + 64 x slot
+     - One record.
+
+At most eight read bursts and four write bursts are outstanding.
+``m_axi_rready`` and ``m_axi_bready`` are high on every cycle outside reset,
+so the block never stalls read data or write responses. The W beats of a burst
+follow the order of the write addresses, and ``m_axi_wvalid`` for a burst is
+asserted no earlier than the cycle of its address handshake. When a payload
+read and a descriptor read are both ready on one cycle, the payload read is
+issued first. The order in which the two submission rings get their descriptor
+reads is free.
+
+LLR stream
+----------
+
+An occasion is the sequence of beats from the first beat after reset, or after
+a beat with ``s_axis_llr_tlast`` high, up to and including the next beat with
+``s_axis_llr_tlast`` high. Beat b carries LLRs 16b to 16b + 15 of the
+occasion, so an occasion of B beats has 16B LLRs. An LLR is a 6-bit two's
+complement value, and a positive value means that bit 0 is the more likely.
+The sequence number on the first beat names the occasion in decode
+descriptors. The rules for storing, dropping and releasing occasions are given
+under Occasion buffers.
+
+``s_axis_llr_tready`` is low in reset. Between occasions it is high while an
+occasion buffer is free. Once the first beat of an occasion has been accepted
+it stays high until that occasion's last beat has been accepted, whether the
+occasion is stored or discarded.
+
+Encoder stream
+--------------
+
+Each encode job streams ceil(E/64) beats in encode-ring order, with
+``m_axis_enc_tlast`` on its last beat. Coded bit j is bit j of the rate-matched
+output of 38.212 5.4.1 (after coded-bit interleaving for UCI). Bits of the last
+beat beyond E are zero. Back-pressure on this stream stalls only the encoder.
+
+
+Register map
+============
+
+Registers are 32 bits wide at the byte offsets below. Bits not listed read as
+zero and ignore writes. Access types are RW (read and write), RO (read only),
+W1C (write one to clear) and WO (write only, reads return zero).
+
+.. list-table:: Registers
+   :header-rows: 1
+   :widths: 10 18 8 16 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4653_0100
+     - Identifier 0x4653 in [31:16], major version in [15:8], minor version
+       in [7:0].
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - UE 0x0008_0902, gNB 0x0108_0A01
+     - Build parameters.
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - Ring enables.
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - Ring and timer state.
+   * - 0x010
+     - ``ERROR``
+     - W1C
+     - 0
+     - Sticky errors.
+   * - 0x014
+     - ``IRQ_STATUS``
+     - RO
+     - 0
+     - Interrupt causes.
+   * - 0x018
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Interrupt cause enables.
+   * - 0x01C
+     - ``IRQ_COUNT``
+     - RW
+     - 1
+     - Coalescing count threshold in [15:0]. Zero disables the count
+       condition.
+   * - 0x020
+     - ``IRQ_TIMEOUT``
+     - RW
+     - 0
+     - Coalescing timeout in symbol strobes in [15:0]. Zero disables the
+       timeout.
+   * - 0x024
+     - ``CREDITS``
+     - RO
+     - 0x1040_1040
+     - Free queue entries and result credits.
+   * - 0x028
+     - ``CPL_FREE``
+     - RO
+     - 0
+     - Completion slots that can still be reserved, in [15:0]. Zero while
+       the completion ring is disabled.
+   * - 0x040
+     - ``DEC_BASE_LO``
+     - RW
+     - 0
+     - Decode ring base address [31:6]. Bits [5:0] read as zero.
+   * - 0x044
+     - ``DEC_BASE_HI``
+     - RW
+     - 0
+     - Decode ring base address [63:32].
+   * - 0x048
+     - ``DEC_SIZE``
+     - RW
+     - 0
+     - Decode ring size as log2 of its entries, in [3:0].
+   * - 0x04C
+     - ``DEC_PROD``
+     - RW
+     - 0
+     - Decode ring producer index in [15:0]. A write is the doorbell.
+   * - 0x050
+     - ``DEC_CONS``
+     - RW
+     - 0
+     - Decode ring consumer index in [15:0].
+   * - 0x060 to 0x070
+     - ``ENC_BASE_LO`` to ``ENC_CONS``
+     - as above
+     - 0
+     - Encode ring, laid out as the decode ring.
+   * - 0x080 to 0x090
+     - ``CPL_BASE_LO`` to ``CPL_CONS``
+     - as above
+     - 0
+     - Completion ring, laid out as the decode ring.
+   * - 0x0A0
+     - ``OCC_RELEASE``
+     - WO
+     - none
+     - Writing q in [15:0] releases every occasion up to q.
+   * - 0x0A4
+     - ``OCC_WATERMARK``
+     - RO
+     - 0
+     - Release watermark in [15:0], valid flag in [31].
+   * - 0x0A8
+     - ``OCC_DROPS``
+     - RO
+     - 0
+     - Number of dropped occasions, modulo 2^32.
+   * - 0x0AC
+     - ``OCC_STATUS``
+     - RO
+     - 0
+     - Occasion buffer states.
+   * - 0x0B0
+     - ``OCC_SEQ``
+     - RO
+     - 0
+     - Sequence number held in buffer 0 in [15:0] and in buffer 1 in
+       [31:16].
+   * - 0x0C0
+     - ``SLOT_TIME``
+     - RO
+     - 0
+     - ``slot_time`` of the latest strobe.
+   * - 0x0C4
+     - ``STROBE_CYCLE``
+     - RO
+     - 0
+     - Cycle counter value of the latest strobe.
+   * - 0x0C8
+     - ``CYCLE``
+     - RO
+     - 0
+     - Cycle counter on the read handshake cycle.
+
+.. list-table:: ``BUILD`` fields
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Bits
+     - Field
+     - Value
+   * - [7:0]
+     - ``ENGINES``
+     - ``ENGINES``
+   * - [15:8]
+     - ``N_LOG_MAX``
+     - log2 of ``DEC_N_MAX``
+   * - [23:16]
+     - ``LIST_SIZE``
+     - ``LIST_SIZE``
+   * - [24]
+     - ``UPLINK``
+     - ``DEC_UPLINK``
+
+.. list-table:: ``CTRL`` fields
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Bits
+     - Field
+     - Description
+   * - [0]
+     - ``DEC_EN``
+     - Decode ring enable.
+   * - [1]
+     - ``ENC_EN``
+     - Encode ring enable.
+   * - [2]
+     - ``CPL_EN``
+     - Completion ring enable.
+
+.. list-table:: ``STATUS`` fields
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Bits
+     - Field
+     - Description
+   * - [0]
+     - ``DEC_HALTED``
+     - The decode ring halted on a descriptor read error. Clears when
+       ``DEC_EN`` is cleared.
+   * - [1]
+     - ``ENC_HALTED``
+     - As ``DEC_HALTED``, for the encode ring.
+   * - [2]
+     - ``DEC_BUSY``
+     - A decode-ring descriptor read is outstanding.
+   * - [3]
+     - ``ENC_BUSY``
+     - An encode-ring descriptor read is outstanding.
+   * - [4]
+     - ``CPL_BUSY``
+     - A record is waiting to be written or its write is outstanding.
+   * - [5]
+     - ``STROBE_SEEN``
+     - A strobe has arrived since reset.
+
+.. list-table:: ``ERROR`` fields (sticky, W1C)
+   :header-rows: 1
+   :widths: 15 22 63
+
+   * - Bits
+     - Field
+     - Set when
+   * - [0]
+     - ``DEC_FETCH``
+     - A decode-ring descriptor read returns a response other than OKAY on
+       any beat. The decode ring halts.
+   * - [1]
+     - ``ENC_FETCH``
+     - As ``DEC_FETCH``, for the encode ring.
+   * - [2]
+     - ``RECORD_WRITE``
+     - A record write gets a response other than OKAY.
+   * - [3]
+     - ``DOORBELL``
+     - A producer index write to an enabled submission ring, or a consumer
+       index write to the enabled completion ring, falls outside the legal
+       range. The write is ignored.
+   * - [4]
+     - ``LLR_OVERFLOW``
+     - An occasion is longer than an occasion buffer.
+   * - [5]
+     - ``TIMING``
+     - An engine completes a job on a cycle other than the predicted one.
+
+.. list-table:: ``IRQ_STATUS`` and ``IRQ_ENABLE`` fields
+   :header-rows: 1
+   :widths: 15 22 63
+
+   * - Bits
+     - Field
+     - Description
+   * - [0]
+     - ``CPL``
+     - The coalescing condition holds.
+   * - [1]
+     - ``ERR``
+     - ``ERROR`` is not zero.
+
+.. list-table:: ``CREDITS`` fields
+   :header-rows: 1
+   :widths: 15 22 63
+
+   * - Bits
+     - Field
+     - Description
+   * - [7:0]
+     - ``DEC_QUEUE``
+     - Free entries of the decode job queue.
+   * - [15:8]
+     - ``ENC_QUEUE``
+     - Free entries of the encode job queue.
+   * - [23:16]
+     - ``DEC_RESULT``
+     - Free result credits of the decode ring.
+   * - [31:24]
+     - ``ENC_RESULT``
+     - Free result credits of the encode ring.
+
+.. list-table:: ``OCC_STATUS`` fields, buffer b at bits [4b+2:4b]
+   :header-rows: 1
+   :widths: 15 22 63
+
+   * - Bits
+     - Field
+     - Description
+   * - [4b]
+     - ``HELD``
+     - The buffer holds an occasion, complete or arriving.
+   * - [4b+1]
+     - ``COMPLETE``
+     - Its last beat has been accepted.
+   * - [4b+2]
+     - ``BAD``
+     - It overflowed.
+
+
+Rings
+=====
+
+There are three rings in memory, each an array of 64-byte entries at a
+64-byte-aligned base. The decode and encode submission rings carry
+descriptors from firmware to the block, and the completion ring carries records
+from the block to firmware. A ring of size field S has 2^S entries, and S may
+be 0 to 15.
+
+Indices are 16-bit counters that wrap at 2^16. Index i names slot
+i mod 2^S. With producer index P and consumer index C, the ring holds
+(P - C) mod 2^16 entries. It is empty when that count is zero and full when it
+equals 2^S. Firmware owns the producer index of a submission ring and the
+consumer index of the completion ring. The block owns the other two.
+
+Normal operation
+----------------
+
+After reset every ring is disabled. Firmware programs each ring's base and
+size, sets ``CPL_EN`` and then ``DEC_EN`` and ``ENC_EN``. To submit, it writes
+descriptors into the slots from the producer index on and then writes the new
+producer index (the doorbell). The block reads descriptors in ring order. It
+advances the consumer index past a descriptor once all four beats of its read
+have been accepted, and from then on firmware may overwrite that slot.
+
+Before each descriptor read the block reserves three things: an entry of that
+ring's job queue, one of that ring's result credits, and one completion slot.
+A descriptor read is issued only when all three are available, the ring is
+enabled and not halted, and fewer than eight reads are outstanding. An entry
+of the job queue is returned when the job leaves the queue. A result credit is
+returned when the job's record write has been answered. A completion slot is
+returned when firmware moves the completion consumer index past it. The
+credits of a descriptor whose read fails, and of the descriptors read after
+it that are discarded, are returned at once.
+
+.. list-table:: Queue and credit sizes
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Resource
+     - Entries
+     - Shared by
+   * - Decode job queue
+     - 64
+     - decode ring
+   * - Encode job queue
+     - 16
+     - encode ring
+   * - Decode result credits
+     - 64
+     - decode ring
+   * - Encode result credits
+     - 16
+     - encode ring
+   * - Completion slots
+     - 2^S of the completion ring
+     - both rings
+
+A completion ring of at least 128 entries lets both rings hold all their
+credits at once, so that neither waits for completion slots.
+
+Records are written into the completion ring in the order they are produced,
+at consecutive slots from the completion producer index. The block advances
+the completion producer index past a record when its write response has been
+received, whatever the response. A completion slot is assigned when the record
+is produced, not at reservation, so the ring order is the production order.
+
+Doorbells and index writes
+--------------------------
+
+While a ring is enabled, a write of value D to the producer index of a
+submission ring is legal when (P - C) mod 2^16 <= (D - C) mod 2^16 <= 2^S,
+with P and C as they stand at the start of the write's cycle. A write of D to
+the completion consumer index is legal when
+(D - C) mod 2^16 <= (P - C) mod 2^16. An illegal write is ignored and sets
+``DOORBELL``. Writes to the index that the block owns are
+ignored while the ring is enabled.
+
+While a ring is disabled and its ``BUSY`` bit (``STATUS``) is clear, both of
+its index registers and its base and size registers take any written value.
+While it is disabled but busy, index writes are ignored. While it is enabled,
+base and size writes are ignored. Disabling and re-enabling a ring keeps its
+indices.
+
+Halt on a read error
+--------------------
+
+A descriptor read that returns an error on any beat sets that ring's
+``*_FETCH`` error and ``*_HALTED`` status. The ring issues no more reads. The
+consumer index stays at the failed descriptor, and descriptors read after it
+are discarded, so they are read again on restart. Jobs fetched before the
+error run normally. Firmware clears the ring's enable, repairs the ring, and
+sets the enable again to resume at the consumer index.
+
+Clearing ``DEC_EN`` or ``ENC_EN`` stops new descriptor reads. Reads already
+issued complete, and their jobs run. Clearing ``CPL_EN`` holds produced
+records in the result queue until the ring is enabled again. Engines keep
+running meanwhile, since their records have reserved space.
+
+
+Decode descriptor
+=================
+
+A decode descriptor is 64 bytes, read as sixteen little-endian 32-bit words.
+Bytes 0x2C to 0x3F are ignored by the block. Reserved bits are ignored and
+should be written as zero.
+
+.. list-table:: Decode descriptor fields
+   :header-rows: 1
+   :widths: 10 10 20 60
+
+   * - Byte
+     - Bits
+     - Field
+     - Description
+   * - 0x00
+     - [7:0]
+     - ``OPCODE``
+     - 0x01 for decode.
+   * - 0x00
+     - [9:8]
+     - ``MODE``
+     - 0 DCI, 1 BCH, 2 UCI. Value 3 is refused.
+   * - 0x00
+     - [10]
+     - ``LAST_OF_OCCASION``
+     - The job is the last one that reads its occasion.
+   * - 0x00
+     - [11]
+     - ``DESCRAMBLE``
+     - Descramble the job's LLRs with the sequence seeded by ``C_INIT``.
+   * - 0x00
+     - [12]
+     - ``PDCCH``
+     - The LLR range is a PDCCH candidate given by the fields at 0x18 and
+       0x1C. When clear, it is ``E`` LLRs from ``LLR_OFFSET``.
+   * - 0x00
+     - [31:16]
+     - ``TAG``
+     - Copied into the record.
+   * - 0x04
+     - [7:0]
+     - ``A``
+     - Payload bits.
+   * - 0x04
+     - [21:8]
+     - ``E``
+     - Rate-matched length in bits.
+   * - 0x08
+     - [31:0]
+     - ``START``
+     - Start time, a ``slot_time`` value.
+   * - 0x0C
+     - [29:0]
+     - ``BUDGET``
+     - Deadline budget in cycles from the start tick.
+   * - 0x10
+     - [15:0]
+     - ``OCCASION``
+     - Sequence number of the occasion that holds the job's LLRs.
+   * - 0x10
+     - [18:16]
+     - ``RNTI_COUNT``
+     - Number of listed RNTIs, 1 to 4 (DCI only).
+   * - 0x14
+     - [13:0]
+     - ``LLR_OFFSET``
+     - First LLR of the job, or of the CORESET when ``PDCCH`` is set.
+   * - 0x18
+     - [7:0]
+     - ``FIRST_CCE``
+     - First CCE of the candidate.
+   * - 0x18
+     - [15:8]
+     - ``CORESET_CCES``
+     - CORESET size in CCEs.
+   * - 0x18
+     - [18:16]
+     - ``AL_LOG2``
+     - log2 of the aggregation level, 0 to 4.
+   * - 0x18
+     - [21:20]
+     - ``DURATION``
+     - CORESET duration in symbols, 1 to 3.
+   * - 0x18
+     - [22]
+     - ``INTERLEAVED``
+     - Interleaved CCE-to-REG mapping.
+   * - 0x18
+     - [25:24]
+     - ``BUNDLE``
+     - REG bundle size L: 0 for 2, 1 for 3, 2 for 6. Interleaved only.
+   * - 0x18
+     - [27:26]
+     - ``IL_SIZE``
+     - Interleaver size R: 0 for 2, 1 for 3, 2 for 6. Interleaved only.
+   * - 0x1C
+     - [8:0]
+     - ``SHIFT``
+     - Shift index n_shift, 0 to 274. Interleaved only.
+   * - 0x20
+     - [30:0]
+     - ``C_INIT``
+     - Descrambling seed c_init.
+   * - 0x24
+     - [15:0], [31:16]
+     - ``RNTI0``, ``RNTI1``
+     - Listed RNTIs 0 and 1.
+   * - 0x28
+     - [15:0], [31:16]
+     - ``RNTI2``, ``RNTI3``
+     - Listed RNTIs 2 and 3.
+
+Code limits
+-----------
+
+The code of a job follows from its mode, ``A`` and ``E`` as in 38.212 5.3.1,
+with the CRC of 38.212 5.1 and, for UCI, the parity-check bits of 38.212
+5.3.1.2. K is A plus the CRC length.
+
+.. list-table:: Legal codes
+   :header-rows: 1
+   :widths: 10 16 34 10 30
+
+   * - Mode
+     - A
+     - CRC
+     - n_max
+     - Notes
+   * - DCI
+     - 12 to 140
+     - 24 bits (CRC24C) with 24 leading ones, the last 16 masked by the RNTI
+     - 9
+     - Input interleaving, no coded-bit interleaving.
+   * - BCH
+     - 32
+     - 24 bits (CRC24C)
+     - 9
+     - Input interleaving, no coded-bit interleaving.
+   * - UCI
+     - 12 to 19
+     - 6 bits (CRC6) and 3 parity-check bits
+     - 10
+     - No input interleaving, coded-bit interleaving.
+   * - UCI
+     - 20 to 189
+     - 11 bits (CRC11)
+     - 10
+     - No input interleaving, coded-bit interleaving.
+
+For every mode K is at most 200, E lies in [K, 8192], and the construction
+must leave at least K plus the number of parity-check bits positions unfrozen
+after rate-matching pre-freezing.
+
+Checks
+------
+
+A decode descriptor is refused ``BAD_DESCRIPTOR`` when any of these holds:
+
+* ``OPCODE`` is not 0x01, or ``MODE`` is 3.
+* The code is not one of the legal codes above.
+* The mode is DCI and ``RNTI_COUNT`` is 0 or above 4.
+* ``PDCCH`` is clear and ``LLR_OFFSET`` + E exceeds the size of an occasion
+  buffer.
+* ``PDCCH`` is set and the mode is not DCI, ``AL_LOG2`` exceeds 4,
+  ``DURATION`` is 0, ``CORESET_CCES`` is 0, ``FIRST_CCE`` plus the
+  aggregation level exceeds ``CORESET_CCES``, E differs from 108 times the
+  aggregation level, or ``LLR_OFFSET`` + 108 x ``CORESET_CCES`` exceeds the
+  size of an occasion buffer.
+* ``PDCCH`` and ``INTERLEAVED`` are set and ``BUNDLE`` or ``IL_SIZE`` is 3,
+  L is not allowed for the duration (2 or 6 for one or two symbols, 3 or 6
+  for three), 6 x ``CORESET_CCES`` is not a multiple of L x R, or ``SHIFT``
+  exceeds 274.
+
+A descriptor that passes is refused ``UNSUPPORTED`` when its mode is UCI and
+``DEC_UPLINK`` is 0, or when its N exceeds ``DEC_N_MAX``.
+
+LLR range
+---------
+
+When ``PDCCH`` is clear, LLR i of the job (i = 0 to E - 1) is LLR
+``LLR_OFFSET`` + i of the occasion.
+
+When ``PDCCH`` is set, the occasion holds the CORESET's soft bits from LLR
+``LLR_OFFSET`` on, REG by REG in the CORESET's REG numbering of 38.211
+7.3.2.2, which is time first. With D = ``DURATION``, REG n is symbol n mod D
+of resource block n div D (both counted from 0 within the CORESET), and its 18
+LLRs (9 data resource elements in increasing frequency, two LLRs each) are at
+``LLR_OFFSET`` + 18n + m, m = 0 to 17. The demapper removes the DM-RS resource
+elements. For the non-interleaved mapping each CCE is therefore 108
+consecutive LLRs.
+
+The candidate's REGs follow 38.211 7.3.2.2. With N_REG = 6 x
+``CORESET_CCES``, bundle i is REGs iL to iL + L - 1, where L is 6 for the
+non-interleaved mapping. CCE j is bundles f(6j/L + t) for t = 0 to 6/L - 1,
+with f(x) = x for the non-interleaved mapping and, for the interleaved one,
+f(x) = (r C + c + n_shift) mod (N_REG / L) where x = c R + r, 0 <= r < R and
+C = N_REG / (L R). The candidate is CCEs ``FIRST_CCE`` to
+``FIRST_CCE`` + 2^``AL_LOG2`` - 1.
+
+Because L is a multiple of D, each bundle covers whole resource blocks in
+every symbol, and the candidate covers one set of resource blocks in every
+symbol. The job's E LLRs are that set's REGs read in the order of 38.211
+7.3.2.5, frequency first and then symbol: for l = 0 to D - 1, for each of the
+candidate's resource blocks b in increasing order, the 18 LLRs of REG
+b D + l. For a one-symbol non-interleaved CORESET this is the contiguous range
+from ``LLR_OFFSET`` + 108 x ``FIRST_CCE``.
+
+Descrambling
+------------
+
+When ``DESCRAMBLE`` is set, LLR i of the job, counted in the order above, is
+negated when c(i) = 1, where c is the Gold sequence of 38.211 5.2.1 seeded
+with ``C_INIT``. Index 0 is the job's first LLR, so overlapping candidates are
+each descrambled from their own start as in 38.211 7.3.2.3. The negation is
+exact, so an input of -32 becomes +32. When ``DESCRAMBLE`` is clear, the LLRs
+are used as they are.
+
+
+Encode descriptor
+=================
+
+An encode descriptor is 64 bytes. Bytes 0x1C to 0x3F are ignored.
+
+.. list-table:: Encode descriptor fields
+   :header-rows: 1
+   :widths: 10 10 20 60
+
+   * - Byte
+     - Bits
+     - Field
+     - Description
+   * - 0x00
+     - [7:0]
+     - ``OPCODE``
+     - 0x02 for encode.
+   * - 0x00
+     - [9:8]
+     - ``MODE``
+     - 0 DCI, 1 BCH, 2 UCI. Value 3 is refused.
+   * - 0x00
+     - [31:16]
+     - ``TAG``
+     - Copied into the record and onto ``m_axis_enc_tuser``.
+   * - 0x04
+     - [7:0]
+     - ``A``
+     - Payload bits.
+   * - 0x04
+     - [21:8]
+     - ``E``
+     - Rate-matched length in bits.
+   * - 0x08
+     - [31:0]
+     - ``START``
+     - Start time, a ``slot_time`` value.
+   * - 0x0C
+     - [29:0]
+     - ``LATEST_START``
+     - Latest start in cycles from the start tick.
+   * - 0x10
+     - [31:0]
+     - ``PAYLOAD_LO``
+     - Payload address [31:0]. Bits [4:0] must be zero.
+   * - 0x14
+     - [31:0]
+     - ``PAYLOAD_HI``
+     - Payload address [63:32].
+   * - 0x18
+     - [15:0]
+     - ``RNTI``
+     - RNTI that masks the CRC (DCI only).
+
+The payload is read as 32 bytes, and payload bit a_j is bit j mod 8 of byte
+j/8. Bits beyond A are ignored. The limits are the legal codes of the decode
+descriptor, with N up to 1024 in both builds. An encode descriptor is refused
+``BAD_DESCRIPTOR`` when ``OPCODE`` is not 0x02, ``MODE`` is 3, the code is not
+legal, or ``PAYLOAD_LO`` bits [4:0] are not zero.
+
+
+Records
+=======
+
+A record is 64 bytes. Bytes that no field covers are written as zero.
+
+.. list-table:: Record fields
+   :header-rows: 1
+   :widths: 10 10 20 60
+
+   * - Byte
+     - Bits
+     - Field
+     - Description
+   * - 0x00
+     - [3:0]
+     - ``STATUS``
+     - Status code.
+   * - 0x00
+     - [4]
+     - ``KIND``
+     - 0 for the decode ring, 1 for the encode ring.
+   * - 0x00
+     - [5]
+     - ``CRC_OK``
+     - The winning payload passed the CRC recheck.
+   * - 0x00
+     - [7:6]
+     - ``RNTI_INDEX``
+     - Index of the listed RNTI that matched.
+   * - 0x00
+     - [9:8]
+     - ``ENGINE``
+     - Engine index.
+   * - 0x00
+     - [31:16]
+     - ``TAG``
+     - Descriptor tag.
+   * - 0x04
+     - [11:0]
+     - ``METRIC``
+     - Winning path metric.
+   * - 0x08
+     - [31:0]
+     - ``TICK_SLOT``
+     - The descriptor's ``START``, the ``slot_time`` of the start tick.
+   * - 0x0C
+     - [31:0]
+     - ``PREDICTED``
+     - Predicted completion in cycles from the tick.
+   * - 0x10
+     - [31:0]
+     - ``OBSERVED``
+     - Observed completion in cycles from the tick.
+   * - 0x14
+     - [31:0]
+     - ``DONE_SLOT``
+     - ``slot_time`` of the latest strobe on the cycle the record is
+       produced.
+   * - 0x18
+     - [31:0]
+     - ``START_OFFSET``
+     - Encode only. Observed start in cycles from the tick.
+   * - 0x20 to 0x37
+     - 192 bits
+     - ``PAYLOAD``
+     - Payload bit a_j in bit j mod 8 of byte 0x20 + j/8. Zero beyond A.
+
+.. list-table:: Status codes
+   :header-rows: 1
+   :widths: 7 20 10 63
+
+   * - Code
+     - Name
+     - Ring
+     - Meaning
+   * - 0
+     - ``FOUND``
+     - decode
+     - A path passed the CRC and matched a listed RNTI (DCI).
+   * - 1
+     - ``NOT_FOUND``
+     - decode
+     - No path passed. The job still completed on its predicted cycle.
+   * - 2
+     - ``DEADLINE``
+     - decode
+     - Refused because its completion would pass its budget.
+   * - 3
+     - ``LATE``
+     - both
+     - Refused because it was not ready in time or its start time had
+       passed (decode), or it could not start by its latest start (encode).
+   * - 4
+     - ``BAD_DESCRIPTOR``
+     - both
+     - Refused by the descriptor checks.
+   * - 5
+     - ``UNSUPPORTED``
+     - decode
+     - Refused because this build lacks the feature.
+   * - 6
+     - ``INPUT_MISSING``
+     - decode
+     - Cancelled at load start because its occasion was absent, released or
+       incomplete.
+   * - 7
+     - ``INPUT_ERROR``
+     - decode
+     - Cancelled at load start because its occasion overflowed or is
+       shorter than the LLRs the job reads.
+   * - 8
+     - ``DONE``
+     - encode
+     - All coded bits were streamed.
+   * - 9
+     - ``BUS_ERROR``
+     - encode
+     - The payload read returned an error. No bit was streamed.
+
+.. list-table:: Field values by status
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Status
+     - ``ENGINE``, ``PREDICTED``, ``OBSERVED``
+     - ``METRIC``, ``RNTI_INDEX``, ``CRC_OK``, ``PAYLOAD``
+     - Produced on the cycle
+   * - ``FOUND``
+     - engine, done - tick, observed - tick
+     - winner's values, ``CRC_OK`` = 1
+     - done
+   * - ``NOT_FOUND``, ``INPUT_MISSING``, ``INPUT_ERROR``
+     - engine, done - tick, observed - tick
+     - 0
+     - done
+   * - ``DEADLINE``
+     - chosen engine, its done - tick, 0
+     - 0
+     - d_k + D_ADM
+   * - ``LATE``, ``BAD_DESCRIPTOR``, ``UNSUPPORTED`` (decode)
+     - 0, 0, 0
+     - 0
+     - d_k + D_ADM
+   * - ``DONE``
+     - 0, 0, last beat - tick
+     - 0
+     - last beat accepted
+   * - ``BUS_ERROR``
+     - 0, 0, 0
+     - 0
+     - last beat of the failed payload read accepted
+   * - ``LATE``, ``BAD_DESCRIPTOR`` (encode)
+     - 0, 0, 0
+     - 0
+     - see Encode timing
+
+``START_OFFSET`` is the observed start minus the tick for ``DONE`` and
+``BUS_ERROR``, and zero otherwise. ``TAG`` and ``TICK_SLOT`` copy the
+descriptor in every record, even a refused one.
+
+When records are produced on the same cycle, they enter the completion ring in
+this order: the decode refusal, then engine results by engine index, then the
+encoder's record. Per engine, results leave in admission order, which is
+decode-ring order, and none is lost or duplicated.
+
+
+Time and admission
+==================
+
+Cycle counter and strobes
+-------------------------
+
+The block keeps a free-running 32-bit cycle counter. It is zero on the first
+cycle after reset and counts every cycle. All cycle values below are counter
+values, taken modulo 2^32 and compared in serial order. The block holds the
+counter value and ``slot_time`` of the latest strobe (``STROBE_CYCLE``,
+``SLOT_TIME``), with a flag that one has been seen since reset. Strobes during
+reset are ignored.
+
+A job's start tick, tick_k for the k-th decode job, is the cycle on which
+``symbol_strobe`` is high with ``slot_time`` equal to the job's ``START``.
+Because the latest strobe is held, a job that reaches the head of its queue
+after its strobe still knows its tick. Jobs must be submitted in start-time
+order within each ring, because a queue never lets a later job pass an
+earlier one.
+
+Decisions
+---------
+
+Decode jobs leave the decode job queue in ring order, one decision per pop,
+whether the job is admitted or refused. The decision cadence is C_ADM, and the
+decision of job k takes effect D_ADM cycles after its decision cycle d_k.
+
+.. list-table:: Admission constants
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Name
+     - Cycles
+     - Meaning
+   * - C_ADM
+     - 4
+     - Minimum spacing of decisions.
+   * - D_ADM
+     - 4
+     - Delay from a decision to the earliest load start, and to the
+       production of a refusal record.
+
+Let r_k be the first cycle on which job k is at the head of the queue with
+its checks and latency figure done and, unless it failed the checks, a strobe
+has been seen whose ``slot_time`` is at or past the job's ``START``. The
+decision cycle and outcome are:
+
+.. list-table:: Decision of job k
+   :header-rows: 1
+   :widths: 45 30 25
+
+   * - Case
+     - d_k
+     - Outcome
+   * - Checks failed
+     - max(r_k, d_(k-1) + C_ADM)
+     - ``BAD_DESCRIPTOR`` or ``UNSUPPORTED``
+   * - ``START`` behind the latest strobe's ``slot_time`` at r_k, or
+       r_k > max(tick_k, d_(k-1) + C_ADM)
+     - max(r_k, d_(k-1) + C_ADM)
+     - ``LATE``
+   * - Otherwise
+     - max(tick_k, d_(k-1) + C_ADM)
+     - admitted or ``DEADLINE``
+
+For the first job after reset, d_(k-1) + C_ADM is absent from the max. The
+time a descriptor takes from doorbell to r_k depends on memory latency and on
+the scheduler's construction cache. Its bound is to be fixed with fsl_sched,
+which is not built.
+
+Latency
+-------
+
+Each engine e has a shadow channel buffer, which is loaded while the engine
+decodes the previous job, and one rate-recovery unit serves all engines. For
+a job in the last row of the decision table the scheduler computes, for every
+engine e:
+
+.. code-block:: text
+
+   load_start = max(d_k + D_ADM, rr_free, shadow_free[e])
+   load_end   = load_start + T_load
+   dec_start  = max(load_end, engine_free[e])
+   done       = dec_start + T_core + T_out
+
+It chooses the engine with the smallest done, the lower index on a tie. The
+job is refused ``DEADLINE`` when done - tick_k exceeds ``BUDGET``. A done
+exactly at the budget is admitted. On admission the scheduler sets
+rr_free = load_start + T_rr, shadow_free[e] = dec_start and
+engine_free[e] = done for the chosen engine. A refused job changes none of
+them.
+
+The formulas hold in true time. To keep them exact across idle gaps of any
+length, every one of these free-times, and the previous decision time
+d_(k-1) + C_ADM, is held as a busy flag and a stamp. The flag is cleared at
+the end of the cycle on which the counter equals the stamp. A value whose flag
+is clear is earlier than the current cycle and takes no part in a max, so an
+old stamp never looks like a future time, even after a gap past 2^31 cycles.
+All flags are clear after reset.
+
+The engine hands the job's result to the result queue on cycle done, whatever
+the data, including when every path fails its CRC. The block compares that
+cycle with the prediction and sets ``TIMING`` if they differ. A job cancelled
+at load start keeps its committed times. Its engine stays idle until done, and
+its record is produced on cycle done, so every later prediction holds. A
+stalled record write delays the record in memory but never the decode.
+
+Durations
+---------
+
+.. list-table:: Durations of a decode job
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Term
+     - Definition
+   * - T_load
+     - max(T_rr, T_cons, T_crc).
+   * - T_rr
+     - Rate recovery, from the first read of the occasion to the last write
+       of the shadow channel buffer. Defined in the architecture document,
+       Load durations.
+   * - T_cons
+     - Engine construction of the node schedule and leaf map. Defined in
+       the architecture document, Load durations.
+   * - T_crc
+     - CRC table build. Defined in the architecture document, Load
+       durations.
+   * - T_core
+     - 1 + the sum of the costs below over the job's node schedule, which
+       is defined in the architecture document, Node schedule.
+   * - T_out
+     - 6 + ceil(K / 8). Winner read-out, payload extraction and CRC
+       recheck.
+
+.. list-table:: Instruction costs in cycles, n = log2 N
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Instruction
+     - Cost
+   * - F(s), G(s) with s = n
+     - 2 + beats(s)
+   * - F(s), G(s) with 7 <= s < n
+     - 2 + 3 beats(s)
+   * - F(s), G(s) with s <= 6 and s < n
+     - 2
+   * - C(s)
+     - 1
+   * - R0(s)
+     - 3
+   * - PC
+     - 3
+   * - LEAF
+     - 5
+   * - REP(s)
+     - 6 + fold(s)
+   * - R1(s)
+     - 1 + 4 x 2^s + fold(s)
+   * - SPC(s)
+     - 3 + 4 x (2^s - 1) + fold(s)
+   * - END
+     - 0
+
+Here beats(s) = max(1, 2^(s-1) / 64) and fold(s) = 1 + ceil(2^s / 8).
+
+Encode timing
+-------------
+
+Encode jobs are taken in encode-ring order, each after the one ahead of it.
+An encode job starts on the first cycle at or after its tick on which the
+encoder can take it, and its start is the cycle on which its payload read
+address is first presented on ``m_axi``. A job that can start on cycle
+tick + ``LATEST_START`` still starts. A job that cannot start by then is
+refused ``LATE`` on the next cycle, without a read or a beat. A job whose
+``START`` is already behind the latest strobe's ``slot_time`` when it reaches
+the head of the encode queue is refused ``LATE`` there, and a job that fails
+its checks is refused ``BAD_DESCRIPTOR`` there. The ``DONE`` record
+is produced when the last beat is accepted. The encoder has no latency
+commitment beyond these rules.
+
+
+Occasion buffers
+================
+
+The block has two occasion buffers of 16,384 LLRs each. Sequence numbers are
+16 bits and compared in serial order.
+
+Storing
+-------
+
+The first beat of an occasion is accepted only when a buffer is free. On that
+cycle the occasion q is dropped when a buffer already holds q, or when q is
+at or below the release watermark and no admitted job still has to load from
+q. A dropped occasion's beats are accepted and discarded through its last
+beat, ``OCC_DROPS`` counts it, and no buffer is used. Otherwise it is stored
+in a free buffer.
+
+An occasion overflows on its first beat that does not fit in the buffer. It
+sets ``LLR_OVERFLOW`` and is marked bad. Its remaining beats are accepted and
+discarded, and it keeps its buffer until released.
+
+Release
+-------
+
+The release watermark has no value after reset, and no occasion is at or
+below it. It moves to q, or stays where it is if it is already at or past q,
+on two events. The first is the decision of a decode job whose
+``LAST_OF_OCCASION`` is set and whose ``OCCASION`` is q, whatever the outcome
+except ``BAD_DESCRIPTOR``, with effect on cycle d_k + D_ADM. The second is a
+firmware write of q to ``OCC_RELEASE``, with effect at the end of the write
+handshake cycle.
+
+An admitted job has to load from its occasion from cycle d_k + D_ADM until
+load_start + T_rr, or until its load start if it is cancelled there. A held
+occasion at or below the watermark is released on the first cycle on which no
+admitted job still has to load from it. Its buffer is then free. If the
+occasion is still arriving, its remaining beats are accepted and discarded,
+and the buffer becomes free after its last beat. A released occasion is not
+counted as a drop.
+
+These rules keep an occasion that admitted jobs still need even when it
+arrives after the watermark has passed it. This happens when it was held back
+behind two full buffers while its last job was decided.
+
+Input status at load start
+--------------------------
+
+At load_start the job's occasion is checked. The job is cancelled
+``INPUT_MISSING`` when no buffer holds its occasion, or the occasion's last
+beat was not accepted before the load_start cycle. Otherwise it is cancelled
+``INPUT_ERROR`` when the occasion is bad or any LLR the job reads lies at or
+beyond the occasion's length.
+
+
+Interrupts
+==========
+
+``irq`` is high on the cycle after a cycle on which some bit is set in both
+``IRQ_STATUS`` and ``IRQ_ENABLE``. ``ERR`` follows the ``ERROR`` register, so
+errors are never coalesced.
+
+``CPL`` is coalesced. Let pending be (``CPL_PROD`` - ``CPL_CONS``) mod 2^16.
+A timer counts strobes while pending is not zero. It is cleared when pending
+is zero and when firmware writes ``CPL_CONS``, and it stops at 2^16 - 1.
+``CPL`` is set while ``IRQ_COUNT`` is not zero and pending is at least
+``IRQ_COUNT``, or while ``IRQ_TIMEOUT`` is not zero and the timer is at least
+``IRQ_TIMEOUT``. Firmware clears it by consuming records.
+
+
+Reset
+=====
+
+The block has one clock domain and one reset, and the reset applies to the
+whole block. Reset clears every job, queue, credit, ring index, base and size,
+the occasion buffers and watermark, the drop counter, the held strobe, the
+cycle counter, all free-times, the coalescing timer, ``ERROR``, and the
+interrupt registers to the reset values of the register map. Every job in
+flight, decode or encode, is abandoned without a record. After reset every
+ring is disabled until firmware programs and enables it.
+
+While ``rst`` is high no port accepts a transfer. ``s_axil_awready``,
+``s_axil_wready``, ``s_axil_arready``, ``s_axis_llr_tready``,
+``m_axi_rready`` and ``m_axi_bready`` are low, and every valid output is low.
+
+A reset in mid-operation abandons outstanding AXI transactions, a partly
+received occasion and a partly streamed encode job. The AXI peers (the
+interconnect and memory on ``m_axi``, the register master, the demapper and the
+modulator) must be reset with the block. Read data and write responses that
+arrive while no transaction is outstanding are accepted and ignored.
+
+A transfer presented on the first cycle after reset is accepted, on that
+cycle or a later one, and sees the reset state. A register read returns the
+reset value (or, for ``CYCLE``, the counter on its handshake cycle). An LLR
+beat is the first beat of a new occasion.
+
+
+Concurrent requests
+===================
+
+Where two requests meet on one register, index or resource in the same cycle,
+the outcome is as follows.
+
+.. list-table:: Outcomes of concurrent requests
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests on one cycle
+     - Outcome
+   * - Register read and register write to the same offset
+     - The read returns the value before the write.
+   * - ``ERROR`` W1C write and a new error of the same bit
+     - The bit stays set. The error wins.
+   * - Doorbell write and an internal consumer index advance
+     - The doorbell is checked against the consumer index at the start of
+       the cycle, and both updates take effect.
+   * - Completion consumer write and a completion producer advance
+     - The write is checked against the producer index at the start of the
+       cycle, and both take effect.
+   * - Completion consumer write and a strobe
+     - The coalescing timer is cleared, and the strobe is not counted.
+   * - Records from several sources
+     - Decode refusal, then engines by index, then encoder.
+   * - ``OCC_RELEASE`` write and a decision that moves the watermark
+     - The watermark moves to the later of the two values.
+   * - Watermark update and the first beat of a new occasion
+     - The occasion is judged against the watermark at the start of the
+       cycle. If it is stored and the new watermark covers it, the release
+       rule then applies to it.
+   * - Admission of a job naming q and the release of q
+     - The admitted job counts, and q is kept.
+   * - Load start of a job and the last beat of its occasion
+     - The occasion is incomplete, and the job ends ``INPUT_MISSING``.
+   * - Payload read and descriptor read ready together
+     - The payload read is issued first.
+   * - Descriptor reads of both submission rings ready together
+     - The order is free.
+   * - Both submission rings reserving the last completion slot
+     - The order is free. One of them waits.
+   * - Ring enable cleared while its reads are outstanding
+     - The reads complete and their jobs run.
+   * - Reset and outstanding AXI transactions
+     - The transactions are abandoned, and the peers are reset with the
+       block.
+   * - Two engines giving the same done
+     - The lower engine index is chosen.
+   * - A strobe and a job reaching the head of its queue
+     - The strobe counts from its own cycle, so a job whose ``START`` equals
+       its ``slot_time`` has that cycle as its tick.
+   * - Doorbell write and a descriptor read error of the same ring
+     - Both take effect. The ring halts with the new producer index.
+   * - ``CTRL`` write clearing a ring's enable and a descriptor read error
+       of that ring
+     - The ring is disabled and ``*_HALTED`` is set. The error wins, and
+       firmware clears the enable once more before it re-enables.
