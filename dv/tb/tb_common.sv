@@ -1,0 +1,484 @@
+function automatic string verdict(bit ok);
+  return ok ? "ok" : "FAILED";
+endfunction
+
+module tb_common_fifo_agent #(
+    parameter int WIDTH = 8,
+    parameter int DEPTH = 16
+) (
+    input logic clk,
+    input logic rst,
+    input int   producer_percent,
+    input int   consumer_percent,
+    input logic first_access
+);
+
+  localparam int COUNT_W = $clog2(DEPTH) + 1;
+
+  logic s_valid;
+  logic s_ready;
+  logic [WIDTH-1:0] s_data;
+  logic m_valid;
+  logic m_ready;
+  logic [WIDTH-1:0] m_data;
+  logic [COUNT_W-1:0] count;
+
+  logic [WIDTH-1:0] model[$];
+  int errors = 0;
+  int pushes = 0;
+  int pops = 0;
+  int full_cycles = 0;
+  int empty_cycles = 0;
+  int stalled_pops = 0;
+  int resets_with_data = 0;
+  int first_pushes = 0;
+  logic in_reset = 1'b0;
+
+  fsl_fifo #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_dut (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_valid),
+      .s_ready(s_ready),
+      .s_data(s_data),
+      .m_valid(m_valid),
+      .m_ready(m_ready),
+      .m_data(m_data),
+      .count(count)
+  );
+
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH+31:0] bits;
+    bits = '0;
+    repeat ((WIDTH + 31) / 32) bits = {bits[WIDTH-1:0], $urandom()};
+    return bits[WIDTH-1:0];
+  endfunction
+
+  // stimulus, driven away from the sampling edge
+  always @(negedge clk) begin
+    if (first_access) begin
+      s_valid <= 1'b1;
+      m_ready <= 1'b1;
+    end else begin
+      s_valid <= ($urandom_range(99) < producer_percent);
+      m_ready <= ($urandom_range(99) < consumer_percent);
+    end
+    s_data <= random_word();
+  end
+
+  task automatic fail(string what);
+    errors++;
+    $display("%t fifo %0dx%0d: %s (count %0d, model %0d)", $time, WIDTH, DEPTH, what, count,
+             model.size());
+  endtask
+
+  always @(posedge clk) begin
+    if (rst) begin
+      if (s_ready) begin
+        fail("s_ready high in reset");
+      end
+      if (!in_reset && model.size() != 0) begin
+        resets_with_data++;
+      end
+      model.delete();
+      in_reset <= 1'b1;
+    end else begin
+      in_reset <= 1'b0;
+
+      if (int'(count) != model.size()) begin
+        fail("count differs from the model");
+      end
+      if (s_ready != (model.size() < DEPTH)) begin
+        fail("s_ready differs from not full");
+      end
+      if (m_valid != (model.size() != 0)) begin
+        fail("m_valid differs from not empty");
+      end
+
+      if (model.size() == DEPTH) begin
+        full_cycles++;
+      end
+      if (model.size() == 0) begin
+        empty_cycles++;
+      end
+      if (m_valid && !m_ready) begin
+        stalled_pops++;
+      end
+
+      if (m_valid && m_ready) begin
+        if (model.size() == 0) begin
+          fail("pop from an empty model");
+        end else begin
+          if (m_data != model[0]) begin
+            fail($sformatf("m_data %h, expected %h", m_data, model[0]));
+          end
+          void'(model.pop_front());
+        end
+        pops++;
+      end
+
+      if (s_valid && s_ready) begin
+        model.push_back(s_data);
+        pushes++;
+        if (first_access) begin
+          first_pushes++;
+        end
+      end
+    end
+  end
+
+  function automatic bit passed(int resets);
+    bit ok;
+    ok = errors == 0 && pops >= 2000 && full_cycles >= 20 && empty_cycles >= 20 &&
+        stalled_pops >= 100 && resets_with_data >= 2 && first_pushes == resets;
+    $display("fifo %0dx%0d: %0d errors, %0d pushes, %0d pops, %0d full, %0d empty, %0d stalled,",
+             WIDTH, DEPTH, errors, pushes, pops, full_cycles, empty_cycles, stalled_pops);
+    $display("  %0d resets with data, %0d of %0d first-cycle pushes: %s", resets_with_data,
+             first_pushes, resets, verdict(ok));
+    return ok;
+  endfunction
+
+endmodule
+
+module tb_common_sp_agent #(
+    parameter int WIDTH = 12,
+    parameter int DEPTH = 48
+) (
+    input logic clk
+);
+
+  localparam int ADDR_W = $clog2(DEPTH);
+
+  logic ce = 1'b0;
+  logic we = 1'b0;
+  logic [ADDR_W-1:0] addr;
+  logic [WIDTH-1:0] wdata;
+  logic [WIDTH-1:0] rdata;
+
+  logic [WIDTH-1:0] model[DEPTH];
+  bit written[DEPTH];
+  bit pending = 1'b0;
+  logic [WIDTH-1:0] expected;
+  int errors = 0;
+  int checks = 0;
+  int write_checks = 0;
+
+  fsl_ram_sp #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_dut (
+      .clk(clk),
+      .ce(ce),
+      .we(we),
+      .addr(addr),
+      .wdata(wdata),
+      .rdata(rdata)
+  );
+
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH+31:0] bits;
+    bits = '0;
+    repeat ((WIDTH + 31) / 32) bits = {bits[WIDTH-1:0], $urandom()};
+    return bits[WIDTH-1:0];
+  endfunction
+
+  always @(negedge clk) begin
+    ce <= ($urandom_range(99) < 70);
+    we <= ($urandom_range(99) < 40);
+    addr <= ADDR_W'($urandom_range(DEPTH - 1));
+    wdata <= random_word();
+  end
+
+  always @(posedge clk) begin
+    if (pending) begin
+      checks++;
+      if (rdata != expected) begin
+        errors++;
+        $display("%t ram_sp %0dx%0d: rdata %h, expected %h", $time, WIDTH, DEPTH, rdata, expected);
+      end
+    end
+
+    pending = 1'b0;
+    if (ce) begin
+      pending  = written[addr];
+      expected = model[addr];
+      if (we) begin
+        if (pending) begin
+          write_checks++;
+        end
+        model[addr]   = wdata;
+        written[addr] = 1'b1;
+      end
+    end
+  end
+
+  function automatic bit passed();
+    bit ok;
+    ok = errors == 0 && checks >= 2000 && write_checks >= 500;
+    $display("ram_sp %0dx%0d: %0d errors, %0d reads checked, %0d of them on writes: %s", WIDTH,
+             DEPTH, errors, checks, write_checks, verdict(ok));
+    return ok;
+  endfunction
+
+endmodule
+
+module tb_common_1r1w_agent #(
+    parameter int WIDTH = 10,
+    parameter int DEPTH = 40
+) (
+    input logic clk
+);
+
+  localparam int ADDR_W = $clog2(DEPTH);
+
+  logic re = 1'b0;
+  logic [ADDR_W-1:0] raddr;
+  logic [WIDTH-1:0] rdata;
+  logic we = 1'b0;
+  logic [ADDR_W-1:0] waddr;
+  logic [WIDTH-1:0] wdata;
+
+  logic [WIDTH-1:0] model[DEPTH];
+  bit written[DEPTH];
+  bit pending = 1'b0;
+  logic [WIDTH-1:0] expected;
+  int errors = 0;
+  int checks = 0;
+  int collisions = 0;
+
+  fsl_ram_1r1w #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_dut (
+      .clk(clk),
+      .re(re),
+      .raddr(raddr),
+      .rdata(rdata),
+      .we(we),
+      .waddr(waddr),
+      .wdata(wdata)
+  );
+
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH+31:0] bits;
+    bits = '0;
+    repeat ((WIDTH + 31) / 32) bits = {bits[WIDTH-1:0], $urandom()};
+    return bits[WIDTH-1:0];
+  endfunction
+
+  always @(negedge clk) begin
+    logic [ADDR_W-1:0] read_addr;
+    read_addr = ADDR_W'($urandom_range(DEPTH - 1));
+    re <= ($urandom_range(99) < 60);
+    we <= ($urandom_range(99) < 60);
+    raddr <= read_addr;
+    waddr <= ($urandom_range(99) < 30) ? read_addr : ADDR_W'($urandom_range(DEPTH - 1));
+    wdata <= random_word();
+  end
+
+  always @(posedge clk) begin
+    if (pending) begin
+      checks++;
+      if (rdata != expected) begin
+        errors++;
+        $display("%t ram_1r1w %0dx%0d: rdata %h, expected %h", $time, WIDTH, DEPTH, rdata,
+                 expected);
+      end
+    end
+
+    pending = 1'b0;
+    if (re) begin
+      pending  = written[raddr];
+      expected = model[raddr];
+      if (pending && we && waddr == raddr) begin
+        collisions++;
+      end
+    end
+    if (we) begin
+      model[waddr]   = wdata;
+      written[waddr] = 1'b1;
+    end
+  end
+
+  function automatic bit passed();
+    bit ok;
+    ok = errors == 0 && checks >= 2000 && collisions >= 300;
+    $display("ram_1r1w %0dx%0d: %0d errors, %0d reads checked, %0d same-address: %s", WIDTH, DEPTH,
+             errors, checks, collisions, verdict(ok));
+    return ok;
+  endfunction
+
+endmodule
+
+module tb_common #(
+    parameter int SP_WIDTH = 12,
+    parameter int SP_DEPTH = 48,
+    parameter int SP_LARGE_WIDTH = 70,
+    parameter int SP_LARGE_DEPTH = 200,
+    parameter int TP_WIDTH = 10,
+    parameter int TP_DEPTH = 40,
+    parameter int TP_LARGE_WIDTH = 100,
+    parameter int TP_LARGE_DEPTH = 90
+);
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  logic first_access = 1'b0;
+  int   producer_percent = 50;
+  int   consumer_percent = 50;
+  int   resets = 0;
+  int   seed = 0;
+
+  always #5 clk = !clk;
+
+  // fifo with flops, the smallest fifo, and two in RAM
+  tb_common_fifo_agent #(
+      .WIDTH(8),
+      .DEPTH(16)
+  ) u_fifo_flops (
+      .clk(clk),
+      .rst(rst),
+      .producer_percent(producer_percent),
+      .consumer_percent(consumer_percent),
+      .first_access(first_access)
+  );
+
+  tb_common_fifo_agent #(
+      .WIDTH(3),
+      .DEPTH(2)
+  ) u_fifo_pair (
+      .clk(clk),
+      .rst(rst),
+      .producer_percent(producer_percent),
+      .consumer_percent(consumer_percent),
+      .first_access(first_access)
+  );
+
+  tb_common_fifo_agent #(
+      .WIDTH(72),
+      .DEPTH(64)
+  ) u_fifo_ram (
+      .clk(clk),
+      .rst(rst),
+      .producer_percent(producer_percent),
+      .consumer_percent(consumer_percent),
+      .first_access(first_access)
+  );
+
+  tb_common_fifo_agent #(
+      .WIDTH(520),
+      .DEPTH(16)
+  ) u_fifo_ram_wide (
+      .clk(clk),
+      .rst(rst),
+      .producer_percent(producer_percent),
+      .consumer_percent(consumer_percent),
+      .first_access(first_access)
+  );
+
+  // RAM wrappers below and above the flop limit
+  tb_common_sp_agent #(
+      .WIDTH(SP_WIDTH),
+      .DEPTH(SP_DEPTH)
+  ) u_sp (
+      .clk(clk)
+  );
+
+  tb_common_sp_agent #(
+      .WIDTH(SP_LARGE_WIDTH),
+      .DEPTH(SP_LARGE_DEPTH)
+  ) u_sp_large (
+      .clk(clk)
+  );
+
+  tb_common_1r1w_agent #(
+      .WIDTH(TP_WIDTH),
+      .DEPTH(TP_DEPTH)
+  ) u_1r1w (
+      .clk(clk)
+  );
+
+  tb_common_1r1w_agent #(
+      .WIDTH(TP_LARGE_WIDTH),
+      .DEPTH(TP_LARGE_DEPTH)
+  ) u_1r1w_large (
+      .clk(clk)
+  );
+
+  // control changes just after the rising edge
+  task automatic step(int cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  task automatic traffic(int producer, int consumer, int cycles);
+    producer_percent = producer;
+    consumer_percent = consumer;
+    step(cycles);
+  endtask
+
+  task automatic pulse_reset(int length);
+    rst = 1'b1;
+    step(length);
+    rst = 1'b0;
+    first_access = 1'b1;
+    resets++;
+    step(1);
+    first_access = 1'b0;
+  endtask
+
+  initial begin
+    bit ok;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    process::self().srandom(seed);
+    $display("tb_common seed %0d", seed);
+
+    step(3);
+    pulse_reset(2);
+
+    // fill, drain, balance, streaming, each ended by a reset with data inside
+    traffic(90, 25, 1500);
+    pulse_reset(1);
+    traffic(25, 90, 1500);
+    traffic(90, 10, 300);
+    pulse_reset(3);
+    traffic(50, 50, 3000);
+    pulse_reset(2);
+    traffic(100, 100, 1500);
+    pulse_reset(1);
+    traffic(100, 70, 1500);
+    traffic(70, 100, 1500);
+    traffic(95, 5, 200);
+    pulse_reset(4);
+    traffic(60, 60, 2000);
+
+    ok = u_fifo_flops.passed(resets);
+    ok &= u_fifo_pair.passed(resets);
+    ok &= u_fifo_ram.passed(resets);
+    ok &= u_fifo_ram_wide.passed(resets);
+    ok &= u_sp.passed();
+    ok &= u_sp_large.passed();
+    ok &= u_1r1w.passed();
+    ok &= u_1r1w_large.passed();
+    if (ok) begin
+      $display("tb_common PASS");
+      $finish;
+    end else begin
+      $display("tb_common FAIL");
+      $fatal(1, "tb_common failed");
+    end
+  end
+
+  initial begin
+    #10ms;
+    $display("tb_common FAIL");
+    $fatal(1, "tb_common timed out");
+  end
+
+endmodule
