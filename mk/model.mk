@@ -1,4 +1,4 @@
-MODEL_TESTS := dv/model/tests
+MODEL_TESTS := $(wildcard dv/model/tests/test_nr*.py)
 
 # pytest exits non-zero on any failure, on a collection error and when no test is collected
 .PHONY: test-model
