@@ -1,0 +1,40 @@
+CONSTRUCT_DIR   := $(BUILD)/construct
+CONSTRUCT_F     := rtl/fsl_construct.f
+CONSTRUCT_RTL   := $(shell sed -n 's|^\(rtl/.*\.v\)$$|\1|p' $(CONSTRUCT_F)) rtl/fsl_defs.vh
+CONSTRUCT_TB    := dv/tb/tb_construct.sv dv/sva/fsl_construct_chk.sv
+CONSTRUCT_MODEL := dv/tb/tb_construct_expect.py $(wildcard dv/model/fslmodel/*.py)
+CONSTRUCT_SEEDS := 1 2
+
+.PHONY: test-construct
+
+# every flop starts from a random value, seeded per run
+$(CONSTRUCT_DIR)/n%/Vtb_construct: $(CONSTRUCT_RTL) $(CONSTRUCT_TB) $(CONSTRUCT_F)
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary --quiet-build -j 4 --assert --x-assign unique --x-initial unique \
+	  -Wall -Wno-fatal --top-module tb_construct -GDEC_N_MAX=$* -Mdir $(@D) \
+	  -f $(CONSTRUCT_F) $(CONSTRUCT_TB) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+
+# expected results come from the reference model
+$(CONSTRUCT_DIR)/cases_1024.txt: $(CONSTRUCT_MODEL)
+	@mkdir -p $(@D)
+	$(PYTHON) dv/tb/tb_construct_expect.py --n-max 1024 --uci 400 --seed 20261 --out $@
+
+$(CONSTRUCT_DIR)/cases_512.txt: $(CONSTRUCT_MODEL)
+	@mkdir -p $(@D)
+	$(PYTHON) dv/tb/tb_construct_expect.py --n-max 512 --uci 150 --seed 512 --out $@
+
+test-construct: $(CONSTRUCT_DIR)/n1024/Vtb_construct $(CONSTRUCT_DIR)/n512/Vtb_construct \
+                $(CONSTRUCT_DIR)/cases_1024.txt $(CONSTRUCT_DIR)/cases_512.txt
+	@for build in 1024 512; do \
+	  for seed in $(CONSTRUCT_SEEDS); do \
+	    log=$(CONSTRUCT_DIR)/n$$build-seed$$seed.log; \
+	    $(CONSTRUCT_DIR)/n$$build/Vtb_construct +cases=$(CONSTRUCT_DIR)/cases_$$build.txt \
+	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 </dev/null >$$log 2>&1; \
+	    status=$$?; grep -E '^(tb_construct|PASS|FAIL)' $$log; \
+	    if [ $$status -ne 0 ] || ! grep -q '^PASS tb_construct' $$log; then \
+	      echo "test-construct DEC_N_MAX=$$build seed $$seed FAIL"; exit 1; \
+	    fi; \
+	  done; \
+	done; echo "test-construct PASS"
+
+TEST_TARGETS += test-construct
