@@ -1,0 +1,178 @@
+`include "fsl_defs.vh"
+
+module fsl_crc_chk #(
+    parameter LIST_SIZE  = 8,
+    parameter DEC_UPLINK = 0,
+    parameter K_MAX      = `FSL_K_MAX
+) (
+    input logic                                         clk,
+    input logic                                         rst,
+    input logic                                         load_start,
+    input logic [                         `FSL_A_W-1:0] load_a,
+    input logic [                         `FSL_K_W-1:0] load_k,
+    input logic [                                  4:0] load_crc_len,
+    input logic                                         crc_ready,
+    input logic                                         dec_init,
+    input logic                                         split_valid,
+    input logic                                         sel_valid,
+    input logic                                         fold_valid,
+    input logic [`FSL_FOLD_LEAVES*`FSL_LEAF_TYPE_W-1:0] fold_ltype,
+    input logic [                        LIST_SIZE-1:0] pc_value,
+    input logic                                         readout_start,
+    input logic [                         `FSL_A_W-1:0] active_a,
+    input logic [                         `FSL_K_W-1:0] active_k,
+    input logic                                         res_valid,
+    input logic [                    `FSL_STATUS_W-1:0] res_status,
+    input logic [                       `FSL_A_MAX-1:0] res_payload,
+    input logic [                        `FSL_PM_W-1:0] res_metric,
+    input logic [                  `FSL_RNTI_IDX_W-1:0] res_rnti_index,
+    input logic                                         res_check_error
+);
+
+  localparam int TYPE_W = `FSL_LEAF_TYPE_W;
+  localparam logic [`FSL_A_W-1:0] WIDE_ROWS = 8'd144;
+
+  // cycles to crc_ready and to res_valid
+  logic [8:0] build_due;
+  logic [6:0] out_due;
+  logic reading;
+  logic started;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      started <= 1'b0;
+    end else if (dec_init) begin
+      started <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      build_due <= '0;
+    end else if (load_start) begin
+      build_due <= 9'(load_a) + 9'd26;
+    end else if (build_due != '0) begin
+      build_due <= build_due - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      out_due <= '0;
+      reading <= 1'b0;
+    end else if (readout_start) begin
+      out_due <= 7'd6 + 7'(active_k[`FSL_K_W-1:3]) + 7'(|active_k[2:0]);
+      reading <= 1'b1;
+    end else begin
+      if (out_due != '0) out_due <= out_due - 1'b1;
+      if (res_valid) reading <= 1'b0;
+    end
+  end
+
+  function automatic bit fold_types_ok();
+    logic [TYPE_W-1:0] leaf_type;
+    for (int i = 0; i < `FSL_FOLD_LEAVES; i++) begin
+      leaf_type = fold_ltype[i*TYPE_W+:TYPE_W];
+      if (leaf_type != `FSL_LEAF_FROZEN && leaf_type != `FSL_LEAF_PAYLOAD) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // the recheck agrees with the decision
+  a_recheck :
+  assert property (@(posedge clk) disable iff (rst) res_valid |-> !res_check_error);
+
+  // table build and its limits
+  a_crc_len :
+  assert property (@(posedge clk) disable iff (rst)
+      load_start |-> load_crc_len inside {5'd0, 5'd6, 5'd11, 5'd24});
+  a_wide_rows :
+  assert property (@(posedge clk) disable iff (rst)
+      load_start && load_crc_len > 5'd11 |-> load_a <= WIDE_ROWS);
+  a_rows :
+  assert property (@(posedge clk) disable iff (rst)
+      load_start && load_crc_len != 5'd0 |-> load_a <= `FSL_A_W'(`FSL_A_MAX));
+  a_k_range :
+  assert property (@(posedge clk) disable iff (rst) load_start |-> load_k <= `FSL_K_W'(K_MAX));
+  a_build_time :
+  assert property (@(posedge clk) disable iff (rst) build_due > 9'd1 |-> !crc_ready);
+  a_build_done :
+  assert property (@(posedge clk) disable iff (rst) build_due == 9'd1 |-> crc_ready);
+  a_init_ready :
+  assert property (@(posedge clk) disable iff (rst) dec_init |-> crc_ready);
+
+  // strobe exclusion
+  a_fold_alone :
+  assert property (@(posedge clk) disable iff (rst)
+      fold_valid |-> !split_valid && !sel_valid && !dec_init);
+  a_fold_after_split :
+  assert property (@(posedge clk) disable iff (rst) split_valid |=> !fold_valid ##1 !fold_valid);
+  a_sel_alone :
+  assert property (@(posedge clk) disable iff (rst) sel_valid |-> !dec_init);
+  a_fold_types :
+  assert property (@(posedge clk) disable iff (rst) fold_valid |-> fold_types_ok());
+  a_quiet_readout :
+  assert property (@(posedge clk) disable iff (rst)
+      reading && !res_valid |-> !split_valid && !sel_valid && !fold_valid && !dec_init && !readout_start);
+
+  // result timing and content
+  a_readout_after_init :
+  assert property (@(posedge clk) disable iff (rst) readout_start |-> started);
+  a_out_time :
+  assert property (@(posedge clk) disable iff (rst) res_valid == (out_due == 7'd1));
+  a_out_pulse :
+  assert property (@(posedge clk) disable iff (rst) res_valid |=> !res_valid);
+  a_out_status :
+  assert property (@(posedge clk) disable iff (rst)
+      res_valid |-> res_status == `FSL_STATUS_FOUND || res_status == `FSL_STATUS_NOT_FOUND);
+  a_not_found_empty :
+  assert property (@(posedge clk) disable iff (rst)
+      res_valid && res_status == `FSL_STATUS_NOT_FOUND |-> res_payload == '0 && res_metric == '0 && res_rnti_index == '0);
+  a_payload_width :
+  assert property (@(posedge clk) disable iff (rst)
+      res_valid && active_a < `FSL_A_W'(`FSL_A_MAX) |-> (res_payload >> active_a) == '0);
+  if (DEC_UPLINK == 0) begin : g_no_pc
+    a_no_pc :
+    assert property (@(posedge clk) disable iff (rst) pc_value == '0);
+  end else begin : g_pc
+    a_pc_known :
+    assert property (@(posedge clk) disable iff (rst) started |-> !$isunknown(pc_value));
+  end
+
+  c_found :
+  cover property (@(posedge clk) res_valid && res_status == `FSL_STATUS_FOUND);
+  c_not_found :
+  cover property (@(posedge clk) res_valid && res_status == `FSL_STATUS_NOT_FOUND);
+  c_second_rnti :
+  cover property (@(posedge clk) res_valid && res_status == `FSL_STATUS_FOUND && res_rnti_index != '0);
+
+endmodule
+
+bind fsl_crc fsl_crc_chk #(
+    .LIST_SIZE(LIST_SIZE),
+    .DEC_UPLINK(DEC_UPLINK),
+    .K_MAX(K_MAX)
+) u_fsl_crc_chk (
+    .clk(clk),
+    .rst(rst),
+    .load_start(load_start),
+    .load_a(load_a),
+    .load_k(load_k),
+    .load_crc_len(load_crc_len),
+    .crc_ready(crc_ready),
+    .dec_init(dec_init),
+    .split_valid(split_valid),
+    .sel_valid(sel_valid),
+    .fold_valid(fold_valid),
+    .fold_ltype(fold_ltype),
+    .pc_value(pc_value),
+    .readout_start(readout_start),
+    .active_a(active_a_reg),
+    .active_k(active_k_reg),
+    .res_valid(res_valid),
+    .res_status(res_status),
+    .res_payload(res_payload),
+    .res_metric(res_metric),
+    .res_rnti_index(res_rnti_index),
+    .res_check_error(res_check_error)
+);
