@@ -1,0 +1,217 @@
+`include "fsl_defs.vh"
+
+// engine timing checks
+module fsl_dec_chk (
+    input logic clk,
+    input logic rst,
+    input logic dec_start,
+    input logic busy,
+    input logic done,
+    input logic res_valid,
+    input logic res_check_error,
+    input logic readout_start,
+    input logic ch_wr_en,
+    input logic sch_wr_en,
+    input logic lm_wr_en,
+    input logic split_valid,
+    input logic upd_valid,
+    input logic fold_valid
+);
+
+  logic in_readout;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      in_readout <= 1'b0;
+    end else if (readout_start) begin
+      in_readout <= 1'b1;
+    end else if (done) begin
+      in_readout <= 1'b0;
+    end
+  end
+
+  a_result_on_done :
+  assert property (@(posedge clk) disable iff (rst) res_valid == done)
+  else $error("fsl_crc result valid and engine done disagree");
+
+  a_no_check_error :
+  assert property (@(posedge clk) disable iff (rst) !res_check_error)
+  else $error("winner recheck disagrees with the decision");
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (rst) done |=> !done);
+
+  a_start_when_free :
+  assert property (@(posedge clk) disable iff (rst) dec_start |-> (!busy || done))
+  else $error("dec_start while the engine runs");
+
+  a_no_write_on_start :
+  assert property (@(posedge clk) disable iff (rst) dec_start |-> !(ch_wr_en || sch_wr_en || lm_wr_en))
+  else $error("store write in the dec_start cycle");
+
+  a_quiet_readout :
+  assert property (@(posedge clk) disable iff (rst)
+      (in_readout || readout_start) |-> !(split_valid || upd_valid || fold_valid))
+  else $error("list activity during read-out");
+
+endmodule
+
+// sequencer checks; T_core is summed here from the instructions issued
+module fsl_dec_seq_chk (
+    input logic clk,
+    input logic rst,
+    input logic dec_start,
+    input logic [28:0] first_instr,
+    input logic [28:0] instr_reg,
+    input logic [1:0] state_reg,
+    input logic consume,
+    input logic head_end,
+    input logic [1:0] queue_count_reg,
+    input logic fetch_inflight_reg,
+    input logic [`FSL_N_LOG_W-1:0] n_log,
+    input logic [`FSL_K_W-1:0] k,
+    input logic readout_start,
+    input logic done
+);
+
+  function automatic int beats(int s);
+    return (s >= 7) ? (1 << (s - 7)) : 1;
+  endfunction
+
+  function automatic int fold(int s);
+    return 1 + ((s >= 3) ? (1 << (s - 3)) : 1);
+  endfunction
+
+  function automatic int cost(logic [28:0] word, int n);
+    int op = int'(word[3:0]);
+    int s = int'(word[7:4]);
+    case (op)
+      0, 1: begin
+        if (s == n) return 2 + beats(s);
+        if (s >= 7) return 2 + 3 * beats(s);
+        return 2;
+      end
+      2: return 1;
+      3: return 3;
+      8: return 3;
+      7: return 5;
+      4: return 2 + 4 + fold(s);
+      5: return 1 + 4 * (1 << s) + fold(s);
+      6: return 3 + 4 * ((1 << s) - 1) + fold(s);
+      default: return 0;
+    endcase
+  endfunction
+
+  int   cycle;
+  int   start_cycle;
+  int   instr_start;
+  int   t_core;
+  int   expected_readout;
+  int   expected_done;
+  logic instr_active;
+
+  // instruction boundaries seen from outside the sequencer's own counters
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cycle <= 0;
+      instr_active <= 1'b0;
+      expected_readout <= -1;
+      expected_done <= -1;
+    end else begin
+      cycle <= cycle + 1;
+      if (dec_start) begin
+        start_cycle <= cycle;
+        t_core <= 1;
+        instr_active <= (first_instr[3:0] != `FSL_OP_END);
+        instr_start <= cycle + 1;
+        expected_readout <= (first_instr[3:0] == `FSL_OP_END) ? cycle + 1 : -1;
+      end else if (consume) begin
+        t_core <= t_core + cost(instr_reg, int'(n_log));
+        if (head_end) begin
+          instr_active <= 1'b0;
+          expected_readout <= start_cycle + t_core + cost(instr_reg, int'(n_log));
+        end else begin
+          instr_start <= cycle + 1;
+        end
+      end
+      if (readout_start) begin
+        expected_done <= cycle + 6 + (int'(k) + 7) / 8;
+      end
+    end
+  end
+
+  a_instr_cost :
+  assert property (@(posedge clk) disable iff (rst) consume |-> (cycle - instr_start + 1 == cost(
+      instr_reg, int'(n_log)
+  )))
+  else
+    $error(
+        "instruction %h ran %0d cycles, cost %0d",
+        instr_reg,
+        cycle - instr_start + 1,
+        cost(
+            instr_reg, int'(n_log)
+        )
+    );
+
+  a_readout_cycle :
+  assert property (@(posedge clk) disable iff (rst) readout_start |-> (cycle == expected_readout))
+  else $error("readout_start at %0d, expected dec_start + T_core = %0d", cycle, expected_readout);
+
+  a_readout_due :
+  assert property (@(posedge clk) disable iff (rst) (cycle == expected_readout) |-> readout_start);
+
+  a_done_cycle :
+  assert property (@(posedge clk) disable iff (rst) done |-> (cycle == expected_done))
+  else $error("done at %0d, expected %0d", cycle, expected_done);
+
+  a_done_due :
+  assert property (@(posedge clk) disable iff (rst) (cycle == expected_done) |-> done);
+
+  a_queue_ready :
+  assert property (@(posedge clk) disable iff (rst)
+      consume |-> (queue_count_reg != 2'd0 || fetch_inflight_reg))
+  else $error("instruction issue from an empty prefetch queue");
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (rst)
+      (int'(queue_count_reg) + int'(fetch_inflight_reg)) <= 2);
+
+  a_run_state :
+  assert property (@(posedge clk) disable iff (rst) instr_active |-> (state_reg == 2'd1));
+
+endmodule
+
+bind fsl_dec fsl_dec_chk u_fsl_dec_chk (
+    .clk(clk),
+    .rst(rst),
+    .dec_start(dec_start),
+    .busy(busy),
+    .done(done),
+    .res_valid(res_valid),
+    .res_check_error(res_check_error),
+    .readout_start(readout_start),
+    .ch_wr_en(ch_wr_en),
+    .sch_wr_en(sch_wr_en),
+    .lm_wr_en(lm_wr_en),
+    .split_valid(split_valid),
+    .upd_valid(upd_valid),
+    .fold_valid(fold_valid_reg)
+);
+
+bind fsl_dec_seq fsl_dec_seq_chk u_fsl_dec_seq_chk (
+    .clk(clk),
+    .rst(rst),
+    .dec_start(dec_start),
+    .first_instr(first_instr),
+    .instr_reg(instr_reg),
+    .state_reg(state_reg),
+    .consume(consume),
+    .head_end(head_end),
+    .queue_count_reg(queue_count_reg),
+    .fetch_inflight_reg(fetch_inflight_reg),
+    .n_log(n_log),
+    .k(k),
+    .readout_start(readout_start),
+    .done(done)
+);

@@ -1,0 +1,501 @@
+`include "fsl_defs.vh"
+
+module fsl_pe #(
+    parameter LIST_SIZE = 8,
+    parameter DEC_N_MAX = 512,
+    parameter SRAM_AW   = 3
+) (
+    input clk,
+    input rst,
+    input dec_init,
+
+    input [`FSL_N_LOG_W-1:0] n_log,
+    input [`FSL_OP_W-1:0] op,
+    input [3:0] stage,
+
+    // f and g
+    input fg_load_reg,
+    input fg_load_upper,
+    input fg_load_lower,
+    input fg_compute,
+    input fg_use_chan,
+    input fg_done,
+    input sram_ce,
+    input sram_we,
+    input [SRAM_AW-1:0] sram_addr,
+    input [`FSL_PE_COUNT*`FSL_LLR_W-1:0] ch_upper,
+    input [`FSL_PE_COUNT*`FSL_LLR_W-1:0] ch_lower,
+    input [LIST_SIZE*`FSL_PE_COUNT-1:0] beta,
+
+    // nodes
+    input node_load,
+    input pen_issue,
+    input upd_issue,
+    input x_init_node,
+    input [LIST_SIZE-1:0] pc_value,
+
+    // selection
+    input sel_valid,
+    input [LIST_SIZE*$clog2(LIST_SIZE)-1:0] sel_parent,
+    input [LIST_SIZE-1:0] sel_branch,
+
+    output reg split_valid,
+    output reg [LIST_SIZE*`FSL_PEN_W-1:0] split_pen0,
+    output reg [LIST_SIZE*`FSL_PEN_W-1:0] split_pen1,
+    output reg upd_valid,
+    output reg [LIST_SIZE*`FSL_PEN_W-1:0] upd_delta,
+
+    output reg [LIST_SIZE*6-1:0] split_pos,
+    output reg [LIST_SIZE-1:0] split_hard,
+    output reg [LIST_SIZE*6-1:0] split_min_pos,
+    output [LIST_SIZE*`FSL_PE_COUNT-1:0] node_hard,
+    output [LIST_SIZE-1:0] node_parity,
+    output [LIST_SIZE*6-1:0] node_min_pos
+);
+
+  localparam L = LIST_SIZE;
+  localparam SLOT_W = $clog2(LIST_SIZE);
+  localparam N_LOG_MAX = $clog2(DEC_N_MAX);
+  localparam PE = `FSL_PE_COUNT;
+  localparam LLR_W = `FSL_LLR_W;
+  localparam VEC_W = PE * LLR_W;
+  localparam MAG_W = 8;
+  localparam REG_LLRS = 127;
+  localparam PEN_W = `FSL_PEN_W;
+  localparam SRAM_DEPTH = (DEC_N_MAX >= 256) ? DEC_N_MAX / 64 - 2 : 0;
+  localparam PTR_W = N_LOG_MAX * SLOT_W;
+  localparam GROUPS = 8;
+  localparam GROUP_W = 11;
+  localparam K_W = 7;
+
+  function automatic [MAG_W-1:0] mag_of;
+    input [LLR_W-1:0] value;
+    begin
+      mag_of = value[LLR_W-1] ? (~value + 1'b1) : value;
+    end
+  endfunction
+
+  // min-sum f, magnitude capped at the llr maximum
+  function automatic [LLR_W-1:0] f_op;
+    input [LLR_W-1:0] a;
+    input [LLR_W-1:0] b;
+    reg [MAG_W-1:0] mag_a;
+    reg [MAG_W-1:0] mag_b;
+    reg [MAG_W-1:0] low;
+    begin
+      mag_a = mag_of(a);
+      mag_b = mag_of(b);
+      low   = (mag_a < mag_b) ? mag_a : mag_b;
+      if (low > `FSL_LLR_MAX) low = `FSL_LLR_MAX;
+      f_op = (a[LLR_W-1] ^ b[LLR_W-1]) ? (~low + 1'b1) : low;
+    end
+  endfunction
+
+  function automatic [LLR_W-1:0] g_op;
+    input [LLR_W-1:0] a;
+    input [LLR_W-1:0] b;
+    input bit_u;
+    reg signed [LLR_W+1:0] wide_a;
+    reg signed [LLR_W+1:0] wide_b;
+    reg signed [LLR_W+1:0] sum;
+    begin
+      wide_a = {{2{a[LLR_W-1]}}, a};
+      wide_b = {{2{b[LLR_W-1]}}, b};
+      sum = bit_u ? (wide_b - wide_a) : (wide_b + wide_a);
+      if (sum > $signed(10'sd127)) g_op = 8'sd127;
+      else if (sum < $signed(-10'sd127)) g_op = -8'sd127;
+      else g_op = sum[LLR_W-1:0];
+    end
+  endfunction
+
+  // per-slot state
+  // packed, so that synthesis never takes the stage registers for a memory
+  reg [L*REG_LLRS*LLR_W-1:0] stage_llr;
+  reg [PTR_W-1:0] ptr_row[0:L-1];
+  reg [VEC_W-1:0] operand_upper[0:L-1];
+  reg [VEC_W-1:0] operand_lower[0:L-1];
+  reg [PE*MAG_W-1:0] node_mag[0:L-1];
+  reg [PE-1:0] node_h[0:L-1];
+  reg [MAG_W-1:0] node_min_abs_reg[0:L-1];
+  reg [5:0] node_min_pos_reg[0:L-1];
+  reg node_par_reg[0:L-1];
+  reg [SLOT_W-1:0] node_ptr[0:L-1];
+  reg parity_flag[0:L-1];
+  reg [GROUP_W-1:0] red_neg[0:L-1][0:GROUPS-1];
+  reg [GROUP_W-1:0] red_pos[0:L-1][0:GROUPS-1];
+  reg [8:0] red_min[0:L-1][0:GROUPS-1];
+  reg [2:0] red_idx[0:L-1][0:GROUPS-1];
+  reg [GROUPS-1:0] red_par[0:L-1];
+  reg [K_W-1:0] split_count_reg;
+  reg node_step1_reg;
+
+  wire [L*VEC_W-1:0] sram_rdata;
+
+  // stage view of each bank
+  reg [VEC_W-1:0] bank_view[0:L-1];
+
+  always @* begin : b_view
+    integer bank;
+    integer view_stage;
+    integer element;
+    for (bank = 0; bank < L; bank = bank + 1) begin
+      bank_view[bank] = {VEC_W{1'b0}};
+      for (view_stage = 0; view_stage <= `FSL_NODE_LOG_MAX; view_stage = view_stage + 1) begin
+        if ({28'd0, stage} == view_stage) begin
+          for (element = 0; element < (1 << view_stage); element = element + 1) begin
+            bank_view[bank][element*LLR_W+:LLR_W] =
+                stage_llr[(bank*REG_LLRS+(1<<view_stage)-1+element)*LLR_W+:LLR_W];
+          end
+        end
+      end
+    end
+  end
+
+  // read crossbar
+  reg [SLOT_W-1:0] cur_ptr  [0:L-1];
+  reg [ VEC_W-1:0] xbar_full[0:L-1];
+  reg [ VEC_W-1:0] xbar_sram[0:L-1];
+
+  always @* begin : b_xbar
+    integer slot;
+    for (slot = 0; slot < L; slot = slot + 1) begin
+      cur_ptr[slot] = {SLOT_W{1'b0}};
+      if ({28'd0, stage} < N_LOG_MAX) begin
+        cur_ptr[slot] = ptr_row[slot][stage*SLOT_W+:SLOT_W];
+      end
+      xbar_full[slot] = bank_view[cur_ptr[slot]];
+      xbar_sram[slot] = sram_rdata[cur_ptr[slot]*VEC_W+:VEC_W];
+    end
+  end
+
+  // node input: the channel for a root node, else the slot's stage
+  wire [3:0] half_log = stage - 1'b1;
+  wire [VEC_W-1:0] chan_node = (stage == 4'd0) ? ch_upper :
+      (ch_upper & ~({VEC_W{1'b1}} << (LLR_W << half_log))) | (ch_lower << (LLR_W << half_log));
+  wire node_from_chan = (stage == n_log);
+  wire [PE-1:0] node_valid = (stage >= 4'd6) ? {PE{1'b1}} : ~({PE{1'b1}} << (7'd1 << stage));
+
+  reg [VEC_W-1:0] node_in[0:L-1];
+
+  always @* begin : b_node_in
+    integer slot;
+    for (slot = 0; slot < L; slot = slot + 1) begin
+      node_in[slot] = node_from_chan ? chan_node : xbar_full[slot];
+    end
+  end
+
+  // node reductions, second half
+  reg [PEN_W-1:0] sum_neg[0:L-1];
+  reg [PEN_W-1:0] sum_pos[0:L-1];
+  reg [8:0] min_abs[0:L-1];
+  reg [5:0] min_pos[0:L-1];
+  reg parity[0:L-1];
+
+  always @* begin : b_reduce
+    integer slot;
+    integer group;
+    for (slot = 0; slot < L; slot = slot + 1) begin
+      sum_neg[slot] = {PEN_W{1'b0}};
+      sum_pos[slot] = {PEN_W{1'b0}};
+      min_abs[slot] = 9'h1ff;
+      min_pos[slot] = 6'd0;
+      parity[slot]  = ^red_par[slot];
+      for (group = 0; group < GROUPS; group = group + 1) begin
+        sum_neg[slot] = sum_neg[slot] + {{(PEN_W - GROUP_W) {1'b0}}, red_neg[slot][group]};
+        sum_pos[slot] = sum_pos[slot] + {{(PEN_W - GROUP_W) {1'b0}}, red_pos[slot][group]};
+        if (red_min[slot][group] < min_abs[slot]) begin
+          min_abs[slot] = red_min[slot][group];
+          min_pos[slot] = {group[2:0], red_idx[slot][group]};
+        end
+      end
+    end
+  end
+
+  // penalties of the current split
+  reg [MAG_W-1:0] pen_mag[0:L-1];
+  reg pen_h[0:L-1];
+  reg [5:0] pen_pos[0:L-1];
+  reg [5:0] pen_min_pos[0:L-1];
+  reg [PEN_W-1:0] pen_flip[0:L-1];
+  reg [PEN_W-1:0] pen_zero[0:L-1];
+  reg [PEN_W-1:0] pen_one[0:L-1];
+  reg [PEN_W-1:0] delta[0:L-1];
+
+  always @* begin : b_pen
+    integer slot;
+    reg [SLOT_W-1:0] src;
+    reg second;
+    for (slot = 0; slot < L; slot = slot + 1) begin
+      src = node_ptr[slot];
+      second = (op == `FSL_OP_SPC) && ({1'b0, split_count_reg} >= {2'b0, node_min_pos_reg[src]});
+      if (node_load) begin
+        pen_mag[slot] = mag_of(node_in[slot][LLR_W-1:0]);
+        pen_h[slot]   = node_in[slot][LLR_W-1];
+      end else if (second) begin
+        pen_mag[slot] = node_mag[src][MAG_W+:MAG_W];
+        pen_h[slot]   = node_h[src][1];
+      end else begin
+        pen_mag[slot] = node_mag[src][0+:MAG_W];
+        pen_h[slot]   = node_h[src][0];
+      end
+      pen_pos[slot] = node_load ? 6'd0 : split_count_reg[5:0] + {5'd0, second};
+      pen_min_pos[slot] = node_min_pos_reg[src];
+      pen_flip[slot] = {{(PEN_W - MAG_W) {1'b0}}, pen_mag[slot]};
+      if (op == `FSL_OP_SPC) begin
+        if (parity_flag[slot]) begin
+          pen_flip[slot] = pen_flip[slot] + {{(PEN_W - MAG_W) {1'b0}}, node_min_abs_reg[src]};
+        end else begin
+          pen_flip[slot] = pen_flip[slot] - {{(PEN_W - MAG_W) {1'b0}}, node_min_abs_reg[src]};
+        end
+      end
+      if (op == `FSL_OP_REP) begin
+        pen_zero[slot] = sum_neg[slot];
+        pen_one[slot]  = sum_pos[slot];
+      end else begin
+        pen_zero[slot] = pen_h[slot] ? pen_flip[slot] : {PEN_W{1'b0}};
+        pen_one[slot]  = pen_h[slot] ? {PEN_W{1'b0}} : pen_flip[slot];
+      end
+
+      case (op)
+        `FSL_OP_R0: delta[slot] = sum_neg[slot];
+        `FSL_OP_SPC:
+        delta[slot] = parity[slot] ? {{(PEN_W - 9) {1'b0}}, min_abs[slot]} : {PEN_W{1'b0}};
+        default: begin
+          delta[slot] = (pc_value[slot] != node_h[slot][0]) ?
+              {{(PEN_W - MAG_W) {1'b0}}, node_mag[slot][0+:MAG_W]} : {PEN_W{1'b0}};
+        end
+      endcase
+    end
+  end
+
+  // processing elements
+  reg [VEC_W-1:0] pe_out[0:L-1];
+
+  always @* begin : b_pe
+    integer slot;
+    integer element;
+    reg [LLR_W-1:0] in_a;
+    reg [LLR_W-1:0] in_b;
+    for (slot = 0; slot < L; slot = slot + 1) begin
+      for (element = 0; element < PE; element = element + 1) begin
+        in_a = fg_use_chan ? ch_upper[element*LLR_W+:LLR_W] :
+            operand_upper[slot][element*LLR_W+:LLR_W];
+        in_b = fg_use_chan ? ch_lower[element*LLR_W+:LLR_W] :
+            operand_lower[slot][element*LLR_W+:LLR_W];
+        if (op == `FSL_OP_G) begin
+          pe_out[slot][element*LLR_W+:LLR_W] = g_op(in_a, in_b, beta[slot*PE+element]);
+        end else begin
+          pe_out[slot][element*LLR_W+:LLR_W] = f_op(in_a, in_b);
+        end
+      end
+    end
+  end
+
+  // operands, stage registers and results
+  wire dest_reg = (stage <= 4'd7);
+  wire [VEC_W-1:0] upper_mask = ~({VEC_W{1'b1}} << (LLR_W << half_log));
+
+  always @(posedge clk) begin : b_stage_write
+    integer slot;
+    integer element;
+    integer write_stage;
+    for (slot = 0; slot < L; slot = slot + 1) begin
+      if (fg_load_reg) begin
+        operand_upper[slot] <= xbar_full[slot] & upper_mask;
+        operand_lower[slot] <= (xbar_full[slot] >> (LLR_W << half_log)) & upper_mask;
+      end else if (fg_load_upper) begin
+        operand_upper[slot] <= xbar_sram[slot];
+      end else if (fg_load_lower) begin
+        operand_lower[slot] <= xbar_sram[slot];
+      end
+
+      if (fg_compute && dest_reg) begin
+        for (write_stage = 0; write_stage <= `FSL_NODE_LOG_MAX; write_stage = write_stage + 1) begin
+          if ({28'd0, stage} == write_stage + 1) begin
+            for (element = 0; element < (1 << write_stage); element = element + 1) begin
+              stage_llr[(slot*REG_LLRS+(1<<write_stage)-1+element)*LLR_W+:LLR_W] <=
+                  pe_out[slot][element*LLR_W+:LLR_W];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // per-path stage banks for stages of 128 llrs and more
+  genvar path;
+  generate
+    if (SRAM_DEPTH > 0) begin : g_banks
+      for (path = 0; path < L; path = path + 1) begin : g_bank
+        reg [VEC_W-1:0] result;
+
+        always @(posedge clk) begin
+          if (fg_compute && !dest_reg) begin
+            result <= pe_out[path];
+          end
+        end
+
+        fsl_ram_sp #(
+            .WIDTH(VEC_W),
+            .DEPTH(SRAM_DEPTH)
+        ) u_bank (
+            .clk(clk),
+            .ce(sram_ce),
+            .we(sram_we),
+            .addr(sram_addr[$clog2(SRAM_DEPTH)-1:0]),
+            .wdata(result),
+            .rdata(sram_rdata[path*VEC_W+:VEC_W])
+        );
+      end
+    end else begin : g_no_banks
+      wire unused_sram = sram_ce ^ sram_we ^ (^sram_addr);
+
+      assign sram_rdata = {L * VEC_W{1'b0}};
+    end
+  endgenerate
+
+  // node registers and first-level reductions
+  always @(posedge clk) begin : b_node
+    integer slot;
+    integer group;
+    integer element;
+    reg [MAG_W-1:0] in_mag;
+    reg in_h;
+    reg [GROUP_W-1:0] acc_neg;
+    reg [GROUP_W-1:0] acc_pos;
+    reg [8:0] acc_min;
+    reg [2:0] acc_idx;
+    reg acc_par;
+    for (slot = 0; slot < L; slot = slot + 1) begin
+      if (node_load) begin
+        for (group = 0; group < GROUPS; group = group + 1) begin
+          acc_neg = {GROUP_W{1'b0}};
+          acc_pos = {GROUP_W{1'b0}};
+          acc_min = 9'h1ff;
+          acc_idx = 3'd0;
+          acc_par = 1'b0;
+          for (element = group * 8; element < group * 8 + 8; element = element + 1) begin
+            in_mag = mag_of(node_in[slot][element*LLR_W+:LLR_W]);
+            in_h   = node_in[slot][element*LLR_W+LLR_W-1];
+            if (node_valid[element]) begin
+              if (in_h) acc_neg = acc_neg + {{(GROUP_W - MAG_W) {1'b0}}, in_mag};
+              else acc_pos = acc_pos + {{(GROUP_W - MAG_W) {1'b0}}, in_mag};
+              acc_par = acc_par ^ in_h;
+              if ({1'b0, in_mag} < acc_min) begin
+                acc_min = {1'b0, in_mag};
+                acc_idx = element[2:0];
+              end
+            end
+          end
+          red_neg[slot][group] <= acc_neg;
+          red_pos[slot][group] <= acc_pos;
+          red_min[slot][group] <= acc_min;
+          red_idx[slot][group] <= acc_idx;
+          red_par[slot][group] <= acc_par;
+        end
+        for (element = 0; element < PE; element = element + 1) begin
+          node_mag[slot][element*MAG_W+:MAG_W] <= mag_of(node_in[slot][element*LLR_W+:LLR_W]);
+          node_h[slot][element] <= node_in[slot][element*LLR_W+LLR_W-1];
+        end
+      end else if (sel_valid && ((op == `FSL_OP_R1) || (op == `FSL_OP_SPC))) begin
+        node_mag[slot] <= node_mag[slot] >> MAG_W;
+        node_h[slot]   <= node_h[slot] >> 1;
+      end
+
+      if (node_step1_reg) begin
+        node_min_abs_reg[slot] <= min_abs[slot][MAG_W-1:0];
+        node_min_pos_reg[slot] <= min_pos[slot];
+        node_par_reg[slot] <= parity[slot];
+      end
+    end
+  end
+
+  // control state: pointer tables, node pointers, split counter
+  reg [PTR_W-1:0] ptr_identity[0:L-1];
+
+  always @* begin : b_identity
+    integer slot;
+    integer part;
+    for (slot = 0; slot < L; slot = slot + 1) begin
+      for (part = 0; part < N_LOG_MAX; part = part + 1) begin
+        ptr_identity[slot][part*SLOT_W+:SLOT_W] = slot[SLOT_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin : b_control
+    integer slot;
+    reg [SLOT_W-1:0] parent;
+    if (rst) begin
+      for (slot = 0; slot < L; slot = slot + 1) begin
+        ptr_row[slot] <= ptr_identity[slot];
+        node_ptr[slot] <= slot[SLOT_W-1:0];
+        parity_flag[slot] <= 1'b0;
+      end
+      split_count_reg <= {K_W{1'b0}};
+      node_step1_reg <= 1'b0;
+      split_valid <= 1'b0;
+      upd_valid <= 1'b0;
+    end else begin
+      node_step1_reg <= node_load;
+      split_valid <= pen_issue;
+      upd_valid <= upd_issue;
+
+      if (node_load) begin
+        split_count_reg <= {K_W{1'b0}};
+      end else if (sel_valid) begin
+        split_count_reg <= split_count_reg + 1'b1;
+      end
+
+      for (slot = 0; slot < L; slot = slot + 1) begin
+        parent = sel_parent[slot*SLOT_W+:SLOT_W];
+        if (dec_init) begin
+          ptr_row[slot] <= ptr_identity[slot];
+        end else if (sel_valid) begin
+          ptr_row[slot] <= ptr_row[parent];
+        end else if (fg_done && (stage != 4'd0)) begin
+          ptr_row[slot][{28'd0, stage-4'd1}*SLOT_W+:SLOT_W] <= slot[SLOT_W-1:0];
+        end
+
+        if (node_load || dec_init) begin
+          node_ptr[slot] <= slot[SLOT_W-1:0];
+        end else if (sel_valid) begin
+          node_ptr[slot] <= node_ptr[parent];
+        end
+
+        if (x_init_node) begin
+          parity_flag[slot] <= !node_par_reg[slot];
+        end else if (sel_valid) begin
+          parity_flag[slot] <= parity_flag[parent] ^ (sel_branch[slot] != split_hard[parent]);
+        end
+      end
+    end
+  end
+
+  // split and update outputs
+  always @(posedge clk) begin : b_outputs
+    integer slot;
+    for (slot = 0; slot < L; slot = slot + 1) begin
+      if (pen_issue) begin
+        split_pen0[slot*PEN_W+:PEN_W] <= pen_zero[slot];
+        split_pen1[slot*PEN_W+:PEN_W] <= pen_one[slot];
+        split_pos[slot*6+:6] <= pen_pos[slot];
+        split_hard[slot] <= pen_h[slot];
+        split_min_pos[slot*6+:6] <= pen_min_pos[slot];
+      end
+      if (upd_issue) begin
+        upd_delta[slot*PEN_W+:PEN_W] <= delta[slot];
+      end
+    end
+  end
+
+  genvar out_slot;
+  generate
+    for (out_slot = 0; out_slot < L; out_slot = out_slot + 1) begin : g_node_out
+      assign node_hard[out_slot*PE+:PE] = node_h[out_slot];
+      assign node_parity[out_slot] = node_par_reg[out_slot];
+      assign node_min_pos[out_slot*6+:6] = node_min_pos_reg[out_slot];
+    end
+  endgenerate
+
+endmodule
