@@ -48,6 +48,8 @@ module fsl_crc_out #(
   integer m;
   integer r;
   integer t;
+  integer h;
+  integer q;
 
   wire is_dci = (mode == `FSL_MODE_DCI);
   wire is_raw = (mode == `FSL_MODE_RAW);
@@ -150,21 +152,19 @@ module fsl_crc_out #(
         winner_metric = winner_metric | metric[l*PM_W+:PM_W];
       end
     end
-    winner_index = lowest_index(is_dci ? winner_match : {RNTIS{1'b0}});
   end
 
-  function [IDX_W-1:0] lowest_index;
-    input [RNTIS-1:0] hits;
-    integer h;
-    begin
-      lowest_index = {IDX_W{1'b0}};
-      for (h = RNTIS - 1; h >= 0; h = h - 1) begin
-        if (hits[h]) begin
-          lowest_index = h[IDX_W-1:0];
-        end
+  // lowest matching rnti of the winner
+  wire [RNTIS-1:0] winner_hits = is_dci ? winner_match : {RNTIS{1'b0}};
+
+  always @* begin
+    winner_index = {IDX_W{1'b0}};
+    for (h = RNTIS - 1; h >= 0; h = h - 1) begin
+      if (winner_hits[h]) begin
+        winner_index = h[IDX_W-1:0];
       end
     end
-  endfunction
+  end
 
   reg [LIST_SIZE-1:0] winner_reg;
   reg found_reg;
@@ -268,6 +268,7 @@ module fsl_crc_out #(
 
   // recheck against the decision
   reg [RNTIS-1:0] recheck_match;
+  reg [IDX_W-1:0] recheck_index;
   reg recheck_agree;
 
   always @* begin
@@ -276,8 +277,14 @@ module fsl_crc_out #(
           && (remainder_reg[MASK_FIRST-1:0] == {MASK_FIRST{1'b0}})
           && (remainder_reg[MASK_FIRST+:RNTI_W] == rnti_reversed[r*RNTI_W+:RNTI_W]);
     end
+    recheck_index = {IDX_W{1'b0}};
+    for (q = RNTIS - 1; q >= 0; q = q - 1) begin
+      if (recheck_match[q]) begin
+        recheck_index = q[IDX_W-1:0];
+      end
+    end
     if (is_dci) begin
-      recheck_agree = (|recheck_match) && (lowest_index(recheck_match) == index_reg);
+      recheck_agree = (|recheck_match) && (recheck_index == index_reg);
     end else begin
       recheck_agree = (remainder_reg == {CRC_W{1'b0}});
     end
