@@ -1,0 +1,214 @@
+module fsl_dma_chk (
+    input logic clk,
+    input logic rst,
+    input logic [63:0] m_axi_araddr,
+    input logic [7:0] m_axi_arlen,
+    input logic m_axi_arvalid,
+    input logic m_axi_arready,
+    input logic [1:0] m_axi_rresp,
+    input logic m_axi_rlast,
+    input logic m_axi_rvalid,
+    input logic m_axi_rready,
+    input logic [63:0] m_axi_awaddr,
+    input logic [7:0] m_axi_awlen,
+    input logic m_axi_awvalid,
+    input logic m_axi_awready,
+    input logic [127:0] m_axi_wdata,
+    input logic m_axi_wlast,
+    input logic m_axi_wvalid,
+    input logic m_axi_wready,
+    input logic m_axi_bvalid,
+    input logic m_axi_bready,
+    input logic dec_reserve,
+    input logic enc_reserve,
+    input logic dec_can_reserve,
+    input logic enc_can_reserve,
+    input logic dec_cons_advance,
+    input logic dec_desc_valid,
+    input logic enc_cons_advance,
+    input logic enc_desc_valid,
+    input logic dec_rec_valid,
+    input logic [511:0] dec_rec_data
+);
+
+  localparam int READS = 8;
+  localparam int WRITES = 4;
+
+  // nothing valid and nothing accepted in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) rst |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid
+      && !m_axi_rready && !m_axi_bready);
+
+  a_always_ready :
+  assert property (@(posedge clk) !rst |-> m_axi_rready && m_axi_bready);
+
+  // request channels hold until taken
+  a_read_address_held :
+  assert property (@(posedge clk) disable iff (rst) m_axi_arvalid && !m_axi_arready
+      |=> m_axi_arvalid && $stable(
+      m_axi_araddr
+  ));
+
+  a_write_address_held :
+  assert property (@(posedge clk) disable iff (rst) m_axi_awvalid && !m_axi_awready
+      |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ));
+
+  a_write_data_held :
+  assert property (@(posedge clk) disable iff (rst) m_axi_wvalid && !m_axi_wready
+      |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wlast
+  ));
+
+  // 64-byte bursts at 64-byte aligned addresses never cross 4 KB
+  a_read_aligned :
+  assert property (@(posedge clk) disable iff (rst) m_axi_arvalid
+      |-> m_axi_araddr[5:0] == 6'd0 && m_axi_arlen == 8'd3);
+
+  a_write_aligned :
+  assert property (@(posedge clk) disable iff (rst) m_axi_awvalid
+      |-> m_axi_awaddr[5:0] == 6'd0 && m_axi_awlen == 8'd3);
+
+  // credits are held before a read is issued
+  a_reserve_with_credit :
+  assert property (@(posedge clk) disable iff (rst)
+      (!dec_reserve || dec_can_reserve) && (!enc_reserve || enc_can_reserve));
+
+  a_delivery_advances :
+  assert property (@(posedge clk) disable iff (rst)
+      dec_desc_valid == dec_cons_advance && enc_desc_valid == enc_cons_advance);
+
+  // outstanding counts, read beats and write bursts
+  int reads_open;
+  int read_beat;
+  int writes_open;
+  int write_addresses;
+  int write_bursts;
+  int write_beat;
+  int descriptors_open;
+  logic [127:0] expected_beats[$];
+
+  wire read_address = m_axi_arvalid && m_axi_arready;
+  wire read_data = m_axi_rvalid && m_axi_rready && reads_open != 0;
+  wire write_address = m_axi_awvalid && m_axi_awready;
+  wire write_data = m_axi_wvalid && m_axi_wready;
+  wire write_response = m_axi_bvalid && m_axi_bready && writes_open != 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reads_open <= 0;
+      read_beat <= 0;
+      writes_open <= 0;
+      write_addresses <= 0;
+      write_bursts <= 0;
+      write_beat <= 0;
+      descriptors_open <= 0;
+      expected_beats.delete();
+    end else begin
+      reads_open <= reads_open + int'(read_address) - int'(read_data && read_beat == 3);
+      if (read_data) read_beat <= (read_beat + 1) % 4;
+      writes_open <= writes_open + int'(write_address) - int'(write_response);
+      write_addresses <= write_addresses + int'(write_address);
+      if (write_data) begin
+        write_beat <= (write_beat + 1) % 4;
+        if (write_beat == 3) write_bursts <= write_bursts + 1;
+      end
+      descriptors_open <= descriptors_open + int'(dec_reserve) + int'(enc_reserve)
+          - int'(dec_desc_valid) - int'(enc_desc_valid);
+
+      // records leave in the order they arrived, zero bytes included
+      if (dec_rec_valid) begin
+        expected_beats.push_back(dec_rec_data[127:0]);
+        expected_beats.push_back({32'd0, dec_rec_data[223:128]});
+        expected_beats.push_back(dec_rec_data[383:256]);
+        expected_beats.push_back({64'd0, dec_rec_data[447:384]});
+      end
+      if (write_data) begin
+        a_record_beat_expected :
+        assert (expected_beats.size() != 0)
+        else $error("fsl_dma writes a record beat that no record asked for");
+        if (expected_beats.size() != 0) begin
+          a_record_in_order :
+          assert (m_axi_wdata == expected_beats[0])
+          else $error("fsl_dma record beat %h, expected %h", m_axi_wdata, expected_beats[0]);
+          void'(expected_beats.pop_front());
+        end
+      end
+    end
+  end
+
+  a_reads_bound :
+  assert property (@(posedge clk) disable iff (rst) reads_open <= READS);
+
+  a_read_last :
+  assert property (@(posedge clk) disable iff (rst) read_data |-> m_axi_rlast == (read_beat == 3));
+
+  a_writes_bound :
+  assert property (@(posedge clk) disable iff (rst) writes_open <= WRITES);
+
+  a_data_after_address :
+  assert property (@(posedge clk) disable iff (rst) m_axi_wvalid |-> write_addresses > write_bursts);
+
+  a_write_last :
+  assert property (@(posedge clk) disable iff (rst) m_axi_wvalid |-> m_axi_wlast == (write_beat == 3));
+
+  a_deliveries_bound :
+  assert property (@(posedge clk) disable iff (rst) descriptors_open >= 0);
+
+endmodule
+
+module fsl_dma_record_chk (
+    input logic clk,
+    input logic rst,
+    input logic rec_valid,
+    input logic queue_ready
+);
+
+  // the result credits keep the queue from filling
+  a_queue_never_full :
+  assert property (@(posedge clk) disable iff (rst) rec_valid |-> queue_ready);
+
+endmodule
+
+bind fsl_dma fsl_dma_chk u_fsl_dma_chk (
+    .clk(clk),
+    .rst(rst),
+    .m_axi_araddr(m_axi_araddr),
+    .m_axi_arlen(m_axi_arlen),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rresp(m_axi_rresp),
+    .m_axi_rlast(m_axi_rlast),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_rready(m_axi_rready),
+    .m_axi_awaddr(m_axi_awaddr),
+    .m_axi_awlen(m_axi_awlen),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wdata(m_axi_wdata),
+    .m_axi_wlast(m_axi_wlast),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready),
+    .dec_reserve(dec_reserve),
+    .enc_reserve(enc_reserve),
+    .dec_can_reserve(dec_can_reserve),
+    .enc_can_reserve(enc_can_reserve),
+    .dec_cons_advance(dec_cons_advance),
+    .dec_desc_valid(dec_desc_valid),
+    .enc_cons_advance(enc_cons_advance),
+    .enc_desc_valid(enc_desc_valid),
+    .dec_rec_valid(dec_rec_valid),
+    .dec_rec_data(dec_rec_data)
+);
+
+bind fsl_dma_record fsl_dma_record_chk u_fsl_dma_record_chk (
+    .clk(clk),
+    .rst(rst),
+    .rec_valid(rec_valid),
+    .queue_ready(queue_ready)
+);

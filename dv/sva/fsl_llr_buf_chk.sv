@@ -1,0 +1,128 @@
+module fsl_llr_buf_chk #(
+    parameter BEAT_W = 10
+) (
+    input logic clk,
+    input logic rst,
+    input logic [95:0] s_axis_llr_tdata,
+    input logic [15:0] s_axis_llr_tuser,
+    input logic s_axis_llr_tlast,
+    input logic s_axis_llr_tvalid,
+    input logic s_axis_llr_tready,
+    input logic llr_rd_en,
+    input logic llr_rd_buffer,
+    input logic store_write,
+    input logic store_write_buffer,
+    input logic [1:0] held_reg,
+    input logic [1:0] draining_reg,
+    input logic [1:0] complete_reg,
+    input logic [1:0] bad_reg,
+    input logic [15:0] seq0,
+    input logic [15:0] seq1,
+    input logic [BEAT_W:0] length0,
+    input logic [BEAT_W:0] length1,
+    input logic in_occasion_reg,
+    input logic [15:0] occ_watermark,
+    input logic occ_watermark_valid,
+    input logic [31:0] occ_drops,
+    input logic llr_overflow
+);
+
+  localparam int BEATS = 1 << BEAT_W;
+
+  // stream handshake
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) rst |-> !s_axis_llr_tready);
+
+  a_ready_through_occasion :
+  assert property (@(posedge clk) disable iff (rst) in_occasion_reg |-> s_axis_llr_tready);
+
+  a_ready_between_occasions :
+  assert property (@(posedge clk) disable iff (rst) !in_occasion_reg
+      |-> s_axis_llr_tready == ((held_reg | draining_reg) != 2'b11));
+
+  a_master_beat_held :
+  assert property (@(posedge clk) disable iff (rst) s_axis_llr_tvalid && !s_axis_llr_tready
+      |=> s_axis_llr_tvalid && $stable(
+      s_axis_llr_tdata
+  ) && $stable(
+      s_axis_llr_tuser
+  ) && $stable(
+      s_axis_llr_tlast
+  ));
+
+  // buffer states
+  a_held_or_draining :
+  assert property (@(posedge clk) disable iff (rst) (held_reg & draining_reg) == 2'b00);
+
+  a_draining_only_while_arriving :
+  assert property (@(posedge clk) disable iff (rst) draining_reg != 2'b00 |-> in_occasion_reg);
+
+  a_complete_only_held :
+  assert property (@(posedge clk) disable iff (rst) (complete_reg & ~held_reg) == 2'b00);
+
+  a_bad_only_held :
+  assert property (@(posedge clk) disable iff (rst) (bad_reg & ~held_reg) == 2'b00);
+
+  a_sequence_unique :
+  assert property (@(posedge clk) disable iff (rst) held_reg == 2'b11 |-> seq0 != seq1);
+
+  a_length_bound :
+  assert property (@(posedge clk) disable iff (rst)
+      int'(length0) <= BEATS && int'(length1) <= BEATS);
+
+  a_overflow_marks_bad :
+  assert property (@(posedge clk) disable iff (rst) llr_overflow |-> bad_reg != 2'b00);
+
+  // the read port and the stream never meet in one buffer
+  a_read_write_apart :
+  assert property (@(posedge clk) disable iff (rst)
+      !(llr_rd_en && store_write && (llr_rd_buffer == store_write_buffer)));
+
+  a_read_from_complete :
+  assert property (@(posedge clk) disable iff (rst) llr_rd_en
+      |-> (llr_rd_buffer ? complete_reg[1] : complete_reg[0]));
+
+  // the watermark only moves forward, and drops count one at a time
+  a_watermark_forward :
+  assert property (@(posedge clk) disable iff (rst) occ_watermark_valid
+      |=> occ_watermark_valid && (occ_watermark == $past(
+      occ_watermark
+  ) || 16'($past(
+      occ_watermark
+  ) - occ_watermark) >= 16'h8000));
+
+  a_drops_step :
+  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> 32'(occ_drops - $past(
+      occ_drops
+  )) <= 32'd1);
+
+endmodule
+
+bind fsl_llr_buf fsl_llr_buf_chk #(
+    .BEAT_W(BEAT_W)
+) u_fsl_llr_buf_chk (
+    .clk(clk),
+    .rst(rst),
+    .s_axis_llr_tdata(s_axis_llr_tdata),
+    .s_axis_llr_tuser(s_axis_llr_tuser),
+    .s_axis_llr_tlast(s_axis_llr_tlast),
+    .s_axis_llr_tvalid(s_axis_llr_tvalid),
+    .s_axis_llr_tready(s_axis_llr_tready),
+    .llr_rd_en(llr_rd_en),
+    .llr_rd_buffer(llr_rd_buffer),
+    .store_write(store_first || next_write),
+    .store_write_buffer(first_beat ? arrival_buffer : target_reg),
+    .held_reg(held_reg),
+    .draining_reg(draining_reg),
+    .complete_reg(complete_reg),
+    .bad_reg(bad_reg),
+    .seq0(seq_reg[15:0]),
+    .seq1(seq_reg[31:16]),
+    .length0(length_reg[BEAT_W:0]),
+    .length1(length_reg[2*BEAT_W+1:BEAT_W+1]),
+    .in_occasion_reg(in_occasion_reg),
+    .occ_watermark(occ_watermark),
+    .occ_watermark_valid(occ_watermark_valid),
+    .occ_drops(occ_drops),
+    .llr_overflow(llr_overflow)
+);

@@ -1,0 +1,43 @@
+RATERCV_DIR   := $(BUILD)/ratercv
+RATERCV_RTL   := rtl/fsl_defs.vh rtl/common/fsl_ram_1r1w.v rtl/job/fsl_ratercv_gold_table.v \
+                 rtl/job/fsl_ratercv_gold.v rtl/job/fsl_ratercv_pack.v rtl/job/fsl_ratercv_read.v \
+                 rtl/job/fsl_ratercv_bundle.v \
+                 rtl/job/fsl_ratercv_deil.v rtl/job/fsl_ratercv.v
+RATERCV_TB    := dv/sva/fsl_ratercv_chk.sv dv/tb/tb_ratercv.sv
+RATERCV_MODEL := dv/tb/tb_ratercv_expect.py $(wildcard dv/model/fslmodel/*.py)
+# build name, DEC_N_MAX, ENGINES, vector seed
+RATERCV_RUNS  := ue:512:2:2026 gnb:1024:1:1024
+
+.PHONY: test-ratercv
+
+# every flop starts from a random value, seeded per run
+$(RATERCV_DIR)/%/Vtb_ratercv: $(RATERCV_RTL) $(RATERCV_TB)
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary --quiet-build -j 2 --assert --x-assign unique --x-initial unique \
+	  -Wall -Wno-fatal --top-module tb_ratercv -Mdir $(@D) \
+	  -GDEC_N_MAX=$(word 2,$(subst :, ,$(filter $*:%,$(RATERCV_RUNS)))) \
+	  -GENGINES=$(word 3,$(subst :, ,$(filter $*:%,$(RATERCV_RUNS)))) \
+	  +incdir+rtl $(filter %.v,$(RATERCV_RTL)) $(RATERCV_TB) > $(@D)/build.log 2>&1 \
+	  || (cat $(@D)/build.log; exit 1)
+
+# expected channel buffers come from the reference model
+$(RATERCV_DIR)/%/cases.txt: $(RATERCV_MODEL)
+	@mkdir -p $(@D)
+	$(PYTHON) dv/tb/tb_ratercv_expect.py --count 400 --out $@ \
+	  --n-max $(word 2,$(subst :, ,$(filter $*:%,$(RATERCV_RUNS)))) \
+	  --engines $(word 3,$(subst :, ,$(filter $*:%,$(RATERCV_RUNS)))) \
+	  --seed $(word 4,$(subst :, ,$(filter $*:%,$(RATERCV_RUNS))))
+
+test-ratercv: $(foreach run,$(RATERCV_RUNS),$(RATERCV_DIR)/$(firstword $(subst :, ,$(run)))/Vtb_ratercv \
+              $(RATERCV_DIR)/$(firstword $(subst :, ,$(run)))/cases.txt)
+	@for build in $(foreach run,$(RATERCV_RUNS),$(firstword $(subst :, ,$(run)))); do \
+	  log=$(RATERCV_DIR)/$$build/run.log; \
+	  $(RATERCV_DIR)/$$build/Vtb_ratercv +cases=$(RATERCV_DIR)/$$build/cases.txt +seed=1 \
+	    +verilator+seed+1 +verilator+rand+reset+2 </dev/null >$$log 2>&1; \
+	  status=$$?; grep -E '^(PASS|FAIL)' $$log | head -20; \
+	  if [ $$status -ne 0 ] || ! grep -q '^PASS tb_ratercv' $$log; then \
+	    echo "test-ratercv $$build FAIL"; exit 1; \
+	  fi; \
+	done; echo "test-ratercv PASS"
+
+TEST_TARGETS += test-ratercv

@@ -1,0 +1,131 @@
+`include "fsl_defs.vh"
+
+module fsl_sched_record #(
+    parameter ENGINES = 2
+) (
+    input clk,
+    input rst,
+
+    // sources in ring order: refusal first, then engines by index
+    input [ENGINES:0] src_valid,
+    input [(ENGINES+1)*`FSL_STATUS_W-1:0] src_status,
+    input [ENGINES:0] src_crc_ok,
+    input [(ENGINES+1)*`FSL_RNTI_IDX_W-1:0] src_rnti_index,
+    input [(ENGINES+1)*2-1:0] src_engine,
+    input [(ENGINES+1)*16-1:0] src_tag,
+    input [(ENGINES+1)*`FSL_PM_W-1:0] src_metric,
+    input [(ENGINES+1)*32-1:0] src_tick_slot,
+    input [(ENGINES+1)*32-1:0] src_predicted,
+    input [(ENGINES+1)*32-1:0] src_observed,
+    input [(ENGINES+1)*32-1:0] src_done_slot,
+    input [(ENGINES+1)*`FSL_A_MAX-1:0] src_payload,
+
+    output reg rec_valid,
+    output reg [511:0] rec_data
+);
+
+  localparam SOURCES = ENGINES + 1;
+  localparam DEPTH = 4;
+  localparam PTR_W = 2;
+  localparam FIELDS_W = `FSL_STATUS_W + 1 + `FSL_RNTI_IDX_W + 2 + 16 + `FSL_PM_W + 32 * 4 + `FSL_A_MAX;
+
+  reg [FIELDS_W-1:0] slot_reg[0:DEPTH-1];
+  reg [PTR_W:0] write_ptr_reg;
+  reg [PTR_W:0] read_ptr_reg;
+  reg [PTR_W-1:0] place[0:SOURCES-1];
+  reg [FIELDS_W-1:0] fields[0:SOURCES-1];
+  integer s;
+
+  wire [PTR_W:0] held = write_ptr_reg - read_ptr_reg;
+
+  always @(*) begin
+    for (s = 0; s < SOURCES; s = s + 1) begin
+      fields[s] = {
+        src_status[`FSL_STATUS_W*s+:`FSL_STATUS_W],
+        src_crc_ok[s],
+        src_rnti_index[`FSL_RNTI_IDX_W*s+:`FSL_RNTI_IDX_W],
+        src_engine[2*s+:2],
+        src_tag[16*s+:16],
+        src_metric[`FSL_PM_W*s+:`FSL_PM_W],
+        src_tick_slot[32*s+:32],
+        src_predicted[32*s+:32],
+        src_observed[32*s+:32],
+        src_done_slot[32*s+:32],
+        src_payload[`FSL_A_MAX*s+:`FSL_A_MAX]
+      };
+    end
+  end
+
+  // several records of one cycle enter in source order
+  reg [PTR_W:0] arrivals;
+
+  always @(*) begin
+    arrivals = {(PTR_W + 1) {1'b0}};
+    for (s = 0; s < SOURCES; s = s + 1) begin
+      place[s] = write_ptr_reg[PTR_W-1:0] + arrivals[PTR_W-1:0];
+      arrivals = arrivals + {{PTR_W{1'b0}}, src_valid[s]};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (s = 0; s < SOURCES; s = s + 1) begin
+      if (src_valid[s]) begin
+        slot_reg[place[s]] <= fields[s];
+      end
+    end
+  end
+
+  // record image, byte j at [8j +: 8]
+  wire [FIELDS_W-1:0] head = slot_reg[read_ptr_reg[PTR_W-1:0]];
+  wire [`FSL_STATUS_W-1:0] head_status;
+  wire head_crc_ok;
+  wire [`FSL_RNTI_IDX_W-1:0] head_rnti_index;
+  wire [1:0] head_engine;
+  wire [15:0] head_tag;
+  wire [`FSL_PM_W-1:0] head_metric;
+  wire [31:0] head_tick_slot;
+  wire [31:0] head_predicted;
+  wire [31:0] head_observed;
+  wire [31:0] head_done_slot;
+  wire [`FSL_A_MAX-1:0] head_payload;
+
+  assign {head_status, head_crc_ok, head_rnti_index, head_engine, head_tag, head_metric,
+          head_tick_slot, head_predicted, head_observed, head_done_slot, head_payload} = head;
+
+  wire [511:0] image = {
+    64'd0,
+    head_payload,
+    32'd0,
+    32'd0,
+    head_done_slot,
+    head_observed,
+    head_predicted,
+    head_tick_slot,
+    20'd0,
+    head_metric,
+    head_tag,
+    6'd0,
+    head_engine,
+    head_rnti_index,
+    head_crc_ok,
+    1'b0,
+    head_status
+  };
+
+  always @(posedge clk) begin
+    if (rst) begin
+      write_ptr_reg <= {(PTR_W + 1) {1'b0}};
+      read_ptr_reg <= {(PTR_W + 1) {1'b0}};
+      rec_valid <= 1'b0;
+      rec_data <= 512'd0;
+    end else begin
+      write_ptr_reg <= write_ptr_reg + arrivals;
+      rec_valid <= (held != {(PTR_W + 1) {1'b0}});
+      if (held != {(PTR_W + 1) {1'b0}}) begin
+        read_ptr_reg <= read_ptr_reg + 1'b1;
+        rec_data <= image;
+      end
+    end
+  end
+
+endmodule
