@@ -1,0 +1,951 @@
+"""Job-level transaction model of the decode path, from the interface specification.
+
+Descriptors and records are the 64-byte formats seen in memory.  The time
+model places every decode job the way the scheduler must: the start tick from
+the held strobe, one decision per pop at the C_ADM cadence, the engine with
+the earliest done, DEADLINE and LATE refusals, and the free-times kept as a
+busy flag plus a stamp in CYCLE_W-bit serial arithmetic.  The occasion model
+follows the storing, drop and watermark release rules, and the decode itself
+runs rate recovery and the fixed-point list decoder of scl.py.
+
+Cycle values passed in and out are true (unwrapped) cycle counts since the
+end of reset.  The admission arithmetic itself runs modulo 2^CYCLE_W on
+flagged stamps and is lifted back to true time, so a fault of the flag rule
+shows up as a different answer.
+"""
+
+import struct
+from dataclasses import dataclass, field
+from typing import Dict, List, Optional, Sequence, Tuple
+
+from . import encoder
+from . import nr
+from . import ratematch
+from . import schedule as sch
+from . import scl
+
+C_ADM = 4
+D_ADM = 4
+OCC_BUFFERS = 2
+OCC_BUFFER_LLRS = 16384
+LLRS_PER_BEAT = 16
+LLRS_PER_REG = 18
+LLRS_PER_CCE = 108
+REGS_PER_CCE = 6
+BUDGET_MAX = (1 << 30) - 1
+SEQ_BITS = 16
+SLOT_BITS = 32
+SHIFT_MAX = 274
+
+T_CONS_FIXED = 151
+T_CONS_LEAVES_PER_CYCLE = 8
+T_CRC_FIXED = 26
+
+DESC_BYTES = 64
+RECORD_BYTES = 64
+PAYLOAD_BITS = 192
+
+OPCODE_DECODE = 0x01
+OPCODE_ENCODE = 0x02
+
+FOUND = 0
+NOT_FOUND = 1
+DEADLINE = 2
+LATE = 3
+BAD_DESCRIPTOR = 4
+UNSUPPORTED = 5
+INPUT_MISSING = 6
+INPUT_ERROR = 7
+DONE = 8
+BUS_ERROR = 9
+
+STATUS_NAMES = {
+    FOUND: "FOUND", NOT_FOUND: "NOT_FOUND", DEADLINE: "DEADLINE", LATE: "LATE",
+    BAD_DESCRIPTOR: "BAD_DESCRIPTOR", UNSUPPORTED: "UNSUPPORTED",
+    INPUT_MISSING: "INPUT_MISSING", INPUT_ERROR: "INPUT_ERROR", DONE: "DONE",
+    BUS_ERROR: "BUS_ERROR",
+}
+
+# record sources on one cycle enter the ring in this order
+RANK_REFUSAL = 0
+RANK_ENGINE = 1
+RANK_ENCODER = 16
+
+SIZE_CODES = {0: 2, 1: 3, 2: 6}
+
+
+def _field(value, bits, name):
+    value = int(value)
+    if not 0 <= value < (1 << bits):
+        raise ValueError(f"{name} = {value} does not fit in {bits} bits")
+    return value
+
+
+def words_to_bytes(words):
+    return struct.pack("<16I", *words)
+
+
+def bytes_to_words(data):
+    if len(data) != 64:
+        raise ValueError(f"a descriptor or record is 64 bytes, got {len(data)}")
+    return list(struct.unpack("<16I", data))
+
+
+# descriptors and records
+
+@dataclass
+class DecodeDescriptor:
+    mode: int = 0
+    a: int = 0
+    e: int = 0
+    start: int = 0
+    budget: int = 0
+    occasion: int = 0
+    tag: int = 0
+    opcode: int = OPCODE_DECODE
+    last_of_occasion: bool = False
+    descramble: bool = False
+    pdcch: bool = False
+    rnti_count: int = 0
+    rntis: Tuple[int, int, int, int] = (0, 0, 0, 0)
+    llr_offset: int = 0
+    first_cce: int = 0
+    coreset_cces: int = 0
+    al_log2: int = 0
+    duration: int = 0
+    interleaved: bool = False
+    bundle: int = 0
+    il_size: int = 0
+    shift: int = 0
+    c_init: int = 0
+
+    def words(self):
+        rntis = list(self.rntis) + [0] * (4 - len(self.rntis))
+        words = [0] * 16
+        words[0] = (_field(self.opcode, 8, "OPCODE") | _field(self.mode, 2, "MODE") << 8
+                    | int(bool(self.last_of_occasion)) << 10 | int(bool(self.descramble)) << 11
+                    | int(bool(self.pdcch)) << 12 | _field(self.tag, 16, "TAG") << 16)
+        words[1] = _field(self.a, 8, "A") | _field(self.e, 14, "E") << 8
+        words[2] = _field(self.start, 32, "START")
+        words[3] = _field(self.budget, 30, "BUDGET")
+        words[4] = _field(self.occasion, 16, "OCCASION") | _field(self.rnti_count, 3, "RNTI_COUNT") << 16
+        words[5] = _field(self.llr_offset, 14, "LLR_OFFSET")
+        words[6] = (_field(self.first_cce, 8, "FIRST_CCE") | _field(self.coreset_cces, 8, "CORESET_CCES") << 8
+                    | _field(self.al_log2, 3, "AL_LOG2") << 16 | _field(self.duration, 2, "DURATION") << 20
+                    | int(bool(self.interleaved)) << 22 | _field(self.bundle, 2, "BUNDLE") << 24
+                    | _field(self.il_size, 2, "IL_SIZE") << 26)
+        words[7] = _field(self.shift, 9, "SHIFT")
+        words[8] = _field(self.c_init, 31, "C_INIT")
+        words[9] = _field(rntis[0], 16, "RNTI0") | _field(rntis[1], 16, "RNTI1") << 16
+        words[10] = _field(rntis[2], 16, "RNTI2") | _field(rntis[3], 16, "RNTI3") << 16
+        return words
+
+    def pack(self):
+        return words_to_bytes(self.words())
+
+    @classmethod
+    def unpack(cls, data):
+        w = bytes_to_words(data)
+        return cls(opcode=w[0] & 0xFF, mode=(w[0] >> 8) & 3, last_of_occasion=bool(w[0] >> 10 & 1),
+                   descramble=bool(w[0] >> 11 & 1), pdcch=bool(w[0] >> 12 & 1), tag=w[0] >> 16,
+                   a=w[1] & 0xFF, e=(w[1] >> 8) & 0x3FFF, start=w[2], budget=w[3] & BUDGET_MAX,
+                   occasion=w[4] & 0xFFFF, rnti_count=(w[4] >> 16) & 7, llr_offset=w[5] & 0x3FFF,
+                   first_cce=w[6] & 0xFF, coreset_cces=(w[6] >> 8) & 0xFF, al_log2=(w[6] >> 16) & 7,
+                   duration=(w[6] >> 20) & 3, interleaved=bool(w[6] >> 22 & 1),
+                   bundle=(w[6] >> 24) & 3, il_size=(w[6] >> 26) & 3, shift=w[7] & 0x1FF,
+                   c_init=w[8] & 0x7FFFFFFF,
+                   rntis=(w[9] & 0xFFFF, w[9] >> 16, w[10] & 0xFFFF, w[10] >> 16))
+
+    @property
+    def rnti_list(self):
+        return list(self.rntis[:self.rnti_count])
+
+
+@dataclass
+class EncodeDescriptor:
+    mode: int = 0
+    a: int = 0
+    e: int = 0
+    start: int = 0
+    latest_start: int = 0
+    payload_address: int = 0
+    rnti: int = 0
+    tag: int = 0
+    opcode: int = OPCODE_ENCODE
+
+    def words(self):
+        words = [0] * 16
+        words[0] = _field(self.opcode, 8, "OPCODE") | _field(self.mode, 2, "MODE") << 8 \
+            | _field(self.tag, 16, "TAG") << 16
+        words[1] = _field(self.a, 8, "A") | _field(self.e, 14, "E") << 8
+        words[2] = _field(self.start, 32, "START")
+        words[3] = _field(self.latest_start, 30, "LATEST_START")
+        address = _field(self.payload_address, 64, "PAYLOAD")
+        words[4] = address & 0xFFFFFFFF
+        words[5] = address >> 32
+        words[6] = _field(self.rnti, 16, "RNTI")
+        return words
+
+    def pack(self):
+        return words_to_bytes(self.words())
+
+
+@dataclass
+class Record:
+    status: int
+    tag: int = 0
+    kind: int = 0
+    crc_ok: int = 0
+    rnti_index: int = 0
+    engine: int = 0
+    metric: int = 0
+    tick_slot: int = 0
+    predicted: int = 0
+    observed: int = 0
+    done_slot: int = 0
+    start_offset: int = 0
+    payload: int = 0
+
+    def words(self):
+        words = [0] * 16
+        words[0] = (_field(self.status, 4, "STATUS") | _field(self.kind, 1, "KIND") << 4
+                    | _field(self.crc_ok, 1, "CRC_OK") << 5 | _field(self.rnti_index, 2, "RNTI_INDEX") << 6
+                    | _field(self.engine, 2, "ENGINE") << 8 | _field(self.tag, 16, "TAG") << 16)
+        words[1] = _field(self.metric, 12, "METRIC")
+        words[2] = _field(self.tick_slot, 32, "TICK_SLOT")
+        words[3] = _field(self.predicted, 32, "PREDICTED")
+        words[4] = _field(self.observed, 32, "OBSERVED")
+        words[5] = _field(self.done_slot, 32, "DONE_SLOT")
+        words[6] = _field(self.start_offset, 32, "START_OFFSET")
+        payload = _field(self.payload, PAYLOAD_BITS, "PAYLOAD")
+        for i in range(6):
+            words[8 + i] = (payload >> (32 * i)) & 0xFFFFFFFF
+        return words
+
+    def pack(self):
+        return words_to_bytes(self.words())
+
+    @classmethod
+    def unpack(cls, data):
+        w = bytes_to_words(data)
+        payload = sum(w[8 + i] << (32 * i) for i in range(6))
+        return cls(status=w[0] & 0xF, kind=(w[0] >> 4) & 1, crc_ok=(w[0] >> 5) & 1,
+                   rnti_index=(w[0] >> 6) & 3, engine=(w[0] >> 8) & 3, tag=w[0] >> 16,
+                   metric=w[1] & 0xFFF, tick_slot=w[2], predicted=w[3], observed=w[4],
+                   done_slot=w[5], start_offset=w[6], payload=payload)
+
+
+# ring indices
+
+def ring_count(producer, consumer):
+    return (producer - consumer) % (1 << 16)
+
+
+def ring_slot(index, size_log):
+    return index % (1 << size_log)
+
+
+def doorbell_legal(value, producer, consumer, size_log):
+    """A producer write D is legal when (P - C) <= (D - C) <= 2^S, all mod 2^16."""
+    return ring_count(producer, consumer) <= ring_count(value, consumer) <= (1 << size_log)
+
+
+def completion_consumer_legal(value, producer, consumer):
+    return ring_count(value, consumer) <= ring_count(producer, consumer)
+
+
+# serial arithmetic and flagged stamps
+
+def serial_before(a, b, bits):
+    """a is earlier than b in serial order."""
+    difference = (b - a) % (1 << bits)
+    return 0 < difference < (1 << (bits - 1))
+
+
+def serial_max(values, bits):
+    best = None
+    for value in values:
+        if value is None:
+            continue
+        if best is None or serial_before(best, value, bits):
+            best = value
+    return best
+
+
+class Stamp:
+    """A busy flag and a CYCLE_W-bit stamp; the flag clears at the end of the cycle
+    on which the counter equals the stamp."""
+
+    def __init__(self, bits, flagged=True):
+        self.bits = bits
+        self.flagged = flagged
+        self.busy = False
+        self.value = 0
+        self.set_at = 0
+
+    def set(self, now, value):
+        self.busy = True
+        self.value = value % (1 << self.bits)
+        self.set_at = now
+
+    def clear_cycle(self):
+        """True cycle at whose end the flag clears."""
+        return self.set_at + (self.value - self.set_at) % (1 << self.bits)
+
+    def read(self, now):
+        """Stamp value as the max logic sees it on cycle now, or None when idle."""
+        if not self.busy:
+            return None
+        if self.flagged and now > self.clear_cycle():
+            return None
+        return self.value
+
+
+# durations
+
+def t_cons(code, program):
+    return T_CONS_FIXED + code.N // T_CONS_LEAVES_PER_CYCLE + len(program)
+
+
+def t_crc(code):
+    return code.A + T_CRC_FIXED
+
+
+T_RR_FIXED = 10
+T_RR_WALK_MIN = 32
+T_RR_REG_BEATS = 2
+T_RR_BUNDLE_ORDER = 64
+
+
+def t_rr(code, desc):
+    """Rate recovery from load start to the cycle the unit takes the next job.
+
+    A PDCCH candidate of a multi-symbol or interleaved CORESET is read REG by
+    REG (16 + 2 LLRs, two beats each); anything else is one contiguous run.
+    An interleaved candidate first puts its bundles in order.  Uplink jobs
+    add one walk of the coded-bit deinterleaver.
+    """
+    reads = 0
+    if desc.pdcch and desc.interleaved:
+        reads += T_RR_BUNDLE_ORDER
+    if desc.pdcch and (desc.duration >= 2 or desc.interleaved):
+        reads += T_RR_REG_BEATS * REGS_PER_CCE * (1 << desc.al_log2)
+    else:
+        reads += -(-desc.e // LLRS_PER_BEAT)
+    walk = 0
+    if code.interleave_coded:
+        rows = ratematch.triangle_size(code.E)
+        walk = sum(-(-(rows - r) // LLRS_PER_BEAT) for r in range(rows))
+    return reads + walk + max(T_RR_WALK_MIN, code.N // LLRS_PER_BEAT) + T_RR_FIXED
+
+
+# PDCCH candidate LLR order
+
+def candidate_regs(desc):
+    """REG indices of the candidate, in CORESET REG numbering."""
+    aggregation = 1 << desc.al_log2
+    n_reg = REGS_PER_CCE * desc.coreset_cces
+    if desc.interleaved:
+        bundle = SIZE_CODES[desc.bundle]
+        rows = SIZE_CODES[desc.il_size]
+        columns = n_reg // (bundle * rows)
+        bundles = n_reg // bundle
+
+        def f(x):
+            c, r = divmod(x, rows)
+            return (r * columns + c + desc.shift) % bundles
+    else:
+        bundle = REGS_PER_CCE
+
+        def f(x):
+            return x
+    regs = []
+    for j in range(desc.first_cce, desc.first_cce + aggregation):
+        for t in range(REGS_PER_CCE // bundle):
+            first = f(REGS_PER_CCE * j // bundle + t) * bundle
+            regs.extend(range(first, first + bundle))
+    return regs
+
+
+def candidate_llr_offsets(desc):
+    """Occasion LLR offsets of a job's E LLRs in the order rate recovery reads them."""
+    if not desc.pdcch:
+        return [desc.llr_offset + i for i in range(desc.e)]
+    aggregation = 1 << desc.al_log2
+    if not desc.interleaved:
+        cces = range(desc.first_cce, desc.first_cce + aggregation)
+        return [desc.llr_offset + v for v in encoder.pdcch_llr_offsets(desc.duration, cces)]
+    duration = desc.duration
+    regs = candidate_regs(desc)
+    blocks = sorted({r // duration for r in regs})
+    offsets = []
+    for symbol in range(duration):
+        for block in blocks:
+            reg = block * duration + symbol
+            offsets.extend(desc.llr_offset + LLRS_PER_REG * reg + m for m in range(LLRS_PER_REG))
+    return offsets
+
+
+# descriptor checks
+
+@dataclass
+class Build:
+    engines: int = 2
+    n_max: int = 512
+    uplink: bool = False
+    list_size: int = 8
+    cycle_bits: int = 32
+
+
+UE_BUILD = Build(2, 512, False, 8)
+GNB_BUILD = Build(1, 1024, True, 8)
+
+
+def _pdcch_bad(desc):
+    aggregation = 1 << desc.al_log2 if desc.al_log2 <= 4 else 0
+    if desc.mode != nr.Mode.DCI or desc.al_log2 > 4 or desc.duration == 0 or desc.coreset_cces == 0:
+        return True
+    if desc.first_cce + aggregation > desc.coreset_cces or desc.e != LLRS_PER_CCE * aggregation:
+        return True
+    if desc.llr_offset + LLRS_PER_CCE * desc.coreset_cces > OCC_BUFFER_LLRS:
+        return True
+    if desc.interleaved:
+        if desc.bundle == 3 or desc.il_size == 3:
+            return True
+        bundle = SIZE_CODES[desc.bundle]
+        rows = SIZE_CODES[desc.il_size]
+        allowed = (3, 6) if desc.duration == 3 else (2, 6)
+        if bundle not in allowed or (REGS_PER_CCE * desc.coreset_cces) % (bundle * rows):
+            return True
+        if desc.shift > SHIFT_MAX:
+            return True
+    return False
+
+
+def check_decode(desc, build=UE_BUILD):
+    """(refusal status or None, code or None) for a decode descriptor."""
+    if desc.opcode != OPCODE_DECODE or desc.mode == 3:
+        return BAD_DESCRIPTOR, None
+    try:
+        code = nr.construct(desc.mode, desc.a, desc.e)
+    except nr.ConstructionError:
+        return BAD_DESCRIPTOR, None
+    if desc.mode == nr.Mode.DCI and not 1 <= desc.rnti_count <= 4:
+        return BAD_DESCRIPTOR, None
+    if not desc.pdcch and desc.llr_offset + desc.e > OCC_BUFFER_LLRS:
+        return BAD_DESCRIPTOR, None
+    if desc.pdcch and _pdcch_bad(desc):
+        return BAD_DESCRIPTOR, None
+    if desc.mode == nr.Mode.UCI and not build.uplink:
+        return UNSUPPORTED, code
+    if code.N > build.n_max:
+        return UNSUPPORTED, code
+    return None, code
+
+
+# radio timer
+
+class Timer:
+    def __init__(self, strobes):
+        self.strobes = sorted((int(c), int(s) % (1 << SLOT_BITS)) for c, s in strobes)
+
+    def latest(self, cycle):
+        """(cycle, slot_time) of the latest strobe at or before cycle, or None."""
+        found = None
+        for strobe in self.strobes:
+            if strobe[0] > cycle:
+                break
+            found = strobe
+        return found
+
+    def first_reaching(self, start, cycle):
+        """First strobe after cycle whose slot_time is at or past start."""
+        for strobe in self.strobes:
+            if strobe[0] > cycle and not serial_before(strobe[1], start, SLOT_BITS):
+                return strobe
+        return None
+
+    def slot_at(self, cycle):
+        latest = self.latest(cycle)
+        return latest[1] if latest else 0
+
+
+# admission
+
+@dataclass
+class Timing:
+    """Everything the scheduler needs of one job besides its descriptor."""
+    t_load: int = 0
+    t_rr: int = 0
+    t_core: int = 0
+    t_out: int = 0
+
+    @property
+    def t_exec(self):
+        return self.t_core + self.t_out
+
+
+@dataclass
+class Decision:
+    index: int
+    status: Optional[int]
+    ready: int
+    r: int = 0
+    decision: Optional[int] = None
+    tick: Optional[int] = None
+    engine: int = 0
+    load_start: Optional[int] = None
+    load_end: Optional[int] = None
+    dec_start: Optional[int] = None
+    done: Optional[int] = None
+    produced: Optional[int] = None
+    rank: int = RANK_REFUSAL
+    t_rr: int = 0
+
+    @property
+    def admitted(self):
+        return self.status is None or self.status in (FOUND, NOT_FOUND, INPUT_MISSING, INPUT_ERROR)
+
+
+class Scheduler:
+    """Decision cadence, engine choice and refusals, in CYCLE_W-bit serial arithmetic."""
+
+    def __init__(self, engines=2, cycle_bits=32, flagged=True):
+        self.engines = engines
+        self.bits = cycle_bits
+        self.modulus = 1 << cycle_bits
+        self.rr_free = Stamp(cycle_bits, flagged)
+        self.shadow_free = [Stamp(cycle_bits, flagged) for _ in range(engines)]
+        self.engine_free = [Stamp(cycle_bits, flagged) for _ in range(engines)]
+        self.next_decision = Stamp(cycle_bits, flagged)
+        self.last_decision = None
+
+    def lift(self, value, now):
+        """True cycle of a modular value at most 2^(W-1) ahead of now."""
+        return now + (value - now) % self.modulus
+
+    def decision_cycle(self, earliest):
+        """max(earliest, d_(k-1) + C_ADM) with the stamp as the hardware sees it."""
+        value = self.next_decision.read(earliest)
+        if value is not None and serial_before(earliest % self.modulus, value, self.bits):
+            return earliest + (value - earliest) % self.modulus
+        return earliest
+
+    def record_decision(self, d):
+        self.next_decision.set(d, d + C_ADM)
+        self.last_decision = d
+
+    def place(self, d, timing):
+        """Per-engine (load_start, load_end, dec_start, done), true cycles."""
+        base = (d + D_ADM) % self.modulus
+        rr = self.rr_free.read(d)
+        plans = []
+        for e in range(self.engines):
+            load_start = serial_max([base, rr, self.shadow_free[e].read(d)], self.bits)
+            load_end = (load_start + timing.t_load) % self.modulus
+            dec_start = serial_max([load_end, self.engine_free[e].read(d)], self.bits)
+            done = (dec_start + timing.t_exec) % self.modulus
+            plans.append(tuple(self.lift(v, d) for v in (load_start, load_end, dec_start, done)))
+        return plans
+
+    def choose(self, plans, d):
+        best = 0
+        for e in range(1, len(plans)):
+            if serial_before(plans[e][3] % self.modulus, plans[best][3] % self.modulus, self.bits):
+                best = e
+        return best
+
+    def commit(self, d, engine, plan, timing):
+        load_start, _, dec_start, done = plan
+        self.rr_free.set(d, load_start + timing.t_rr)
+        self.shadow_free[engine].set(d, dec_start)
+        self.engine_free[engine].set(d, done)
+
+
+def decide_all(jobs, timer, engines=2, cycle_bits=32, flagged=True):
+    """Decisions for jobs in ring order.
+
+    jobs: sequence of (desc, check_status, timing, ready), check_status None for
+    a job that passed the descriptor checks, ready the cycle from which it is at
+    the head of the queue with its checks and latency figure done.
+    """
+    sched = Scheduler(engines, cycle_bits, flagged)
+    out = []
+    for index, (desc, check_status, timing, ready) in enumerate(jobs):
+        r = ready
+        if sched.last_decision is not None:
+            r = max(r, sched.last_decision + 1)
+        result = Decision(index, None, ready)
+
+        if check_status is not None:
+            d = sched.decision_cycle(r)
+            result.status = check_status
+        else:
+            latest = timer.latest(r)
+            if latest is None or serial_before(latest[1], desc.start, SLOT_BITS):
+                strobe = timer.first_reaching(desc.start, r)
+                if strobe is None:
+                    raise ValueError(f"job {index}: no strobe reaches START {desc.start}")
+                r = strobe[0]
+                latest = strobe
+            bound = sched.decision_cycle(r)
+            if serial_before(desc.start, latest[1], SLOT_BITS):
+                d = bound
+                result.status = LATE
+            else:
+                tick = latest[0]
+                result.tick = tick
+                on_time = sched.decision_cycle(tick)
+                if r > on_time:
+                    d = bound
+                    result.status = LATE
+                else:
+                    d = on_time
+        result.r = r
+        result.decision = d
+        sched.record_decision(d)
+
+        if result.status is None:
+            plans = sched.place(d, timing)
+            engine = sched.choose(plans, d)
+            load_start, load_end, dec_start, done = plans[engine]
+            result.engine = engine
+            result.load_start, result.load_end, result.dec_start, result.done = plans[engine]
+            if (done - result.tick) % sched.modulus > desc.budget:
+                result.status = DEADLINE
+                result.produced = d + D_ADM
+                result.rank = RANK_REFUSAL
+            else:
+                sched.commit(d, engine, plans[engine], timing)
+                result.produced = done
+                result.rank = RANK_ENGINE + engine
+        else:
+            result.produced = d + D_ADM
+        out.append(result)
+    return out
+
+
+def decide_all_true_time(jobs, timer, engines=2):
+    """The same decisions in unbounded true time, as the formulas read."""
+    rr_free = None
+    shadow_free = [None] * engines
+    engine_free = [None] * engines
+    previous = None
+    out = []
+
+    def tmax(*values):
+        return max(v for v in values if v is not None)
+
+    for index, (desc, check_status, timing, ready) in enumerate(jobs):
+        r = ready if previous is None else max(ready, previous + 1)
+        prev_bound = None if previous is None else previous + C_ADM
+        result = Decision(index, None, ready)
+        if check_status is not None:
+            d = tmax(r, prev_bound)
+            result.status = check_status
+        else:
+            latest = timer.latest(r)
+            if latest is None or serial_before(latest[1], desc.start, SLOT_BITS):
+                latest = timer.first_reaching(desc.start, r)
+                r = latest[0]
+            if serial_before(desc.start, latest[1], SLOT_BITS):
+                d = tmax(r, prev_bound)
+                result.status = LATE
+            else:
+                result.tick = latest[0]
+                if r > tmax(result.tick, prev_bound):
+                    d = tmax(r, prev_bound)
+                    result.status = LATE
+                else:
+                    d = tmax(result.tick, prev_bound)
+        result.r = r
+        result.decision = d
+        previous = d
+        if result.status is None:
+            plans = []
+            for e in range(engines):
+                load_start = tmax(d + D_ADM, rr_free, shadow_free[e])
+                load_end = load_start + timing.t_load
+                dec_start = tmax(load_end, engine_free[e])
+                plans.append((load_start, load_end, dec_start, dec_start + timing.t_exec))
+            engine = min(range(engines), key=lambda e: (plans[e][3], e))
+            result.engine = engine
+            result.load_start, result.load_end, result.dec_start, result.done = plans[engine]
+            if result.done - result.tick > desc.budget:
+                result.status = DEADLINE
+                result.produced = d + D_ADM
+            else:
+                rr_free = plans[engine][0] + timing.t_rr
+                shadow_free[engine] = plans[engine][2]
+                engine_free[engine] = plans[engine][3]
+                result.produced = result.done
+                result.rank = RANK_ENGINE + engine
+        else:
+            result.produced = d + D_ADM
+        out.append(result)
+    return out
+
+
+# occasion buffers
+
+@dataclass
+class Occasion:
+    """One occasion as the stream presents it."""
+    seq: int
+    llrs: List[int]
+    present: int = 0
+    beats_override: Optional[int] = None
+
+    @property
+    def beats(self):
+        if self.beats_override is not None:
+            return self.beats_override
+        return -(-len(self.llrs) // LLRS_PER_BEAT)
+
+    @property
+    def length(self):
+        return LLRS_PER_BEAT * self.beats
+
+
+@dataclass
+class OccasionFate:
+    seq: int
+    first_beat: Optional[int]
+    last_beat: Optional[int]
+    stored: bool
+    bad: bool
+    length: int = 0
+    released: Optional[int] = None
+
+
+def seq_at_or_below(q, mark):
+    return mark is not None and not serial_before(mark, q, SEQ_BITS)
+
+
+def simulate_occasions(occasions, decisions, descs, releases=(), stretch=1.0, first_delay=0):
+    """Fate of every occasion and the input status of every admitted job at load start.
+
+    stretch scales the cycles an occasion's beats take (1.0 is one beat a cycle),
+    first_delay is added to the first beat; the generator runs both ends of
+    the bench's range and requires the same outcome.
+    Returns (fates, input_status by job index).
+    """
+    events = []
+    for k, dec in enumerate(decisions):
+        desc = descs[k]
+        if dec.status != BAD_DESCRIPTOR and desc.last_of_occasion and dec.decision is not None:
+            events.append((dec.decision + D_ADM, 0, "mark", desc.occasion))
+        if dec.admitted and dec.load_start is not None and dec.status != DEADLINE:
+            events.append((dec.decision + D_ADM, 1, "need", k))
+            events.append((dec.load_start, 2, "load", k))
+    for cycle, q in releases:
+        events.append((cycle, 0, "mark", q))
+
+    mark = None
+    need = {}
+    held = []
+    fates = []
+    status = {}
+    pending = sorted(occasions, key=lambda o: o.present)
+    events.sort(key=lambda item: (item[0], item[1]))
+
+    def release_ready(now):
+        for fate in held:
+            if fate.released is None and seq_at_or_below(fate.seq, mark) and need.get(fate.seq, 0) == 0:
+                fate.released = max(now, fate.last_beat)
+
+    def free_at(now):
+        busy = [f for f in held if f.released is None or f.released > now]
+        return len(busy) < OCC_BUFFERS
+
+    def next_free_cycle(now):
+        times = sorted(f.released for f in held if f.released is not None and f.released > now)
+        if len([f for f in held if f.released is None or f.released > now]) < OCC_BUFFERS:
+            return now
+        return times[0] if times else None
+
+    event_index = 0
+    now = 0
+    stream_free = 0
+    while pending or event_index < len(events):
+        occasion = pending[0] if pending else None
+        candidate = None
+        if occasion is not None:
+            start = max(occasion.present + first_delay, now, stream_free)
+            free = next_free_cycle(start)
+            if free is not None:
+                candidate = free
+        next_event = events[event_index][0] if event_index < len(events) else None
+        if candidate is not None and (next_event is None or candidate <= next_event):
+            now = candidate
+            pending.pop(0)
+            duration = int(occasion.beats * stretch + 0.999999)
+            last = now + max(0, duration - 1)
+            stream_free = last + 1
+            dropped = any(f.seq == occasion.seq and (f.released is None or f.released > now) for f in held) \
+                or (seq_at_or_below(occasion.seq, mark) and need.get(occasion.seq, 0) == 0)
+            fate = OccasionFate(occasion.seq, now, last, not dropped,
+                                occasion.length > OCC_BUFFER_LLRS, occasion.length)
+            fates.append(fate)
+            if not dropped:
+                held.append(fate)
+                release_ready(now)
+            continue
+        if next_event is None:
+            # an occasion that never finds a free buffer is never accepted
+            for occasion in pending:
+                fates.append(OccasionFate(occasion.seq, None, None, False, False))
+            break
+        cycle, _, kind, value = events[event_index]
+        event_index += 1
+        now = max(now, cycle)
+        if kind == "mark":
+            if mark is None or serial_before(mark, value, SEQ_BITS):
+                mark = value
+        elif kind == "need":
+            q = descs[value].occasion
+            need[q] = need.get(q, 0) + 1
+        elif kind == "load":
+            dec = decisions[value]
+            desc = descs[value]
+            fate = next((f for f in held if f.seq == desc.occasion
+                         and (f.released is None or f.released >= cycle)), None)
+            if fate is None or fate.last_beat is None or fate.last_beat >= cycle:
+                status[value] = INPUT_MISSING
+                end = cycle
+            elif fate.bad or max(candidate_llr_offsets(desc)) >= fate.length:
+                status[value] = INPUT_ERROR
+                end = cycle
+            else:
+                status[value] = None
+                end = cycle + dec.t_rr
+            # the job holds its occasion through cycle end inclusive
+            events.append((end + 1, 1, "unneed", desc.occasion))
+            events[event_index:] = sorted(events[event_index:], key=lambda item: (item[0], item[1]))
+        elif kind == "unneed":
+            need[value] -= 1
+        # every event of a cycle lands before the release rule looks at it
+        if event_index >= len(events) or events[event_index][0] > cycle:
+            release_ready(now)
+    return fates, status
+
+
+# whole-job model
+
+@dataclass
+class JobInput:
+    desc: DecodeDescriptor
+    ready: int = 0
+
+
+@dataclass
+class JobResult:
+    index: int
+    desc: DecodeDescriptor
+    decision: Decision
+    record: Record
+    timing: Optional[Timing] = None
+    code: Optional[object] = None
+
+    @property
+    def status(self):
+        return self.record.status
+
+
+def job_timing(code, desc):
+    program = sch.decompose(code.leafmap)
+    rate_recovery = t_rr(code, desc)
+    return Timing(t_load=max(rate_recovery, t_cons(code, program), t_crc(code)),
+                  t_rr=rate_recovery,
+                  t_core=sch.t_core(program, code.n),
+                  t_out=sch.t_out(code.K))
+
+
+def gather_llrs(desc, occasion):
+    return [occasion.llrs[i] for i in candidate_llr_offsets(desc)]
+
+
+def decode_job(code, desc, occasion, list_size=8):
+    llrs = gather_llrs(desc, occasion)
+    channel = ratematch.rate_recover(code, llrs, desc.c_init if desc.descramble else None)
+    rntis = desc.rnti_list if desc.mode == nr.Mode.DCI else ()
+    job = scl.job_from_code(code, rntis)
+    return scl.decode(job, channel, list_size=list_size)
+
+
+def run(jobs, strobes, occasions, build=UE_BUILD, releases=(), stretch=(1.0, 1.0),
+        first_delay=(0, 0), decode=True):
+    """Records of every decode job in completion-ring order.
+
+    jobs: list of JobInput in decode-ring order; strobes: (cycle, slot_time);
+    occasions: list of Occasion in stream order; releases: (cycle, q) firmware
+    OCC_RELEASE writes.  stretch and first_delay give the range of stream
+    timing the bench may produce; every job's input status must be the same at
+    both ends, or the case is ill-posed and ValueError is raised.
+    """
+    timer = Timer(strobes)
+    descs = [j.desc for j in jobs]
+    checked = []
+    codes = []
+    timings = []
+    for job in jobs:
+        status, code = check_decode(job.desc, build)
+        timing = job_timing(code, job.desc) if status is None else Timing()
+        codes.append(code)
+        timings.append(timing)
+        checked.append((job.desc, status, timing, job.ready))
+    decisions = decide_all(checked, timer, build.engines, build.cycle_bits)
+    for k, dec in enumerate(decisions):
+        dec.t_rr = timings[k].t_rr
+
+    outcomes = []
+    for low_high in (0, 1):
+        outcomes.append(simulate_occasions(occasions, decisions, descs, releases,
+                                           stretch[low_high], first_delay[low_high]))
+    if outcomes[0][1] != outcomes[1][1]:
+        raise ValueError(f"input status depends on stream timing: {outcomes[0][1]} against {outcomes[1][1]}")
+    stored_lo = [(f.seq, f.stored) for f in outcomes[0][0]]
+    stored_hi = [(f.seq, f.stored) for f in outcomes[1][0]]
+    if stored_lo != stored_hi:
+        raise ValueError("occasion drops depend on stream timing")
+    fates, input_status = outcomes[0]
+    by_seq = {}
+    for occasion in occasions:
+        by_seq.setdefault(occasion.seq, occasion)
+
+    modulus = 1 << build.cycle_bits
+    results = []
+    for k, dec in enumerate(decisions):
+        desc = descs[k]
+        record = Record(status=0, tag=desc.tag, tick_slot=desc.start)
+        if dec.status in (None,):
+            record.engine = dec.engine
+            record.predicted = (dec.done - dec.tick) % modulus
+            record.observed = record.predicted
+            if input_status.get(k) is not None:
+                record.status = input_status[k]
+            elif decode:
+                result = decode_job(codes[k], desc, by_seq[desc.occasion], build.list_size)
+                record.status = result.status
+                if result.status == scl.STATUS_FOUND:
+                    record.crc_ok = 1
+                    record.metric = result.metric
+                    record.rnti_index = result.rnti_index
+                    record.payload = result.payload
+            else:
+                record.status = FOUND
+            dec.status = record.status
+        elif dec.status == DEADLINE:
+            record.status = DEADLINE
+            record.engine = dec.engine
+            record.predicted = (dec.done - dec.tick) % modulus
+        else:
+            record.status = dec.status
+        record.done_slot = timer.slot_at(dec.produced)
+        results.append(JobResult(k, desc, dec, record, timings[k], codes[k]))
+    results.sort(key=lambda r: (r.decision.produced, r.decision.rank, r.index))
+    return results, fates
+
+
+def occasion_drops(fates):
+    return sum(1 for f in fates if f.first_beat is not None and not f.stored)

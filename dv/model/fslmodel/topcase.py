@@ -1,0 +1,268 @@
+"""Top-level test cases: firmware program, timer, stream and expected records.
+
+A case is built phase by phase (a phase ends with a reset), run through the
+job model, and written as the text files that dv/tb/tb_top.sv reads.
+"""
+
+import os
+from dataclasses import dataclass, field
+from typing import List, Tuple
+
+import numpy as np
+
+from . import channel
+from . import encoder
+from . import job
+from . import nr
+from .scramble import scramble_bits
+
+REG_ID = 0x000
+REG_BUILD = 0x004
+REG_CTRL = 0x008
+REG_STATUS = 0x00C
+REG_ERROR = 0x010
+REG_IRQ_STATUS = 0x014
+REG_IRQ_ENABLE = 0x018
+REG_IRQ_COUNT = 0x01C
+REG_IRQ_TIMEOUT = 0x020
+REG_CREDITS = 0x024
+REG_CPL_FREE = 0x028
+REG_DEC_BASE_LO = 0x040
+REG_DEC_BASE_HI = 0x044
+REG_DEC_SIZE = 0x048
+REG_DEC_PROD = 0x04C
+REG_DEC_CONS = 0x050
+REG_CPL_BASE_LO = 0x080
+REG_CPL_BASE_HI = 0x084
+REG_CPL_SIZE = 0x088
+REG_CPL_PROD = 0x08C
+REG_CPL_CONS = 0x090
+REG_OCC_RELEASE = 0x0A0
+REG_OCC_WATERMARK = 0x0A4
+REG_OCC_DROPS = 0x0A8
+REG_OCC_STATUS = 0x0AC
+
+ID_VALUE = 0x46530100
+BUILD_UE = 0x00080902
+CREDITS_RESET = 0x10401040
+CTRL_DEC_EN = 1
+CTRL_CPL_EN = 4
+IRQ_CPL = 1
+IRQ_ERR = 2
+ERROR_LLR_OVERFLOW = 1 << 4
+ERROR_TIMING = 1 << 5
+
+DEC_BASE = 0x0001_0000
+CPL_BASE = 0x0002_0000
+
+# the scheduler needs a descriptor at the head this long before its tick
+READY_MARGIN = 3000
+
+
+def pack_beat(llrs):
+    value = 0
+    for lane, llr in enumerate(llrs):
+        value |= (int(llr) & 0x3F) << (6 * lane)
+    return value
+
+
+@dataclass
+class Submission:
+    desc: job.DecodeDescriptor
+    ready: Tuple[int, int]
+
+
+@dataclass
+class Phase:
+    strobes: List[Tuple[int, int]] = field(default_factory=list)
+    occasions: List[job.Occasion] = field(default_factory=list)
+    submissions: List[Submission] = field(default_factory=list)
+    releases: List[Tuple[int, int]] = field(default_factory=list)
+    results: list = field(default_factory=list)
+    fates: list = field(default_factory=list)
+    expect_all: bool = True
+
+
+class TopCase:
+    def __init__(self, name, seed, build=job.UE_BUILD, **settings):
+        self.name = name
+        self.seed = seed
+        self.build = build
+        self.rng = np.random.default_rng(seed)
+        self.cfg = dict(seed=seed, engines=build.engines, cycle_w=build.cycle_bits,
+                        cpl_base=CPL_BASE, cpl_size_log=7, allowed_errors=0, required_errors=0,
+                        timeout=2_000_000)
+        self.cfg.update(settings)
+        self.fw = []
+        self.phases = [Phase()]
+        self.dec_size_log = 6
+        self.producer = 0
+        self.stretch = (1.0, 1.0)
+        self.set_stretch()
+
+    @property
+    def phase(self):
+        return self.phases[-1]
+
+    def set_stretch(self):
+        percent = self.cfg.get("llr_percent", 100)
+        self.stretch = (1.0, 3.0 * 100.0 / percent + 0.5)
+
+    # firmware
+    def write(self, address, value):
+        self.fw.append(f"W {address:03x} {value & 0xFFFFFFFF:x}")
+
+    def expect_reg(self, address, value, mask=0xFFFFFFFF):
+        self.fw.append(f"R {address:03x} {value & mask:x} {mask:x}")
+
+    def poll(self, address, value, mask=0xFFFFFFFF, timeout=20000):
+        self.fw.append(f"P {address:03x} {value & mask:x} {mask:x} {timeout}")
+
+    def wait(self, cycle):
+        self.fw.append(f"T {cycle}")
+
+    def step(self, text):
+        self.fw.append(f"S {text}")
+
+    def program(self, dec_size_log=6, cpl_size_log=7, irq_count=1):
+        self.dec_size_log = dec_size_log
+        self.cfg["cpl_size_log"] = cpl_size_log
+        self.producer = 0
+        self.step("program")
+        self.expect_reg(REG_ID, ID_VALUE)
+        self.expect_reg(REG_BUILD, BUILD_UE if self.build.engines == 2 else 0)
+        self.write(REG_DEC_BASE_LO, DEC_BASE)
+        self.write(REG_DEC_BASE_HI, 0)
+        self.write(REG_DEC_SIZE, dec_size_log)
+        self.write(REG_CPL_BASE_LO, CPL_BASE)
+        self.write(REG_CPL_BASE_HI, 0)
+        self.write(REG_CPL_SIZE, cpl_size_log)
+        self.write(REG_IRQ_COUNT, irq_count)
+        self.write(REG_IRQ_ENABLE, IRQ_CPL | IRQ_ERR)
+        self.write(REG_CTRL, CTRL_CPL_EN)
+        self.write(REG_CTRL, CTRL_CPL_EN | CTRL_DEC_EN)
+
+    def submit(self, descs, cycle, ready=None):
+        """Write descriptors into the ring at cycle and ring the doorbell."""
+        self.wait(cycle)
+        for desc in descs:
+            slot = self.producer % (1 << self.dec_size_log)
+            words = " ".join(f"{w:x}" for w in desc.words())
+            self.fw.append(f"M {DEC_BASE + 64 * slot:x} {words}")
+            self.producer = (self.producer + 1) % (1 << 16)
+            window = ready if ready is not None else (cycle, cycle + READY_MARGIN)
+            self.phase.submissions.append(Submission(desc, window))
+        self.write(REG_DEC_PROD, self.producer)
+
+    def consume(self, count, timeout=400000):
+        self.fw.append(f"C {count} {timeout}")
+
+    def measure(self, target):
+        self.fw.append(f"K {target}")
+
+    def reset(self, cycles=5):
+        self.fw.append(f"X {cycles}")
+        self.phases.append(Phase())
+
+    def finish(self, checks=True):
+        if checks:
+            self.expect_reg(REG_ERROR, 0, ~self.cfg["allowed_errors"] & 0xFFFFFFFF)
+            self.expect_reg(REG_DEC_CONS, self.producer)
+        self.fw.append("Q")
+
+    # timer and stream
+    def strobe(self, cycle, slot):
+        self.phase.strobes.append((cycle, slot))
+
+    def strobes_every(self, first, period, count, first_slot):
+        for i in range(count):
+            self.strobe(first + i * period, first_slot + i)
+
+    def occasion(self, seq, llrs, present=0, beats=None):
+        self.phase.occasions.append(job.Occasion(seq, list(llrs), present, beats))
+
+    def release(self, cycle, q):
+        self.wait(cycle)
+        self.write(REG_OCC_RELEASE, q)
+        self.phase.releases.append((cycle, q))
+
+    # soft bits
+    def noise(self, count, sigma=1.0):
+        return [int(v) for v in channel.quantize(channel.noise_soft(count, self.rng, sigma))]
+
+    def transmit(self, llrs, desc, payload_bits=None, rnti=None, es_n0_db=2.0):
+        """Place a coded and scrambled transmission of desc's code into llrs."""
+        code = nr.construct(desc.mode, desc.a, desc.e)
+        if payload_bits is None:
+            payload_bits = [int(b) for b in self.rng.integers(0, 2, desc.a)]
+        bits = encoder.encode(code, payload_bits, rnti if desc.mode == nr.Mode.DCI else None)
+        if desc.descramble:
+            bits = scramble_bits(bits, desc.c_init)
+        soft = channel.qpsk_awgn(bits, es_n0_db, self.rng)
+        values = channel.quantize(soft)
+        for offset, value in zip(job.candidate_llr_offsets(desc), values):
+            llrs[offset] = int(value)
+        return sum(b << j for j, b in enumerate(payload_bits))
+
+    # model
+    def run_model(self, index, phase, decode):
+        jobs = [job.JobInput(s.desc, s.ready[index]) for s in phase.submissions]
+        return job.run(jobs, phase.strobes, phase.occasions, self.build, phase.releases,
+                       self.stretch, (0, 60), decode)
+
+    def solve(self):
+        for number, phase in enumerate(self.phases):
+            if not phase.submissions:
+                continue
+            timing = [self.run_model(i, phase, False) for i in (0, 1)]
+            words = [[r.record.words() for r in t[0]] for t in timing]
+            if words[0] != words[1]:
+                for a, b in zip(timing[0][0], timing[1][0]):
+                    if a.record.words() != b.record.words():
+                        raise ValueError(f"{self.name} phase {number}: job {a.index} depends on "
+                                         f"when its descriptor arrives: {a.record} against {b.record}")
+                raise ValueError(f"{self.name} phase {number}: record order depends on arrival")
+            phase.results, phase.fates = self.run_model(0, phase, True)
+        return self
+
+    def records(self, phase=0):
+        return self.phases[phase].results
+
+    def write_files(self, root):
+        directory = os.path.join(root, self.name)
+        os.makedirs(directory, exist_ok=True)
+        header = f"# generated by scripts/gen_top_cases.py, seed {self.seed}\n"
+        with open(os.path.join(directory, "cfg.txt"), "w") as out:
+            for key, value in self.cfg.items():
+                out.write(f"{key} {int(value)}\n")
+        with open(os.path.join(directory, "fw.txt"), "w") as out:
+            out.write("\n".join(self.fw) + "\n")
+        with open(os.path.join(directory, "timer.txt"), "w") as out:
+            for number, phase in enumerate(self.phases):
+                for cycle, slot in sorted(phase.strobes):
+                    out.write(f"{number} {cycle} {slot}\n")
+        with open(os.path.join(directory, "stream.txt"), "w") as out:
+            for number, phase in enumerate(self.phases):
+                for occasion in phase.occasions:
+                    llrs = list(occasion.llrs)
+                    beats = occasion.beats
+                    llrs += [0] * (beats * job.LLRS_PER_BEAT - len(llrs))
+                    out.write(f"O {number} {occasion.seq} {occasion.present} {beats}\n")
+                    for b in range(beats):
+                        out.write(f"{pack_beat(llrs[16 * b:16 * b + 16]):024x}\n")
+        with open(os.path.join(directory, "expect.txt"), "w") as out:
+            for number, phase in enumerate(self.phases):
+                for result in phase.results:
+                    out.write(f"{number} " + " ".join(f"{w:08x}" for w in result.record.words()) + "\n")
+        with open(os.path.join(directory, "summary.txt"), "w") as out:
+            out.write(header)
+            for number, phase in enumerate(self.phases):
+                for result in phase.results:
+                    d = result.decision
+                    out.write(f"phase {number} job {result.index} tag {result.desc.tag:#06x} "
+                              f"{job.STATUS_NAMES[result.status]:<14} engine {result.record.engine} "
+                              f"d {d.decision} tick {d.tick} load {d.load_start} start {d.dec_start} "
+                              f"done {d.done} produced {d.produced} predicted {result.record.predicted}\n")
+                drops = job.occasion_drops(phase.fates)
+                out.write(f"phase {number} occasions dropped {drops}\n")
+        return directory

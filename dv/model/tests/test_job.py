@@ -1,0 +1,354 @@
+import pytest
+
+from fslmodel import encoder
+from fslmodel import nr
+from fslmodel import job
+
+# durations chosen so every cycle below can be added up by hand
+TIMING = job.Timing(t_load=100, t_rr=50, t_core=450, t_out=50)
+TICK = 1000
+
+
+def plain(start, budget, tag=0):
+    return job.DecodeDescriptor(mode=0, a=40, e=216, start=start, budget=budget, tag=tag,
+                                rnti_count=1)
+
+
+def decide(descs, strobes, ready=0, cycle_bits=32, flagged=True, statuses=None, engines=2):
+    jobs = []
+    for k, desc in enumerate(descs):
+        status = statuses[k] if statuses else None
+        when = ready[k] if isinstance(ready, list) else ready
+        jobs.append((desc, status, TIMING, when))
+    timer = job.Timer(strobes)
+    return job.decide_all(jobs, timer, engines, cycle_bits, flagged), \
+        job.decide_all_true_time(jobs, timer, engines)
+
+
+def same(modular, true_time):
+    keys = ("status", "decision", "tick", "engine", "load_start", "dec_start", "done", "produced")
+    return all(getattr(a, key) == getattr(b, key)
+               for a, b in zip(modular, true_time) for key in keys)
+
+
+# deadline at the exact boundary
+
+def test_deadline_exactly_at_budget_is_admitted():
+    decisions, reference = decide([plain(7, 604)], [(TICK, 7)])
+    d = decisions[0]
+    assert (d.status, d.decision, d.engine) == (None, 1000, 0)
+    assert (d.load_start, d.load_end, d.dec_start, d.done) == (1004, 1104, 1104, 1604)
+    assert d.produced == 1604
+    assert same(decisions, reference)
+
+
+def test_deadline_one_cycle_past_budget_is_refused():
+    decisions, reference = decide([plain(7, 603)], [(TICK, 7)])
+    d = decisions[0]
+    assert (d.status, d.engine, d.done, d.produced) == (job.DEADLINE, 0, 1604, 1004)
+    assert same(decisions, reference)
+
+
+# a refusal followed by an admit on one tick
+
+def test_refusal_then_admit_on_one_tick():
+    decisions, reference = decide([plain(7, 603), plain(7, 608)], [(TICK, 7)])
+    first, second = decisions
+    assert (first.status, first.decision, first.produced) == (job.DEADLINE, 1000, 1004)
+    # the refusal leaves the free-times alone, and the load starts from d_1, not the tick
+    assert (second.status, second.decision, second.engine) == (None, 1004, 0)
+    assert (second.load_start, second.done) == (1008, 1608)
+    assert same(decisions, reference)
+
+
+def test_admit_after_refusal_counts_from_its_own_decision():
+    decisions, _ = decide([plain(7, 603), plain(7, 607)], [(TICK, 7)])
+    assert [d.status for d in decisions] == [job.DEADLINE, job.DEADLINE]
+    assert decisions[1].done == 1608
+
+
+# 64 candidates on one tick
+
+def test_sixty_four_candidates_on_one_tick():
+    budget = 8000
+    decisions, reference = decide([plain(7, budget, tag=k) for k in range(64)], [(TICK, 7)])
+    assert same(decisions, reference)
+    for k, d in enumerate(decisions):
+        assert d.decision == TICK + 4 * k
+    # admitted jobs alternate engines, each engine bound by its previous decode
+    for k in range(30):
+        d = decisions[k]
+        assert d.status is None
+        assert d.engine == k % 2
+        assert d.done == 1604 + 500 * (k // 2) + 50 * (k % 2)
+        assert d.produced == d.done
+    assert decisions[2].load_start == 1104 and decisions[3].load_start == 1154
+    # from job 30 on the state is frozen, and every refusal sees the same best engine
+    for k in range(30, 64):
+        d = decisions[k]
+        assert d.status == job.DEADLINE
+        assert (d.engine, d.done, d.produced) == (0, 9104, TICK + 4 * k + 4)
+
+
+# a job whose tick has passed
+
+STROBES = [(1000, 10), (2000, 11), (3000, 12)]
+
+
+def test_start_behind_latest_strobe_is_late():
+    decisions, reference = decide([plain(10, 5000)], STROBES, ready=2500)
+    d = decisions[0]
+    assert (d.status, d.decision, d.produced, d.tick) == (job.LATE, 2500, 2504, None)
+    assert same(decisions, reference)
+
+
+def test_tick_passed_while_not_at_head_is_late():
+    decisions, _ = decide([plain(11, 5000)], STROBES, ready=2500)
+    d = decisions[0]
+    assert (d.status, d.tick, d.decision) == (job.LATE, 2000, 2500)
+
+
+def test_ready_before_tick_waits_for_strobe():
+    decisions, _ = decide([plain(11, 5000)], STROBES, ready=1500)
+    d = decisions[0]
+    assert (d.status, d.tick, d.decision, d.load_start) == (None, 2000, 2000, 2004)
+
+
+def test_skipped_start_time_is_late():
+    decisions, _ = decide([plain(13, 5000)], [(1000, 12), (2000, 14)], ready=500)
+    d = decisions[0]
+    assert (d.status, d.decision, d.produced) == (job.LATE, 2000, 2004)
+
+
+def test_ready_within_cadence_after_a_decision_is_on_time():
+    # d_0 = 2500, so job 1 (tick 2000) is decided at 2504 and r_1 = 2501 is not past it
+    decisions, reference = decide([plain(10, 5000), plain(11, 5000)], STROBES, ready=2500)
+    assert decisions[0].status == job.LATE
+    assert (decisions[1].status, decisions[1].decision, decisions[1].done) == (None, 2504, 3108)
+    assert same(decisions, reference)
+
+
+# idle gaps around 2^(W-1)
+
+@pytest.mark.parametrize("bits", [32, 16])
+@pytest.mark.parametrize("offset", [-1, 0, 1])
+def test_idle_gap_around_half_range(bits, offset):
+    gap = (1 << (bits - 1)) + offset
+    tick = 1604 + gap
+    descs = [plain(1, 604), plain(2, 604)]
+    decisions, reference = decide(descs, [(TICK, 1), (tick, 2)], cycle_bits=bits)
+    assert same(decisions, reference)
+    second = decisions[1]
+    assert (second.status, second.decision, second.load_start, second.done) == \
+        (None, tick, tick + 4, tick + 604)
+
+
+@pytest.mark.parametrize("bits", [32, 16])
+def test_idle_gap_breaks_unflagged_stamps(bits):
+    # the check above can fail: plain serial stamps refuse the job after the gap
+    tick = 1604 + (1 << (bits - 1)) + 1
+    descs = [plain(1, 604), plain(2, 604)]
+    decisions, _ = decide(descs, [(TICK, 1), (tick, 2)], cycle_bits=bits, flagged=False)
+    assert decisions[1].status == job.DEADLINE
+
+
+@pytest.mark.parametrize("bits", [32, 16])
+def test_stale_decision_time_after_long_gap(bits):
+    # job 0 fails its checks at cycle 100, leaving only the d_0 + C_ADM stamp
+    tick = 104 + (1 << (bits - 1)) + 1
+    descs = [plain(1, 604), plain(2, 604)]
+    statuses = [job.BAD_DESCRIPTOR, None]
+    decisions, reference = decide(descs, [(tick, 2)], ready=100, cycle_bits=bits,
+                                  statuses=statuses)
+    assert (decisions[0].status, decisions[0].decision) == (job.BAD_DESCRIPTOR, 100)
+    assert (decisions[1].status, decisions[1].decision, decisions[1].done) == (None, tick, tick + 604)
+    assert same(decisions, reference)
+    stale, _ = decide(descs, [(tick, 2)], ready=100, cycle_bits=bits, statuses=statuses,
+                      flagged=False)
+    assert stale[1].decision != tick
+
+
+# engine choice
+
+def test_equal_done_picks_lower_engine():
+    decisions, _ = decide([plain(7, 5000)], [(TICK, 7)])
+    assert decisions[0].engine == 0
+
+
+def test_single_engine_build():
+    decisions, reference = decide([plain(7, 5000), plain(7, 5000)], [(TICK, 7)], engines=1)
+    assert same(decisions, reference)
+    assert (decisions[1].engine, decisions[1].load_start, decisions[1].done) == (0, 1104, 2104)
+
+
+# descriptor and record formats
+
+def test_descriptor_words():
+    desc = job.DecodeDescriptor(mode=0, a=57, e=432, start=0x12345678, budget=72000, occasion=0xBEEF,
+                                tag=0xA5A5, last_of_occasion=True, descramble=True, pdcch=True,
+                                rnti_count=2, rntis=(0x1234, 0xFFFF, 0, 0), llr_offset=108,
+                                first_cce=4, coreset_cces=16, al_log2=2, duration=1, c_init=0x7ABCDEF)
+    words = desc.words()
+    assert words[0] == 0xA5A51C01
+    assert words[1] == 57 | (432 << 8)
+    assert words[2:6] == [0x12345678, 72000, 0x2BEEF, 108]
+    assert words[6] == 4 | (16 << 8) | (2 << 16) | (1 << 20)
+    assert words[8] == 0x7ABCDEF
+    assert words[9] == 0xFFFF1234 and words[10] == 0
+    assert words[11:] == [0] * 5
+    assert job.DecodeDescriptor.unpack(desc.pack()) == desc
+
+
+def test_record_words():
+    record = job.Record(status=job.FOUND, tag=0x1234, crc_ok=1, rnti_index=3, engine=1, metric=0xABC,
+                        tick_slot=5, predicted=1604, observed=1604, done_slot=6,
+                        payload=(1 << 191) | 0x81)
+    words = record.words()
+    assert words[0] == 0x12340000 | (1 << 8) | (3 << 6) | (1 << 5)
+    assert words[1:8] == [0xABC, 5, 1604, 1604, 6, 0, 0]
+    assert words[8] == 0x81 and words[13] == 0x80000000
+    assert words[14:] == [0, 0]
+    assert job.Record.unpack(record.pack()) == record
+
+
+def test_ring_index_rules():
+    assert job.doorbell_legal(4, 0, 0, 2)
+    assert not job.doorbell_legal(5, 0, 0, 2)
+    assert not job.doorbell_legal(0xFFFF, 2, 0, 4)
+    assert job.doorbell_legal(1, 0xFFFE, 0xFFFD, 2)
+    assert job.completion_consumer_legal(3, 3, 0)
+    assert not job.completion_consumer_legal(4, 3, 0)
+
+
+# PDCCH LLR order
+
+@pytest.mark.parametrize("duration", [1, 2, 3])
+def test_noninterleaved_order_matches_encoder(duration):
+    desc = job.DecodeDescriptor(pdcch=True, first_cce=2, al_log2=2, duration=duration,
+                                coreset_cces=12, llr_offset=36, e=432)
+    regs = job.candidate_regs(desc)
+    assert sorted(regs) == list(range(12, 36))
+    expected = [36 + v for v in encoder.pdcch_llr_offsets(duration, range(2, 6))]
+    assert job.candidate_llr_offsets(desc) == expected
+
+
+def test_interleaved_order_by_hand():
+    # 12 REGs, L = 2, R = 2, C = 3: f(0..5) = 0, 3, 1, 4, 2, 5
+    desc = job.DecodeDescriptor(pdcch=True, first_cce=0, al_log2=0, duration=1, coreset_cces=2,
+                                interleaved=True, bundle=0, il_size=0, shift=0, e=108)
+    assert job.candidate_regs(desc) == [0, 1, 6, 7, 2, 3]
+    offsets = job.candidate_llr_offsets(desc)
+    assert offsets[:18] == list(range(18))
+    assert offsets[18 * 3:18 * 4] == list(range(18 * 3, 18 * 4))
+    assert offsets[18 * 4:18 * 5] == list(range(18 * 6, 18 * 7))
+    desc.first_cce = 1
+    desc.shift = 1
+    # f(x) + 1: CCE 1 is bundles 5, 3, 0
+    assert job.candidate_regs(desc) == [10, 11, 6, 7, 0, 1]
+
+
+def test_descriptor_checks():
+    good = job.DecodeDescriptor(mode=0, a=40, e=432, rnti_count=1, pdcch=True, first_cce=0,
+                                al_log2=2, duration=1, coreset_cces=8)
+    assert job.check_decode(good)[0] is None
+    bad = [dict(opcode=2), dict(mode=3), dict(a=11), dict(rnti_count=0), dict(rnti_count=5),
+           dict(e=431), dict(first_cce=5), dict(duration=0), dict(coreset_cces=0),
+           dict(al_log2=5), dict(llr_offset=16384 - 8 * 108 + 1),
+           dict(interleaved=True, bundle=1, il_size=0), dict(interleaved=True, bundle=0, il_size=3),
+           dict(interleaved=True, bundle=0, il_size=1, shift=275)]
+    for change in bad:
+        desc = job.DecodeDescriptor(**{**good.__dict__, **change})
+        assert job.check_decode(desc)[0] == job.BAD_DESCRIPTOR, change
+    uci = job.DecodeDescriptor(mode=2, a=40, e=400)
+    assert job.check_decode(uci)[0] == job.UNSUPPORTED
+    assert job.check_decode(uci, job.GNB_BUILD)[0] is None
+    plain_range = job.DecodeDescriptor(mode=1, a=32, e=864, llr_offset=16384 - 864)
+    assert job.check_decode(plain_range)[0] is None
+    plain_range.llr_offset += 1
+    assert job.check_decode(plain_range)[0] == job.BAD_DESCRIPTOR
+
+
+# occasion buffers
+
+def occasion_case(seq_list, present, descs, strobes, ready=0, releases=()):
+    occasions = [job.Occasion(q, [0] * 864, present=p) for q, p in zip(seq_list, present)]
+    jobs = [job.JobInput(d, ready) for d in descs]
+    return job.run(jobs, strobes, occasions, releases=releases, decode=False)
+
+
+def bch(start, occasion, last=True, tag=0):
+    return job.DecodeDescriptor(mode=1, a=32, e=864, start=start, budget=100000, occasion=occasion,
+                                last_of_occasion=last, tag=tag)
+
+
+def test_late_occasion_kept_for_admitted_job():
+    # occasion 3 waits behind two full buffers while its only job is decided
+    descs = [bch(1, 1, tag=0), bch(1, 2, tag=1), bch(1, 3, tag=2)]
+    results, fates = occasion_case([1, 2, 3], [0, 0, 0], descs, [(1000, 1)])
+    assert [f.stored for f in fates] == [True, True, True]
+    decisions = sorted((r.decision for r in results), key=lambda d: d.index)
+    assert decisions[2].decision + 4 < fates[2].first_beat
+    # occasion 1 is released on the cycle after job 0 has read it
+    assert fates[0].released == decisions[0].load_start + decisions[0].t_rr + 1
+    assert fates[2].first_beat == fates[0].released
+    assert fates[2].last_beat < decisions[2].load_start
+    assert [r.status for r in sorted(results, key=lambda r: r.index)] == [job.FOUND] * 3
+
+
+def test_occasion_below_watermark_with_no_job_is_dropped():
+    results, fates = occasion_case([5, 4], [0, 3000], [bch(1, 5)], [(1000, 1)])
+    assert [f.stored for f in fates] == [True, False]
+    assert job.occasion_drops(fates) == 1
+
+
+def test_missing_and_incomplete_occasion():
+    results, _ = occasion_case([5], [0], [bch(1, 6)], [(1000, 1)])
+    assert results[0].status == job.INPUT_MISSING
+    # the occasion's last beat lands after the load start
+    late = results[0].decision.load_start - 10
+    results, _ = occasion_case([6], [late], [bch(1, 6)], [(1000, 1)])
+    assert results[0].status == job.INPUT_MISSING
+
+
+def test_overflowed_occasion_then_normal():
+    occasions = [job.Occasion(1, [0] * 16400, present=0), job.Occasion(2, [0] * 864, present=100)]
+    jobs = [job.JobInput(bch(1, 1)), job.JobInput(bch(1, 2))]
+    results, fates = job.run(jobs, [(5000, 1)], occasions, decode=False)
+    by_tag = {r.index: r.status for r in results}
+    assert by_tag == {0: job.INPUT_ERROR, 1: job.FOUND}
+    assert fates[0].bad and not fates[1].bad
+
+
+def test_short_occasion_is_input_error():
+    occasions = [job.Occasion(1, [0] * 800, present=0)]
+    results, _ = job.run([job.JobInput(bch(1, 1))], [(5000, 1)], occasions, decode=False)
+    assert results[0].status == job.INPUT_ERROR
+
+
+def test_record_order_on_one_cycle():
+    # a refusal produced on the cycle an engine finishes goes first
+    results, _ = occasion_case([1], [0], [bch(1, 1, tag=0)], [(1000, 1)])
+    done = results[0].decision.done
+    descs = [bch(1, 1, last=False, tag=0),
+             job.DecodeDescriptor(opcode=0, tag=1)]
+    jobs = [job.JobInput(descs[0], 0), job.JobInput(descs[1], done - 4)]
+    occasions = [job.Occasion(1, [0] * 864, present=0)]
+    results, _ = job.run(jobs, [(1000, 1)], occasions, decode=False)
+    assert [r.decision.produced for r in results] == [done, done]
+    assert [r.index for r in results] == [1, 0]
+
+
+def test_rate_recovery_duration():
+    one_symbol = job.DecodeDescriptor(mode=0, a=40, e=432, pdcch=True, al_log2=2, duration=1)
+    two_symbol = job.DecodeDescriptor(mode=0, a=40, e=432, pdcch=True, al_log2=2, duration=2)
+    small = job.DecodeDescriptor(mode=0, a=40, e=108, pdcch=True, al_log2=0, duration=1)
+    broadcast = job.DecodeDescriptor(mode=1, a=32, e=864, llr_offset=101)
+    interleaved = job.DecodeDescriptor(mode=0, a=40, e=216, pdcch=True, al_log2=1, duration=1,
+                                       interleaved=True)
+    # contiguous reads ceil(E/16), REG-wise reads 12 per CCE, bundle order 64,
+    # walk max(32, N/16), 10 fixed
+    for desc, expected in ((one_symbol, 27 + 32 + 10), (two_symbol, 48 + 32 + 10),
+                           (small, 7 + 32 + 10), (broadcast, 54 + 32 + 10),
+                           (interleaved, 64 + 24 + 32 + 10)):
+        code = nr.construct(desc.mode, desc.a, desc.e)
+        assert job.t_rr(code, desc) == expected

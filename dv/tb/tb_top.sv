@@ -1,0 +1,1002 @@
+`timescale 1ns / 1ps
+
+class TbRandom;
+  bit [31:0] state;
+
+  function new(int unsigned seed);
+    state = seed ^ 32'h9E37_79B9;
+    if (state == 0) state = 32'h1;
+  endfunction
+
+  function int unsigned next();
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
+  function bit chance(int percent);
+    return (next() % 100) < percent;
+  endfunction
+
+  function int range(int low, int high);
+    if (high <= low) return low;
+    return low + int'(next() % (high - low + 1));
+  endfunction
+endclass
+
+class TbConfig;
+  longint values[string];
+
+  function new(string path);
+    int fd;
+    string key;
+    longint value;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "tb_top: cannot open %s", path);
+    while ($fscanf(fd, "%s %d", key, value) == 2) values[key] = value;
+    $fclose(fd);
+  endfunction
+
+  function longint get(string key, longint fallback);
+    return values.exists(key) ? values[key] : fallback;
+  endfunction
+endclass
+
+class TbMemory;
+  bit [127:0] beats[longint unsigned];
+
+  function bit [127:0] read_beat(longint unsigned address);
+    longint unsigned index = address >> 4;
+    return beats.exists(index) ? beats[index] : '0;
+  endfunction
+
+  function void write_beat(longint unsigned address, bit [127:0] data);
+    beats[address>>4] = data;
+  endfunction
+
+  function void write_word(longint unsigned address, bit [31:0] data);
+    bit [127:0] beat = read_beat(address);
+    beat[32*address[3:2]+:32] = data;
+    write_beat(address, beat);
+  endfunction
+
+  function bit [31:0] read_word(longint unsigned address);
+    bit [127:0] beat = read_beat(address);
+    return beat[32*address[3:2]+:32];
+  endfunction
+
+  function bit [511:0] read_block(longint unsigned address);
+    bit [511:0] block;
+    for (int i = 0; i < 16; i++) block[32*i+:32] = read_word(address + 4 * i);
+    return block;
+  endfunction
+endclass
+
+module tb_top;
+
+  parameter int ENGINES = 2;
+  parameter int DEC_N_MAX = 512;
+  parameter int DEC_UPLINK = 0;
+  parameter int LIST_SIZE = 8;
+
+  localparam bit [31:0] ID_VALUE = 32'h4653_0100;
+  localparam bit [11:0] REG_IRQ_STATUS = 12'h014;
+  localparam bit [11:0] REG_ERROR = 12'h010;
+  localparam bit [11:0] REG_CPL_PROD = 12'h08C;
+  localparam bit [11:0] REG_CPL_CONS = 12'h090;
+  localparam bit [31:0] ERROR_TIMING = 32'h20;
+
+  // ports
+  logic clk;
+  logic rst;
+  logic [31:0] slot_time;
+  logic symbol_strobe;
+  logic irq;
+
+  logic [11:0] s_axil_awaddr;
+  logic s_axil_awvalid;
+  logic s_axil_awready;
+  logic [31:0] s_axil_wdata;
+  logic [3:0] s_axil_wstrb;
+  logic s_axil_wvalid;
+  logic s_axil_wready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_bvalid;
+  logic s_axil_bready;
+  logic [11:0] s_axil_araddr;
+  logic s_axil_arvalid;
+  logic s_axil_arready;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic s_axil_rvalid;
+  logic s_axil_rready;
+
+  logic [95:0] s_axis_llr_tdata;
+  logic [15:0] s_axis_llr_tuser;
+  logic s_axis_llr_tlast;
+  logic s_axis_llr_tvalid;
+  logic s_axis_llr_tready;
+
+  logic [63:0] m_axi_araddr;
+  logic [3:0] m_axi_arid;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [127:0] m_axi_rdata;
+  logic [3:0] m_axi_rid;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  logic [63:0] m_axi_awaddr;
+  logic [3:0] m_axi_awid;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic [3:0] m_axi_awcache;
+  logic [2:0] m_axi_awprot;
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [127:0] m_axi_wdata;
+  logic [15:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [3:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+
+  logic [63:0] m_axis_enc_tdata;
+  logic [15:0] m_axis_enc_tuser;
+  logic m_axis_enc_tlast;
+  logic m_axis_enc_tvalid;
+  logic m_axis_enc_tready;
+
+  fsl_top #(
+      .ENGINES(ENGINES),
+      .DEC_N_MAX(DEC_N_MAX),
+      .DEC_UPLINK(DEC_UPLINK),
+`ifdef TB_CYCLE_W
+      .CYCLE_W(`TB_CYCLE_W),
+`endif
+      .LIST_SIZE(LIST_SIZE)
+  ) u_dut (
+      .clk(clk),
+      .rst(rst),
+      .slot_time(slot_time),
+      .symbol_strobe(symbol_strobe),
+      .irq(irq),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .s_axis_llr_tdata(s_axis_llr_tdata),
+      .s_axis_llr_tuser(s_axis_llr_tuser),
+      .s_axis_llr_tlast(s_axis_llr_tlast),
+      .s_axis_llr_tvalid(s_axis_llr_tvalid),
+      .s_axis_llr_tready(s_axis_llr_tready),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axis_enc_tdata(m_axis_enc_tdata),
+      .m_axis_enc_tuser(m_axis_enc_tuser),
+      .m_axis_enc_tlast(m_axis_enc_tlast),
+      .m_axis_enc_tvalid(m_axis_enc_tvalid),
+      .m_axis_enc_tready(m_axis_enc_tready)
+  );
+
+  // bench state
+  string case_dir;
+  TbConfig cfg;
+  TbMemory mem;
+  TbRandom rng_axil;
+  TbRandom rng_read;
+  TbRandom rng_write;
+  TbRandom rng_stream;
+  longint cyc;
+  longint total_cycles;
+  int phase;
+  int errors;
+  bit started;
+  bit trace;
+
+  longint unsigned cpl_base;
+  int cpl_size_log;
+  int allowed_errors;
+  int seen_errors;
+
+  int arready_percent;
+  int rvalid_percent;
+  int awready_percent;
+  int wready_percent;
+  int bvalid_percent;
+  int llr_percent;
+  int axil_percent;
+  int read_latency_min;
+  int read_latency_max;
+  int write_latency_min;
+  int write_latency_max;
+
+  task automatic fail(string text);
+    errors++;
+    if (errors <= 40) $display("tb_top ERROR cycle %0d phase %0d: %s", cyc, phase, text);
+  endtask
+
+  // clock and the cycle counter, equal to the block's counter on every cycle
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cyc <= rst ? 0 : cyc + 1;
+    total_cycles <= total_cycles + 1;
+  end
+
+  // timer
+  int timer_phase[$];
+  longint timer_cycle[$];
+  longint unsigned timer_slot[$];
+  int timer_index;
+
+  function automatic longint tick_cycle(int in_phase, longint unsigned slot);
+    for (int i = 0; i < timer_slot.size(); i++)
+    if (timer_phase[i] == in_phase && timer_slot[i] == slot) return timer_cycle[i];
+    return -1;
+  endfunction
+
+  always @(negedge clk) begin
+    symbol_strobe = 1'b0;
+    if (!rst && started) begin
+      while (timer_index < timer_cycle.size() && (timer_phase[timer_index] < phase ||
+             (timer_phase[timer_index] == phase && timer_cycle[timer_index] < cyc)))
+        timer_index++;
+      if (timer_index < timer_cycle.size() && timer_phase[timer_index] == phase &&
+          timer_cycle[timer_index] == cyc) begin
+        symbol_strobe = 1'b1;
+        slot_time = timer_slot[timer_index][31:0];
+        timer_index++;
+      end
+    end
+  end
+
+  // demapper stream
+  int occasion_phase[$];
+  int occasion_seq[$];
+  longint occasion_present[$];
+  int occasion_beats[$];
+  int occasion_first[$];
+  bit [95:0] stream_beats[$];
+  int occasion_index;
+  int occasion_beat;
+  bit stream_pending;
+  int stream_phase;
+  longint stream_accepted;
+
+  always @(negedge clk) begin
+    if (rst || !started) begin
+      s_axis_llr_tvalid = 1'b0;
+      stream_pending = 1'b0;
+    end else begin
+      if (stream_phase != phase) begin
+        stream_phase = phase;
+        occasion_beat = 0;
+        stream_pending = 1'b0;
+        while (occasion_index < occasion_seq.size() && occasion_phase[occasion_index] < phase)
+          occasion_index++;
+      end
+      if (!stream_pending) begin
+        s_axis_llr_tvalid = 1'b0;
+        if (occasion_index < occasion_seq.size() && occasion_phase[occasion_index] == phase &&
+            cyc >= occasion_present[occasion_index]) begin
+          if ((occasion_present[occasion_index] == 0 && occasion_beat == 0 && cyc == 0) ||
+              rng_stream.chance(llr_percent)) begin
+            s_axis_llr_tvalid = 1'b1;
+            s_axis_llr_tdata = stream_beats[occasion_first[occasion_index]+occasion_beat];
+            s_axis_llr_tuser = occasion_seq[occasion_index][15:0];
+            s_axis_llr_tlast = occasion_beat == occasion_beats[occasion_index] - 1;
+            stream_pending = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst && s_axis_llr_tvalid && s_axis_llr_tready) begin
+      stream_pending = 1'b0;
+      stream_accepted++;
+      if (s_axis_llr_tlast) begin
+        occasion_index++;
+        occasion_beat = 0;
+      end else begin
+        occasion_beat++;
+      end
+    end
+  end
+
+  // memory on m_axi: reads
+  typedef struct {
+    longint unsigned address;
+    int beats;
+    longint ready_at;
+    bit [1:0] resp;
+  } burst_t;
+
+  burst_t read_queue[$];
+  int read_beat;
+  bit read_pending;
+  int reads_outstanding;
+  longint unsigned inject_read_address[$];
+  bit [1:0] inject_read_resp[$];
+  longint unsigned inject_write_address[$];
+  bit [1:0] inject_write_resp[$];
+
+  function automatic bit [1:0] take_injection(ref longint unsigned addresses[$],
+                                              ref bit [1:0] responses[$],
+                                              input longint unsigned address);
+    for (int i = 0; i < addresses.size(); i++)
+    if (addresses[i] == address) begin
+      bit [1:0] resp = responses[i];
+      addresses.delete(i);
+      responses.delete(i);
+      return resp;
+    end
+    return 2'b00;
+  endfunction
+
+  task automatic check_burst(string channel, logic [63:0] address, logic [7:0] len,
+                             logic [2:0] size, logic [1:0] burst, logic [3:0] cache,
+                             logic [2:0] prot, logic [3:0] id);
+    longint unsigned bytes = 16 * (longint'(len) + 1);
+    if (id != 0 || size != 3'd4 || burst != 2'd1 || cache != 4'b0011 || prot != 0)
+      fail($sformatf("%s attributes id %0d size %0d burst %0d cache %0d prot %0d", channel, id,
+                     size, burst, cache, prot));
+    if (!(len == 8'd3 || (channel == "AR" && len == 8'd1)))
+      fail($sformatf("%s length %0d beats", channel, len + 1));
+    if (address % bytes != 0) fail($sformatf("%s address %h not aligned to %0d", channel, address,
+                                             bytes));
+    if ((address >> 12) != ((address + bytes - 1) >> 12))
+      fail($sformatf("%s burst at %h crosses 4 KB", channel, address));
+  endtask
+
+  always @(negedge clk) begin
+    if (rst || !started) begin
+      m_axi_arready = 1'b0;
+      m_axi_rvalid = 1'b0;
+      read_pending = 1'b0;
+    end else begin
+      m_axi_arready = rng_read.chance(arready_percent);
+      if (!read_pending) begin
+        m_axi_rvalid = 1'b0;
+        if (read_queue.size() != 0 && cyc >= read_queue[0].ready_at &&
+            rng_read.chance(rvalid_percent)) begin
+          m_axi_rvalid = 1'b1;
+          m_axi_rdata = mem.read_beat(read_queue[0].address + 16 * read_beat);
+          m_axi_rresp = read_queue[0].resp;
+          m_axi_rlast = read_beat == read_queue[0].beats - 1;
+          m_axi_rid = 4'd0;
+          read_pending = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read_queue.delete();
+      read_beat = 0;
+      reads_outstanding = 0;
+    end else if (started) begin
+      if (m_axi_rready !== 1'b1) fail("m_axi_rready low outside reset");
+      if (m_axi_arvalid && m_axi_arready) begin
+        burst_t burst;
+        if (trace) $display("tb_top trace cycle %0d: AR %h len %0d", cyc, m_axi_araddr, m_axi_arlen);
+        check_burst("AR", m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arcache,
+                    m_axi_arprot, m_axi_arid);
+        burst.address = m_axi_araddr;
+        burst.beats = int'(m_axi_arlen) + 1;
+        burst.ready_at = cyc + rng_read.range(read_latency_min, read_latency_max);
+        burst.resp = take_injection(inject_read_address, inject_read_resp, m_axi_araddr);
+        read_queue.push_back(burst);
+        reads_outstanding++;
+        if (reads_outstanding > 8) fail("more than eight reads outstanding");
+      end
+      if (m_axi_rvalid && m_axi_rready) begin
+        read_pending = 1'b0;
+        if (m_axi_rlast) begin
+          void'(read_queue.pop_front());
+          read_beat = 0;
+          reads_outstanding--;
+        end else begin
+          read_beat++;
+        end
+      end
+    end
+  end
+
+  // memory on m_axi: writes
+  burst_t write_queue[$];
+  burst_t response_queue[$];
+  int write_beat;
+  int writes_outstanding;
+  bit response_pending;
+  longint record_write_cycle[$];
+
+  always @(negedge clk) begin
+    if (rst || !started) begin
+      m_axi_awready = 1'b0;
+      m_axi_wready = 1'b0;
+      m_axi_bvalid = 1'b0;
+      response_pending = 1'b0;
+    end else begin
+      m_axi_awready = rng_write.chance(awready_percent);
+      m_axi_wready = rng_write.chance(wready_percent);
+      if (!response_pending) begin
+        m_axi_bvalid = 1'b0;
+        if (response_queue.size() != 0 && cyc >= response_queue[0].ready_at &&
+            rng_write.chance(bvalid_percent)) begin
+          m_axi_bvalid = 1'b1;
+          m_axi_bresp = response_queue[0].resp;
+          m_axi_bid = 4'd0;
+          response_pending = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      write_queue.delete();
+      response_queue.delete();
+      write_beat = 0;
+      writes_outstanding = 0;
+    end else if (started) begin
+      if (m_axi_bready !== 1'b1) fail("m_axi_bready low outside reset");
+      if (m_axi_awvalid && m_axi_awready) begin
+        burst_t burst;
+        if (trace) $display("tb_top trace cycle %0d: AW %h len %0d", cyc, m_axi_awaddr, m_axi_awlen);
+        check_burst("AW", m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awcache,
+                    m_axi_awprot, m_axi_awid);
+        burst.address = m_axi_awaddr;
+        burst.beats = int'(m_axi_awlen) + 1;
+        burst.resp = take_injection(inject_write_address, inject_write_resp, m_axi_awaddr);
+        write_queue.push_back(burst);
+        writes_outstanding++;
+        if (writes_outstanding > 4) fail("more than four writes outstanding");
+        if (m_axi_awaddr >= cpl_base && m_axi_awaddr < cpl_base + (64 << cpl_size_log))
+          record_write_cycle.push_back(cyc);
+      end
+      if (m_axi_wvalid && write_queue.size() == 0)
+        fail("m_axi_wvalid before the address handshake of its burst");
+      if (m_axi_wvalid && m_axi_wready && write_queue.size() != 0) begin
+        if (m_axi_wstrb != 16'hFFFF) fail($sformatf("wstrb %h", m_axi_wstrb));
+        if (m_axi_wlast != (write_beat == write_queue[0].beats - 1))
+          fail($sformatf("wlast %0d on beat %0d", m_axi_wlast, write_beat));
+        mem.write_beat(write_queue[0].address + 16 * write_beat, m_axi_wdata);
+        if (write_beat == write_queue[0].beats - 1) begin
+          burst_t burst;
+          burst = write_queue.pop_front();
+          burst.ready_at = cyc + rng_write.range(write_latency_min, write_latency_max);
+          response_queue.push_back(burst);
+          write_beat = 0;
+        end else begin
+          write_beat++;
+        end
+      end
+      if (m_axi_bvalid && m_axi_bready) begin
+        response_pending = 1'b0;
+        void'(response_queue.pop_front());
+        writes_outstanding--;
+      end
+    end
+  end
+
+  // nothing moves in reset
+  always @(posedge clk) begin
+    if (rst && started) begin
+      if (s_axil_awready || s_axil_wready || s_axil_arready || s_axis_llr_tready ||
+          m_axi_rready || m_axi_bready)
+        fail("a ready output is high in reset");
+      if (s_axil_bvalid || s_axil_rvalid || m_axi_arvalid || m_axi_awvalid || m_axi_wvalid ||
+          m_axis_enc_tvalid)
+        fail("a valid output is high in reset");
+    end
+    if (!rst && started && irq === 1'bx) fail("irq unknown");
+  end
+
+  // modulator
+  always @(negedge clk) m_axis_enc_tready = !rst && rng_stream.chance(llr_percent);
+
+  // register master
+  task automatic axil_idle();
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_bready = 1'b0;
+    s_axil_rready = 1'b0;
+    s_axil_wstrb = 4'hF;
+  endtask
+
+  task automatic axil_write(input bit [11:0] address, input bit [31:0] data,
+                            output bit [1:0] resp);
+    int waited = 0;
+    int data_delay = rng_axil.chance(axil_percent) ? 0 : rng_axil.range(1, 3);
+    @(negedge clk);
+    s_axil_awaddr = address;
+    s_axil_awvalid = 1'b1;
+    s_axil_wdata = data;
+    s_axil_wstrb = 4'hF;
+    s_axil_wvalid = data_delay == 0;
+    forever begin
+      @(posedge clk);
+      if (s_axil_awready != s_axil_wready) fail("awready and wready differ");
+      if (s_axil_awvalid && s_axil_wvalid && s_axil_awready && s_axil_wready) break;
+      if (++waited > 10000) begin
+        fail($sformatf("register write %h never accepted", address));
+        break;
+      end
+      @(negedge clk);
+      if (waited >= data_delay) s_axil_wvalid = 1'b1;
+    end
+    @(negedge clk);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    waited = 0;
+    forever begin
+      s_axil_bready = rng_axil.chance(axil_percent);
+      @(posedge clk);
+      if (s_axil_bvalid && s_axil_bready) break;
+      if (++waited > 10000) begin
+        fail($sformatf("register write %h got no response", address));
+        break;
+      end
+      @(negedge clk);
+    end
+    resp = s_axil_bresp;
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic axil_read(input bit [11:0] address, output bit [31:0] data,
+                           output bit [1:0] resp);
+    int waited = 0;
+    @(negedge clk);
+    s_axil_araddr = address;
+    s_axil_arvalid = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (s_axil_arready) break;
+      if (++waited > 10000) begin
+        fail($sformatf("register read %h never accepted", address));
+        break;
+      end
+    end
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    waited = 0;
+    forever begin
+      s_axil_rready = rng_axil.chance(axil_percent);
+      @(posedge clk);
+      if (s_axil_rvalid && s_axil_rready) break;
+      if (++waited > 10000) begin
+        fail($sformatf("register read %h got no data", address));
+        break;
+      end
+      @(negedge clk);
+    end
+    data = s_axil_rdata;
+    resp = s_axil_rresp;
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+  endtask
+
+  task automatic reg_write(bit [11:0] address, bit [31:0] data);
+    bit [1:0] resp;
+    axil_write(address, data, resp);
+    if (resp != 2'b00) fail($sformatf("register write %h = %h got response %0d", address, data,
+                                      resp));
+  endtask
+
+  task automatic reg_read(bit [11:0] address, output bit [31:0] data);
+    bit [1:0] resp;
+    axil_read(address, data, resp);
+    if (resp != 2'b00) fail($sformatf("register read %h got response %0d", address, resp));
+  endtask
+
+  // scoreboard
+  bit [511:0] expected_record[$];
+  int expected_phase[$];
+  int consumed[int];
+  int cpl_consumer;
+  longint first_tick;
+  longint last_done;
+  longint worst_write_lag;
+
+  function automatic string record_text(bit [511:0] record);
+    return $sformatf(
+        "status %0d tag %h engine %0d rnti %0d crc_ok %0d metric %0d tick %0d pred %0d obs %0d done_slot %0d payload %h",
+        record[3:0], record[31:16], record[9:8], record[7:6], record[5], record[43:32],
+        record[95:64], record[127:96], record[159:128], record[191:160], record[447:256]);
+  endfunction
+
+  function automatic int expected_at(int in_phase, int index);
+    int seen = 0;
+    for (int i = 0; i < expected_record.size(); i++)
+    if (expected_phase[i] == in_phase) begin
+      if (seen == index) return i;
+      seen++;
+    end
+    return -1;
+  endfunction
+
+  function automatic int expected_count(int in_phase);
+    int count = 0;
+    foreach (expected_phase[i]) if (expected_phase[i] == in_phase) count++;
+    return count;
+  endfunction
+
+  task automatic check_record(int index, bit [511:0] record);
+    int slot = expected_at(phase, index);
+    bit [3:0] status = record[3:0];
+    if (slot < 0) begin
+      fail($sformatf("unexpected record %0d: %s", index, record_text(record)));
+      return;
+    end
+    if (record != expected_record[slot]) begin
+      for (int w = 0; w < 16; w++)
+      if (record[32*w+:32] != expected_record[slot][32*w+:32]) begin
+        fail($sformatf("record %0d word %0d got %h expected %h", index, w, record[32*w+:32],
+                       expected_record[slot][32*w+:32]));
+        break;
+      end
+      $display("  got      %s", record_text(record));
+      $display("  expected %s", record_text(expected_record[slot]));
+    end
+    if (status == 0 || status == 1 || status == 6 || status == 7) begin
+      longint tick = tick_cycle(phase, record[95:64]);
+      longint done = tick + record[159:128];
+      if (record[159:128] != record[127:96])
+        fail($sformatf("record %0d observed %0d differs from predicted %0d", index,
+                       record[159:128], record[127:96]));
+      if (tick >= 0) begin
+        if (first_tick < 0 || tick < first_tick) first_tick = tick;
+        if (done > last_done) last_done = done;
+        if (index < record_write_cycle.size()) begin
+          if (record_write_cycle[index] < done)
+            fail($sformatf("record %0d written on cycle %0d before its completion %0d", index,
+                           record_write_cycle[index], done));
+          else if (record_write_cycle[index] - done > worst_write_lag)
+            worst_write_lag = record_write_cycle[index] - done;
+        end
+      end
+    end
+  endtask
+
+  // interrupt service: errors first, then every record up to the producer index
+  task automatic service();
+    bit [31:0] status;
+    bit [31:0] value;
+    bit [31:0] producer;
+    reg_read(REG_IRQ_STATUS, status);
+    if (status[1]) begin
+      reg_read(REG_ERROR, value);
+      seen_errors |= value;
+      if ((value & ~allowed_errors) != 0) fail($sformatf("ERROR register %h", value));
+      if (value & ERROR_TIMING) fail("TIMING error: a completion missed its prediction");
+      reg_write(REG_ERROR, value);
+    end
+    reg_read(REG_CPL_PROD, producer);
+    while (16'(cpl_consumer) != producer[15:0]) begin
+      longint unsigned address = cpl_base + 64 * (cpl_consumer % (1 << cpl_size_log));
+      if (!consumed.exists(phase)) consumed[phase] = 0;
+      check_record(consumed[phase], mem.read_block(address));
+      consumed[phase]++;
+      cpl_consumer = (cpl_consumer + 1) % 65536;
+    end
+    reg_write(REG_CPL_CONS, 32'(cpl_consumer));
+  endtask
+
+  task automatic consume(int count, longint timeout);
+    longint limit = cyc + timeout;
+    if (!consumed.exists(phase)) consumed[phase] = 0;
+    while (consumed[phase] < count) begin
+      while (!irq && cyc < limit) @(posedge clk);
+      if (cyc >= limit) begin
+        fail($sformatf("%0d of %0d records after %0d cycles", consumed[phase], count, timeout));
+        return;
+      end
+      service();
+    end
+  endtask
+
+  task automatic poll(bit [11:0] address, bit [31:0] expect_value, bit [31:0] mask,
+                      longint timeout);
+    bit [31:0] value;
+    longint limit = cyc + timeout;
+    do begin
+      reg_read(address, value);
+    end while ((value & mask) != expect_value && cyc < limit);
+    if ((value & mask) != expect_value)
+      fail($sformatf("register %h reads %h, expected %h under mask %h", address, value,
+                     expect_value, mask));
+  endtask
+
+  task automatic do_reset(int cycles);
+    @(posedge clk);
+    $display("tb_top reset at cycle %0d: %0d reads and %0d writes outstanding, beat %0d of an occasion",
+             cyc, reads_outstanding, writes_outstanding, occasion_beat);
+    if (cfg.get("reset_in_traffic", 0) != 0 && (reads_outstanding == 0 || occasion_beat == 0))
+      fail("reset did not hit a read and an occasion in flight");
+    #0.5 rst = 1'b1;
+    axil_idle();
+    repeat (cycles) @(posedge clk);
+    phase++;
+    cpl_consumer = 0;
+    record_write_cycle.delete();
+    #0.5 rst = 1'b0;
+  endtask
+
+  // case files
+  task automatic load_case();
+    int fd;
+    int phase_value;
+    int seq;
+    longint cycle;
+    longint unsigned slot;
+    int beats;
+    string tag;
+    bit [95:0] beat;
+    bit [31:0] words[16];
+    bit [511:0] record;
+    cfg = new({case_dir, "/cfg.txt"});
+
+    fd = $fopen({case_dir, "/timer.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_top: no timer.txt in %s", case_dir);
+    while ($fscanf(fd, "%d %d %d", phase_value, cycle, slot) == 3) begin
+      timer_phase.push_back(phase_value);
+      timer_cycle.push_back(cycle);
+      timer_slot.push_back(slot);
+    end
+    $fclose(fd);
+
+    fd = $fopen({case_dir, "/stream.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_top: no stream.txt in %s", case_dir);
+    while ($fscanf(fd, "%s %d %d %d %d", tag, phase_value, seq, cycle, beats) == 5) begin
+      occasion_phase.push_back(phase_value);
+      occasion_seq.push_back(seq);
+      occasion_present.push_back(cycle);
+      occasion_beats.push_back(beats);
+      occasion_first.push_back(stream_beats.size());
+      for (int i = 0; i < beats; i++) begin
+        if ($fscanf(fd, "%h", beat) != 1) $fatal(1, "tb_top: stream.txt ends inside an occasion");
+        stream_beats.push_back(beat);
+      end
+    end
+    $fclose(fd);
+
+    fd = $fopen({case_dir, "/expect.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_top: no expect.txt in %s", case_dir);
+    while ($fscanf(fd, "%d", phase_value) == 1) begin
+      for (int w = 0; w < 16; w++)
+      if ($fscanf(fd, "%h", words[w]) != 1) $fatal(1, "tb_top: short line in expect.txt");
+      for (int w = 0; w < 16; w++) record[32*w+:32] = words[w];
+      expected_phase.push_back(phase_value);
+      expected_record.push_back(record);
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic run_firmware();
+    int fd;
+    string command;
+    bit [31:0] address;
+    bit [31:0] data;
+    bit [31:0] mask;
+    bit [31:0] value;
+    bit [1:0] resp;
+    longint count;
+    longint timeout;
+    bit [31:0] words[16];
+    string text;
+    fd = $fopen({case_dir, "/fw.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_top: no fw.txt in %s", case_dir);
+    while ($fscanf(fd, "%s", command) == 1) begin
+      case (command)
+        "W": begin
+          void'($fscanf(fd, "%h %h", address, data));
+          reg_write(address[11:0], data);
+        end
+        "B": begin
+          void'($fscanf(fd, "%h %h %d", address, data, count));
+          axil_write(address[11:0], data, resp);
+          if (resp != 2'(count))
+            fail($sformatf("register write %h got response %0d, expected %0d", address, resp,
+                           count));
+        end
+        "R": begin
+          void'($fscanf(fd, "%h %h %h", address, data, mask));
+          reg_read(address[11:0], value);
+          if ((value & mask) != data)
+            fail($sformatf("register %h reads %h, expected %h under mask %h", address, value, data,
+                           mask));
+        end
+        "P": begin
+          void'($fscanf(fd, "%h %h %h %d", address, data, mask, timeout));
+          poll(address[11:0], data, mask, timeout);
+        end
+        "M": begin
+          void'($fscanf(fd, "%h", address));
+          for (int w = 0; w < 16; w++) void'($fscanf(fd, "%h", words[w]));
+          for (int w = 0; w < 16; w++) mem.write_word(longint'(address) + 4 * w, words[w]);
+        end
+        "T": begin
+          void'($fscanf(fd, "%d", count));
+          while (cyc < count) @(posedge clk);
+        end
+        "C": begin
+          void'($fscanf(fd, "%d %d", count, timeout));
+          consume(int'(count), timeout);
+        end
+        "J": begin
+          void'($fscanf(fd, "%s %h %d", text, address, count));
+          if (text == "r") begin
+            inject_read_address.push_back(longint'(address));
+            inject_read_resp.push_back(2'(count));
+          end else begin
+            inject_write_address.push_back(longint'(address));
+            inject_write_resp.push_back(2'(count));
+          end
+        end
+        "X": begin
+          void'($fscanf(fd, "%d", count));
+          do_reset(int'(count));
+        end
+        "S": begin
+          void'($fscanf(fd, "%s", text));
+          $display("tb_top step %s at cycle %0d", text, cyc);
+        end
+        "K": begin
+          void'($fscanf(fd, "%d", count));
+          if (first_tick < 0) begin
+            fail("no completion to measure");
+          end else begin
+            $display("tb_top measure: %0d cycles from the first start to the last completion (target %0d)",
+                     last_done - first_tick, count);
+            if (last_done - first_tick > count) fail("blind search over its cycle target");
+          end
+        end
+        "Q": begin
+          if (consumed.exists(phase) ? consumed[phase] != expected_count(phase) :
+              expected_count(phase) != 0)
+            fail($sformatf("%0d records consumed, %0d expected",
+                           consumed.exists(phase) ? consumed[phase] : 0, expected_count(phase)));
+          return;
+        end
+        default: $fatal(1, "tb_top: unknown firmware command %s", command);
+      endcase
+    end
+    fail("fw.txt ended without Q");
+  endtask
+
+  // run
+  longint timeout_cycles;
+
+  always @(posedge clk) begin
+    if (started && timeout_cycles > 0 && total_cycles > timeout_cycles) begin
+      fail($sformatf("time-out after %0d cycles", total_cycles));
+      $display("tb_top FAIL %s (%0d errors)", case_dir, errors);
+      $finish;
+    end
+  end
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "tb_top: +case=<directory> missing");
+    trace = $test$plusargs("trace");
+    load_case();
+    seed = int'(cfg.get("seed", 1));
+    rng_axil = new(seed * 5 + 1);
+    rng_read = new(seed * 5 + 2);
+    rng_write = new(seed * 5 + 3);
+    rng_stream = new(seed * 5 + 4);
+    mem = new();
+    cpl_base = longint'(cfg.get("cpl_base", 0));
+    cpl_size_log = int'(cfg.get("cpl_size_log", 0));
+    allowed_errors = int'(cfg.get("allowed_errors", 0));
+    arready_percent = int'(cfg.get("arready_percent", 100));
+    rvalid_percent = int'(cfg.get("rvalid_percent", 100));
+    awready_percent = int'(cfg.get("awready_percent", 100));
+    wready_percent = int'(cfg.get("wready_percent", 100));
+    bvalid_percent = int'(cfg.get("bvalid_percent", 100));
+    llr_percent = int'(cfg.get("llr_percent", 100));
+    axil_percent = int'(cfg.get("axil_percent", 100));
+    read_latency_min = int'(cfg.get("read_latency_min", 4));
+    read_latency_max = int'(cfg.get("read_latency_max", 4));
+    write_latency_min = int'(cfg.get("write_latency_min", 4));
+    write_latency_max = int'(cfg.get("write_latency_max", 4));
+    timeout_cycles = cfg.get("timeout", 1000000);
+    if (cfg.get("engines", ENGINES) != ENGINES || cfg.get("cycle_w", 32) !=
+`ifdef TB_CYCLE_W
+        `TB_CYCLE_W
+`else
+        32
+`endif
+        )
+      $fatal(1, "tb_top: %s needs another build of the bench", case_dir);
+    errors = 0;
+    phase = 0;
+    first_tick = -1;
+    last_done = -1;
+    worst_write_lag = 0;
+    cpl_consumer = 0;
+    total_cycles = 0;
+    stream_phase = 0;
+    slot_time = '0;
+    symbol_strobe = 1'b0;
+    s_axis_llr_tvalid = 1'b0;
+    m_axis_enc_tready = 1'b0;
+    axil_idle();
+    rst = 1'b1;
+    started = 1'b1;
+    repeat (8) @(posedge clk);
+    #0.5 rst = 1'b0;
+    run_firmware();
+    $display("tb_top %s: %0d cycles, %0d LLR beats, worst record write %0d cycles after completion, errors seen %h",
+             case_dir, total_cycles, stream_accepted, worst_write_lag, seen_errors);
+    if ((seen_errors & int'(cfg.get("required_errors", 0))) != int'(cfg.get("required_errors", 0)))
+      fail($sformatf("errors seen %h, expected at least %h", seen_errors,
+                     cfg.get("required_errors", 0)));
+    if (errors == 0) $display("tb_top PASS %s", case_dir);
+    else $display("tb_top FAIL %s (%0d errors)", case_dir, errors);
+    $finish;
+  end
+
+endmodule

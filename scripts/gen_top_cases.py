@@ -1,0 +1,508 @@
+#!/usr/bin/env python3
+"""Writes the top-level cases dv/tests/cases/top_<name>/ from the job model."""
+
+import argparse
+import sys
+
+from fslmodel import job
+from fslmodel.scramble import pdcch_c_init
+from fslmodel.topcase import (CPL_BASE, DEC_BASE, ERROR_LLR_OVERFLOW, REG_STATUS, REG_CPL_FREE, REG_CPL_PROD, REG_CREDITS,
+                              REG_CTRL, REG_DEC_CONS, REG_DEC_PROD, REG_ERROR, REG_ID,
+                              REG_OCC_DROPS, REG_OCC_STATUS, REG_OCC_WATERMARK, ID_VALUE, CREDITS_RESET, TopCase)
+
+UE_RNTI = 0x4601
+CS_RNTI = 0x7A13
+OTHER_RNTI = 0x2222
+N_ID = 0x01A5
+C_INIT = pdcch_c_init(UE_RNTI, N_ID)
+BIG_BUDGET = 200000
+
+
+def dci(a, al_log2, first_cce, coreset_cces, start, budget, occasion, tag, last=False,
+        duration=1, offset=0, rntis=(UE_RNTI, CS_RNTI), c_init=C_INIT, **mapping):
+    return job.DecodeDescriptor(mode=0, a=a, e=108 << al_log2, start=start, budget=budget,
+                                occasion=occasion, tag=tag, last_of_occasion=last, descramble=True,
+                                pdcch=True, rnti_count=len(rntis),
+                                rntis=tuple(rntis) + (0,) * (4 - len(rntis)), llr_offset=offset,
+                                first_cce=first_cce, coreset_cces=coreset_cces, al_log2=al_log2,
+                                duration=duration, c_init=c_init, **mapping)
+
+
+def bch(start, budget, occasion, tag, offset=0, last=False):
+    return job.DecodeDescriptor(mode=1, a=32, e=864, start=start, budget=budget, occasion=occasion,
+                                tag=tag, last_of_occasion=last, llr_offset=offset)
+
+
+def idle_latency(desc):
+    status, code = job.check_decode(desc)
+    timing = job.job_timing(code, desc)
+    return job.D_ADM + timing.t_load + timing.t_exec
+
+
+def mark_last(descs):
+    descs[-1].last_of_occasion = True
+    return descs
+
+
+# cases
+
+def single_dci():
+    case = TopCase("top_single_dci", 11)
+    case.program()
+    llrs = case.noise(8 * 108)
+    desc = dci(40, 1, 2, 8, start=10, budget=20000, occasion=1, tag=0x0101, last=True)
+    case.transmit(llrs, desc, rnti=UE_RNTI, es_n0_db=4.0)
+    case.occasion(1, llrs, present=200)
+    case.strobes_every(1000, 2000, 8, 7)
+    case.submit([desc], 300)
+    case.consume(1)
+    case.finish()
+    return case
+
+
+def bch_decode():
+    case = TopCase("top_bch", 12)
+    case.program()
+    llrs = case.noise(1200)
+    desc = bch(start=3, budget=20000, occasion=9, tag=0x0B0C, offset=101, last=True)
+    case.transmit(llrs, desc, es_n0_db=1.0)
+    case.occasion(9, llrs, present=100)
+    case.strobes_every(2000, 3000, 4, 2)
+    case.submit([desc], 300)
+    case.consume(1)
+    case.finish()
+    return case
+
+
+def blind_search():
+    case = TopCase("top_blind_search_48", 13)
+    case.program()
+    coreset = 64
+    llrs = case.noise(coreset * 108)
+    descs = []
+    for a in (64, 136):
+        for al_log2, step in ((2, 4), (3, 8), (4, 16)):
+            limit = 48 if al_log2 == 2 else coreset
+            for first in range(0, limit, step):
+                descs.append(dci(a, al_log2, first, coreset, start=20, budget=72000, occasion=1,
+                                 tag=len(descs)))
+    assert len(descs) == 48
+    mark_last(descs)
+    wanted = [d for d in descs if d.a == 64 and d.al_log2 == 3 and d.first_cce == 8][0]
+    case.transmit(llrs, wanted, rnti=UE_RNTI, es_n0_db=2.0)
+    wanted = [d for d in descs if d.a == 136 and d.al_log2 == 2 and d.first_cce == 44][0]
+    case.transmit(llrs, wanted, rnti=CS_RNTI, es_n0_db=3.0)
+    case.occasion(1, llrs, present=100)
+    case.strobes_every(5000, 7000, 14, 19)
+    case.submit(descs, 300)
+    case.consume(48)
+    case.measure(72000)
+    case.finish()
+    return case
+
+
+def deadline_boundary():
+    case = TopCase("top_deadline_boundary", 14)
+    case.program()
+    llrs = case.noise(8 * 108)
+    probe = dci(40, 1, 0, 8, start=0, budget=0, occasion=1, tag=0)
+    exact = idle_latency(probe)
+    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
+    case.occasion(1, llrs, present=100)
+    case.strobes_every(4000, 8000, 6, 10)
+    descs = [dci(40, 1, 0, 8, start=10, budget=exact, occasion=1, tag=0x10),
+             dci(40, 1, 0, 8, start=11, budget=exact - 1, occasion=1, tag=0x11),
+             dci(40, 1, 0, 8, start=12, budget=exact, occasion=1, tag=0x12, last=True)]
+    case.submit(descs, 300)
+    case.consume(3)
+    case.finish()
+    return case
+
+
+def refuse_then_admit():
+    case = TopCase("top_refuse_then_admit", 15)
+    case.program()
+    llrs = case.noise(8 * 108)
+    probe = dci(40, 1, 0, 8, start=0, budget=0, occasion=1, tag=0)
+    exact = idle_latency(probe)
+    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
+    case.occasion(1, llrs, present=100)
+    case.strobes_every(4000, 8000, 4, 10)
+    # job 1 fits only when its load starts D_ADM after its own decision, not after the tick
+    descs = [dci(40, 1, 0, 8, start=10, budget=exact - 1, occasion=1, tag=0x20),
+             dci(40, 1, 0, 8, start=10, budget=exact + job.C_ADM, occasion=1, tag=0x21),
+             dci(40, 1, 0, 8, start=10, budget=exact + job.C_ADM, occasion=1, tag=0x22),
+             dci(40, 1, 0, 8, start=10, budget=BIG_BUDGET, occasion=1, tag=0x23, last=True)]
+    case.submit(descs, 300)
+    case.consume(4)
+    case.finish()
+    return case
+
+
+def sixty_four():
+    case = TopCase("top_64_one_tick", 16)
+    case.program()
+    coreset = 16
+    llrs = case.noise(coreset * 108)
+    descs = []
+    for a in (12, 20, 28, 36):
+        for first in range(coreset):
+            descs.append(dci(a, 0, first, coreset, start=5, budget=9000, occasion=1,
+                             tag=0x4000 + len(descs)))
+    mark_last(descs)
+    case.transmit(llrs, descs[3], rnti=UE_RNTI, es_n0_db=6.0)
+    case.transmit(llrs, descs[16 + 9], rnti=CS_RNTI, es_n0_db=6.0)
+    case.occasion(1, llrs, present=100)
+    case.strobes_every(5000, 6000, 6, 5)
+    case.submit(descs, 300)
+    case.consume(64)
+    case.finish()
+    return case
+
+
+def all_fail_crc():
+    case = TopCase("top_all_fail_crc", 17)
+    case.program()
+    llrs = case.noise(16 * 108 + 1000)
+    wrong_rnti = dci(40, 2, 0, 16, start=4, budget=BIG_BUDGET, occasion=1, tag=0x30,
+                     rntis=(OTHER_RNTI, CS_RNTI))
+    case.transmit(llrs, wrong_rnti, rnti=UE_RNTI, es_n0_db=6.0)
+    noise_only = dci(40, 2, 8, 16, start=4, budget=BIG_BUDGET, occasion=1, tag=0x31)
+    wrong_seed = dci(40, 1, 4, 16, start=4, budget=BIG_BUDGET, occasion=1, tag=0x32,
+                     c_init=C_INIT ^ 0x55)
+    case.transmit(llrs, dci(40, 1, 4, 16, start=4, budget=0, occasion=1, tag=0), rnti=UE_RNTI,
+                  es_n0_db=6.0)
+    noise_bch = bch(start=4, budget=BIG_BUDGET, occasion=1, tag=0x33, offset=16 * 108, last=True)
+    case.occasion(1, llrs, present=100)
+    case.strobes_every(4000, 5000, 5, 4)
+    case.submit([wrong_rnti, noise_only, wrong_seed, noise_bch], 300)
+    case.consume(4)
+    case.finish()
+    return case
+
+
+def tick_passed():
+    case = TopCase("top_tick_passed", 18)
+    case.program()
+    llrs = case.noise(8 * 108)
+    probe = dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0)
+    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
+    case.occasion(1, llrs, present=100)
+    # slot 10 never strobes
+    for cycle, slot in ((1000, 7), (9000, 8), (17000, 9), (25000, 11), (33000, 12), (41000, 13)):
+        case.strobe(cycle, slot)
+    case.submit([dci(40, 1, 2, 8, start=7, budget=BIG_BUDGET, occasion=1, tag=0x50)], 9500)
+    case.submit([dci(40, 1, 2, 8, start=9, budget=BIG_BUDGET, occasion=1, tag=0x51)], 17100)
+    case.submit([dci(40, 1, 2, 8, start=10, budget=BIG_BUDGET, occasion=1, tag=0x52)], 20000)
+    case.submit([dci(40, 1, 2, 8, start=12, budget=BIG_BUDGET, occasion=1, tag=0x53, last=True)],
+                27000)
+    case.consume(4)
+    case.finish()
+    return case
+
+
+def idle_gap():
+    bits = 16
+    build = job.Build(2, 512, False, 8, bits)
+    case = TopCase("top_idle_gap", 19, build, timeout=400000)
+    case.program()
+    llrs = case.noise(8 * 108)
+    probe = dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0)
+    exact = idle_latency(probe)
+    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
+    case.occasion(1, llrs, present=100)
+    half = 1 << (bits - 1)
+    budget = 4000
+    tick = 5000
+    slot = 1
+    consumed = 0
+    for offset in (1, -1, 0):
+        case.strobe(tick, slot)
+        case.submit([dci(40, 1, 2, 8, start=slot, budget=budget, occasion=1, tag=0x60 + slot)],
+                    tick - 4000)
+        consumed += 1
+        case.consume(consumed)
+        # the next tick lies half the counter range after this job's done, give or take one
+        tick = tick + exact + half + offset
+        slot += 1
+    # a refused job leaves only its decision stamp behind
+    submit = tick
+    case.submit([job.DecodeDescriptor(opcode=0, tag=0x6F)], submit)
+    consumed += 1
+    case.consume(consumed)
+    tick = submit + 3000 + job.C_ADM + half + 101
+    case.strobe(tick, slot)
+    case.submit([dci(40, 1, 2, 8, start=slot, budget=budget, occasion=1, tag=0x60 + slot,
+                     last=True)], tick - 4000)
+    consumed += 1
+    case.consume(consumed)
+    case.finish()
+    return case
+
+
+def reset_mid_search():
+    case = TopCase("top_reset_mid_search", 20, arready_percent=70, rvalid_percent=70,
+                   llr_percent=70, read_latency_min=4, read_latency_max=30, reset_in_traffic=1)
+    case.set_stretch()
+    case.program()
+    coreset = 32
+    llrs = case.noise(coreset * 108)
+    descs = []
+    for al_log2, step in ((2, 4), (3, 8)):
+        for first in range(0, coreset, step):
+            descs.append(dci(64, al_log2, first, coreset, start=3, budget=BIG_BUDGET, occasion=1,
+                             tag=0x7000 + len(descs)))
+    mark_last(descs)
+    case.transmit(llrs, descs[2], rnti=UE_RNTI, es_n0_db=3.0)
+    case.occasion(1, llrs, present=100)
+    case.strobes_every(6000, 20000, 3, 3)
+    case.submit(descs, 300)
+    case.solve()
+    done = sorted(r.decision.produced for r in case.records(0))
+    reset_at = done[7] + 5
+    # a second occasion streams and more descriptors are read while the reset hits
+    case.occasion(2, case.noise(800 * 16), present=reset_at - 200)
+    later = [dci(64, 2, 4 * i, coreset, start=4, budget=BIG_BUDGET, occasion=2, tag=0x7100 + i)
+             for i in range(8)]
+    case.consume(4)
+    case.submit(later, reset_at - 12, ready=(reset_at - 12, reset_at + 3000))
+    case.wait(reset_at)
+    case.reset(5)
+
+    # first cycle after reset: a register read and an LLR beat
+    case.expect_reg(REG_ID, ID_VALUE)
+    for address, value in ((REG_CTRL, 0), (REG_DEC_PROD, 0), (REG_DEC_CONS, 0), (REG_CPL_PROD, 0),
+                           (REG_ERROR, 0), (REG_CREDITS, CREDITS_RESET), (REG_OCC_DROPS, 0),
+                           (REG_CPL_FREE, 0)):
+        case.expect_reg(address, value)
+    llrs = case.noise(8 * 108)
+    again = [dci(40, 1, 2 * i, 8, start=2, budget=BIG_BUDGET, occasion=5, tag=0x7200 + i)
+             for i in range(4)]
+    mark_last(again)
+    case.transmit(llrs, again[1], rnti=UE_RNTI, es_n0_db=4.0)
+    case.occasion(5, llrs, present=0)
+    case.program()
+    case.strobes_every(5000, 6000, 3, 1)
+    case.submit(again, 400)
+    case.consume(4)
+    case.finish()
+    return case
+
+
+def full_completion_ring():
+    case = TopCase("top_full_cpl_ring", 21)
+    case.program(dec_size_log=4, cpl_size_log=2)
+    llrs = case.noise(8 * 108)
+    probe = dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0)
+    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
+    case.occasion(1, llrs, present=100)
+    for cycle, slot in ((6000, 1), (8000, 2), (20000, 3), (22000, 4)):
+        case.strobe(cycle, slot)
+    descs = []
+    for k in range(8):
+        slot = 1 + k // 2
+        descs.append(dci(40, 1, 2, 8, start=slot, budget=BIG_BUDGET, occasion=1, tag=0x80 + k,
+                         last=k == 7))
+    case.submit(descs[:4], 300)
+    case.submit(descs[4:], 400, ready=(14000, 17000))
+    case.poll(REG_DEC_CONS, 4)
+    case.wait(14000)
+    # four records wait in a full ring, and no fifth descriptor was fetched
+    for address, value in ((REG_CPL_PROD, 4), (REG_CPL_FREE, 0), (REG_DEC_CONS, 4)):
+        case.expect_reg(address, value)
+    case.consume(8)
+    case.finish()
+    return case
+
+
+def overflow_then_normal():
+    case = TopCase("top_overflow_then_normal", 22, allowed_errors=ERROR_LLR_OVERFLOW,
+                   required_errors=ERROR_LLR_OVERFLOW)
+    case.program()
+    case.occasion(1, case.noise(1030 * 16), present=100)
+    first = case.noise(1000)
+    bch_desc = bch(start=6, budget=BIG_BUDGET, occasion=2, tag=0x91, offset=16, last=True)
+    case.transmit(first, bch_desc, es_n0_db=2.0)
+    case.occasion(2, first, present=100)
+    second = case.noise(8 * 108)
+    dci_desc = dci(40, 2, 4, 8, start=6, budget=BIG_BUDGET, occasion=3, tag=0x92, last=True)
+    case.transmit(second, dci_desc, rnti=UE_RNTI, es_n0_db=4.0)
+    case.occasion(3, second, present=100)
+    case.strobes_every(6000, 4000, 4, 6)
+    overflowed = bch(start=6, budget=BIG_BUDGET, occasion=1, tag=0x90, offset=0, last=True)
+    case.submit([overflowed, bch_desc, dci_desc], 300)
+    case.consume(3)
+    case.expect_reg(REG_OCC_DROPS, 0)
+    case.finish()
+    return case
+
+
+def backpressured_occasion():
+    case = TopCase("top_backpressured_occasion", 23)
+    case.program()
+    descs = []
+    for seq in (1, 2, 3):
+        llrs = case.noise(8 * 108)
+        pair = [dci(40, 2, 0, 8, start=4, budget=BIG_BUDGET, occasion=seq, tag=0xA0 + 2 * seq),
+                dci(64, 2, 4, 8, start=4, budget=BIG_BUDGET, occasion=seq, tag=0xA1 + 2 * seq,
+                    last=True)]
+        case.transmit(llrs, pair[0], rnti=UE_RNTI, es_n0_db=4.0)
+        case.transmit(llrs, pair[1], rnti=CS_RNTI, es_n0_db=4.0)
+        case.occasion(seq, llrs, present=100)
+        descs.append(pair)
+    order = [descs[0][0], descs[1][0], descs[0][1], descs[1][1], descs[2][0], descs[2][1]]
+    case.strobes_every(5000, 6000, 5, 4)
+    case.submit(order, 300)
+    # an occasion that no job names, below the watermark, is dropped; one above it is
+    # held until firmware releases it
+    case.occasion(1, case.noise(8 * 108), present=20000)
+    case.occasion(7, case.noise(8 * 108), present=22000)
+    case.consume(6)
+    case.wait(24000)
+    case.expect_reg(REG_OCC_DROPS, 1)
+    case.expect_reg(REG_OCC_WATERMARK, 0x80000003)
+    case.release(25000, 7)
+    case.poll(REG_OCC_STATUS, 0)
+    case.expect_reg(REG_OCC_WATERMARK, 0x80000007)
+    case.expect_reg(REG_OCC_DROPS, 1)
+    case.finish()
+    return case
+
+
+def two_symbol_coreset():
+    case = TopCase("top_two_symbol_coreset", 24)
+    case.program()
+    llrs = case.noise(2 * 12 * 108)
+    plain = dict(coreset_cces=12, start=8, budget=BIG_BUDGET, occasion=1)
+    descs = [
+        dci(40, 2, 4, duration=2, offset=0, tag=0xB0, **plain),
+        dci(40, 3, 0, duration=2, offset=0, tag=0xB1, **plain),
+        dci(57, 1, 2, duration=2, offset=0, tag=0xB2, **plain),
+        dci(40, 2, 6, duration=3, offset=1296, tag=0xB3, **plain),
+        dci(57, 3, 4, duration=3, offset=1296, tag=0xB4, **plain),
+    ]
+    mark_last(descs)
+    case.transmit(llrs, descs[0], rnti=UE_RNTI, es_n0_db=4.0)
+    case.transmit(llrs, descs[4], rnti=CS_RNTI, es_n0_db=4.0)
+    case.occasion(1, llrs, present=100)
+    case.strobes_every(5000, 5000, 4, 8)
+    case.submit(descs, 300)
+    case.consume(5)
+    case.finish()
+    return case
+
+
+def interleaved_coreset():
+    case = TopCase("top_interleaved_coreset", 27)
+    case.program()
+    llrs = case.noise(2 * 12 * 108)
+    plain = dict(coreset_cces=12, start=8, budget=BIG_BUDGET, occasion=1, interleaved=True)
+    descs = [
+        dci(57, 2, 0, duration=2, offset=0, tag=0xE0, bundle=0, il_size=1, shift=7, **plain),
+        dci(57, 1, 2, duration=2, offset=0, tag=0xE1, bundle=0, il_size=1, shift=7, **plain),
+        dci(40, 2, 8, duration=3, offset=1296, tag=0xE2, bundle=1, il_size=0, shift=3, **plain),
+        dci(40, 2, 4, duration=1, offset=1296, tag=0xE3, bundle=2, il_size=0, shift=0, **plain),
+    ]
+    mark_last(descs)
+    case.transmit(llrs, descs[0], rnti=CS_RNTI, es_n0_db=4.0)
+    case.transmit(llrs, descs[2], rnti=UE_RNTI, es_n0_db=4.0)
+    case.occasion(1, llrs, present=100)
+    case.strobes_every(5000, 5000, 4, 8)
+    case.submit(descs, 300)
+    case.consume(4)
+    case.finish()
+    return case
+
+
+def random_backpressure():
+    case = TopCase("top_random_backpressure", 25, arready_percent=40, rvalid_percent=50,
+                   awready_percent=40, wready_percent=50, bvalid_percent=50, llr_percent=50,
+                   axil_percent=50, read_latency_min=2, read_latency_max=40, write_latency_min=2,
+                   write_latency_max=40)
+    case.set_stretch()
+    case.program()
+    refused = [job.DecodeDescriptor(opcode=1, mode=3, tag=0xC0),
+               job.DecodeDescriptor(mode=2, a=40, e=400, start=1, budget=BIG_BUDGET, tag=0xC1)]
+    case.submit(refused, 300)
+    descs = []
+    for seq in (1, 2, 3):
+        llrs = case.noise(16 * 108 + 900)
+        group = [dci(40 + 8 * seq, 2, 4 * i, 16, start=seq + 1, budget=BIG_BUDGET, occasion=seq,
+                     tag=0xC100 + 16 * seq + i) for i in range(3)]
+        group.append(bch(start=seq + 1, budget=BIG_BUDGET, occasion=seq, tag=0xC10F + 16 * seq,
+                         offset=16 * 108, last=True))
+        case.transmit(llrs, group[seq - 1], rnti=UE_RNTI, es_n0_db=4.0)
+        case.transmit(llrs, group[3], es_n0_db=2.0)
+        case.occasion(seq, llrs, present=100 + 3000 * seq)
+        descs.extend(group)
+    case.strobes_every(8000, 9000, 5, 2)
+    case.submit(descs[:8], 4000)
+    case.submit(descs[8:], 9000)
+    case.consume(14)
+    case.finish()
+    return case
+
+
+def bus_errors():
+    case = TopCase("top_bus_errors", 26, allowed_errors=0x5, required_errors=0x5,
+                   read_latency_min=10, read_latency_max=30)
+    case.program(dec_size_log=3)
+    llrs = case.noise(8 * 108)
+    probe = dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0)
+    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
+    case.occasion(1, llrs, present=100)
+    case.strobe(8000, 1)
+    case.strobe(16000, 2)
+    descs = [dci(40, 1, 2, 8, start=1 if k < 2 else 2, budget=BIG_BUDGET, occasion=1, tag=0xD0 + k,
+                 last=k == 5) for k in range(6)]
+    # descriptor slot 2 reads back SLVERR and record 1 is answered DECERR
+    case.fw.append(f"J r {DEC_BASE + 64 * 2:x} 2")
+    case.fw.append(f"J w {CPL_BASE + 64 * 1:x} 3")
+    case.submit(descs[:2], 300)
+    case.submit(descs[2:], 310, ready=(3000, 6000))
+    case.poll(REG_STATUS, 1, 1)
+    case.expect_reg(REG_DEC_CONS, 2)
+    case.expect_reg(REG_ERROR, 1, 1)
+    case.wait(3000)
+    case.write(REG_CTRL, 4)
+    case.expect_reg(REG_STATUS, 0, 1)
+    case.write(REG_CTRL, 5)
+    case.consume(6)
+    case.finish()
+    return case
+
+
+CASES = [single_dci, bch_decode, blind_search, deadline_boundary, refuse_then_admit, sixty_four,
+         all_fail_crc, tick_passed, idle_gap, reset_mid_search, full_completion_ring,
+         overflow_then_normal, backpressured_occasion, two_symbol_coreset, random_backpressure,
+         bus_errors, interleaved_coreset]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", default="dv/tests/cases")
+    parser.add_argument("names", nargs="*", help="case names (default: all)")
+    args = parser.parse_args()
+    failed = 0
+    for build in CASES:
+        if args.names and "top_" + build.__name__ not in args.names and build.__name__ not in args.names:
+            continue
+        case = build()
+        try:
+            case.solve()
+        except ValueError as error:
+            print(f"{case.name}: {error}", file=sys.stderr)
+            failed += 1
+            continue
+        directory = case.write_files(args.out)
+        statuses = {}
+        for phase in case.phases:
+            for result in phase.results:
+                name = job.STATUS_NAMES[result.status]
+                statuses[name] = statuses.get(name, 0) + 1
+        print(f"{directory}: " + ", ".join(f"{k} {v}" for k, v in sorted(statuses.items())))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
