@@ -1,4 +1,4 @@
-MODEL_TESTS := $(wildcard dv/model/tests/test_nr*.py)
+MODEL_TESTS := $(wildcard dv/model/tests/test_nr*.py) dv/model/tests/test_job.py
 
 # pytest exits non-zero on any failure, on a collection error and when no test is collected
 .PHONY: test-model
