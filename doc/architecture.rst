@@ -16,10 +16,9 @@ and the instruction costs, is specified in the Felsite-SCL interface
 specification. This document describes how the block is built and gives the
 decoding arithmetic that fixes payload, status and metric bit for bit.
 
-The RTL of the job path (fsl_regs, fsl_dma, fsl_llr_buf, fsl_sched,
-fsl_ratercv and the top level), of the encoder, and of the gNB uplink rate
-recovery is not yet built. Sections that describe them give the design those
-units are built to.
+The encoder (fsl_enc) and the coded-bit deinterleaving of uplink rate
+recovery are not built. The sections that describe them give the design they
+are to be built to.
 
 
 Builds
@@ -72,7 +71,10 @@ channel buffer. At the same time the engine's fsl_construct writes the node
 schedule and leaf map into the shadow schedule store, and fsl_crc builds the
 job's CRC table. At decode start the engine swaps shadow and active stores and
 runs the schedule. On the completion cycle it hands status, payload and metric
-to the result queue, and fsl_dma writes the record.
+to fsl_sched, which merges the records of one cycle in the specified order and
+passes them to the result queue one per cycle. fsl_dma writes each record and
+keeps two in its write path, one waiting for or past its address handshake
+while the one before it sends its data.
 
 Encode jobs queue in fsl_enc, start at their tick, fetch their payload through
 fsl_dma and stream coded bits on ``m_axis_enc``.
@@ -90,31 +92,31 @@ Units
      - Instances
    * - fsl_regs
      - AXI4-Lite slave, registers, ring bases, sizes and indices, doorbell
-       checks, credits, interrupt coalescing, sticky errors. Not yet built.
+       checks, credits, interrupt coalescing, sticky errors.
      - 1
    * - fsl_dma
      - AXI4 master, descriptor fetch, encoder payload fetch, result queue and
-       record writes. Not yet built.
+       record writes.
      - 1
    * - fsl_llr_buf
      - LLR stream slave, two occasion buffers, sequence numbers, release
-       watermark and drops, one read port of 16 LLRs. Not yet built.
+       watermark and drops, one read port of 16 LLRs.
      - 1
    * - fsl_sched
      - Decode job queue, start-tick gating, decision cadence, latency and
        engine choice, deadline refusal, load and decode start pulses,
-       timestamps, completion check. Not yet built.
+       timestamps, completion check.
      - 1
    * - fsl_construct
      - N, frozen set from the 1,024-entry reliability ROM, rate-matching
        pre-freezing, PC and CRC leaf positions, input interleaver, node
        schedule, latency figure.
-     - 1 + ``ENGINES`` + 1
+     - 1 + ``ENGINES``, and one in fsl_enc
    * - fsl_ratercv
      - Descrambling, coded-bit deinterleaving (uplink), bit de-selection with
        repetition combining, puncturing and shortening, sub-block
-       deinterleaving, 16 LLRs per cycle. Not yet built, and its uplink part
-       is present only when ``DEC_UPLINK`` is 1.
+       deinterleaving, 16 LLRs per cycle. Coded-bit deinterleaving is not
+       built.
      - 1, shared
    * - fsl_dec
      - Engine: sequencer, channel and schedule stores, and the four units
@@ -138,7 +140,7 @@ Units
    * - fsl_enc
      - Encode job queue, CRC with RNTI mask, input interleaver, PC bits,
        polar transform at 64 bits per cycle, rate matching, coded-bit
-       interleaving, stream out. Not yet built.
+       interleaving, stream out. Not built.
      - 1
 
 Shared pieces are the include file of definitions (``rtl/fsl_defs.vh``), the
@@ -168,8 +170,9 @@ Memories
      - FIFO.
    * - Result queue
      - fsl_dma
-     - one entry per result credit
-     - FIFO, payload inline.
+     - 128 records (80 can be occupied, one per result credit)
+     - FIFO, payload inline. Record bytes 0x1C to 0x1F and 0x38 to 0x3F,
+       which are always zero, are not stored.
    * - Channel LLRs
      - fsl_dec
      - 2 x N x 8 bits per engine
@@ -183,14 +186,34 @@ Memories
      - fsl_pe, fsl_psum
      - 127 x 8 bits and N - 1 bits per path
      - Registers.
-   * - Schedule, leaf map, CRC table
-     - fsl_dec, fsl_crc
-     - sized from a sweep of every legal configuration, double-buffered
+   * - Schedule
+     - fsl_dec
+     - 2 x 384 x 32 bits (``SCH_DEPTH``)
      - Written at load, read during the decode.
-   * - Deinterleaving and combining stores
+   * - Leaf map
+     - fsl_dec
+     - 2 x N/8 words of eight 11-bit entries
+     - Written at load, read during the decode.
+   * - CRC table
+     - fsl_crc
+     - one row per payload bit, double-buffered
+     - Built at load, read during the decode.
+   * - Combining store
      - fsl_ratercv
-     - 8,192 x 6 bits (gNB only), N x 8 bits
+     - N x 8 bits
      - 16 LLRs per cycle.
+   * - Coded-bit deinterleaving store
+     - fsl_ratercv
+     - 8,192 x 6 bits (gNB, not built)
+     - 16 LLRs per cycle.
+
+``SCH_DEPTH`` is 384 because the longest schedule of any legal configuration,
+found by a sweep of the model over every mode, A and E, is 370 words with END
+(DCI at N = 512, A = 135 and 140, E = 353). The CRC table keeps parity bits 11
+to 23 only for payload rows 0 to 143, since only the 24-bit CRCs use them and
+their payloads have at most 140 bits. This keeps each table below 4,096 bits
+of flops, and the checker of fsl_crc asserts A <= 144 whenever the CRC is
+longer than 11 bits.
 
 
 Scheduler and timing
@@ -216,14 +239,34 @@ counter equals the committed stamps. The engine asserts its done on exactly
 T_core + T_out cycles after decode start, because every instruction has a
 fixed cost and the read-out has a fixed length. The scheduler compares the
 engine's done with the committed completion and flags ``TIMING`` on a
-mismatch. A job cancelled at load start still gets its decode start and done
-pulses, with the engine idle, so later commitments hold.
+mismatch. For a job cancelled at load start the scheduler does not start
+fsl_ratercv, because the job's occasion may already be released and refilled.
+The engine's load start, decode start and done still come, and the engine
+decodes whatever its shadow channel buffer holds, so later commitments hold.
+Its result is replaced by the cancellation status.
+
+The decode start cycle D is an initialization cycle, at whose end the stores
+swap. Instruction 0 starts on D + 1, each instruction takes exactly its cost,
+read-out starts on D + T_core and done is on D + T_core + T_out. Read-out
+samples the live and failed flags and the CRC states on its first cycle, the
+metrics on the second, so that the update of a final R0 or PC instruction is
+seen, and the c-registers on the third.
+
+fsl_ratercv and the engine's fsl_construct write only the shadow side of the
+channel, schedule and leaf-map stores. No store write may fall on a decode
+start cycle, because the first channel word and schedule word are read on that
+cycle from the side that is about to become active. A load start may fall on
+the decode start cycle, since the new shadow side is the old active one and
+its writes begin a cycle later. fsl_construct takes a new start on its own done
+cycle, so one load can follow another after exactly T_cons cycles.
 
 Load durations
 --------------
 
 The three load durations run in parallel in different units, and T_load is
-the largest of them.
+the largest of them. Their closed forms are given in the interface
+specification, Durations. The table shows where the cycles go, counting the
+load start as cycle 0.
 
 .. list-table:: Load durations
    :header-rows: 1
@@ -231,22 +274,30 @@ the largest of them.
 
    * - Term
      - Unit
-     - Closed form
+     - Cycles
    * - T_rr
      - fsl_ratercv
-     - To be fixed with the unit, which is not built. It is a function of N,
-       E, mode and LLR range. It includes the PDCCH REG-order read, and for
-       uplink jobs one walk of the coded-bit deinterleaver of
+     - An interleaved candidate first spends S = 64 cycles ordering its REG
+       bundles, and the rest is counted after them. LLR reads run on cycles
+       2 to R + 1, the combining-store writes end by cycle R + 7, and the
+       sub-block deinterleaving walk reads the combining store on cycles
+       R + 8 to R + 7 + max(32, N/16). The last channel buffer write is on
+       cycle T_rr - 1, and the unit takes the next job on cycle T_rr. None of
+       this depends on the data, K or descrambling. The coded-bit
+       deinterleaver, not built, is designed to add one walk of
        sum over r = 0 to T - 1 of ceil((T - r) / 16) cycles for a triangle of
        T rows (576 cycles at E = 8,192).
    * - T_cons
      - fsl_construct
-     - Not yet fixed. The unit reports it on its ``t_cons`` output, and its
-       closed form is entered here together with the unit.
+     - Leaf-map words are written on cycles 148 to 147 + N/8, one a cycle,
+       and schedule words on cycles 151 + N/8 to 150 + N/8 + L_sch, with END
+       last. Done follows the END write, and the unit reports T_cons on its
+       ``t_cons`` output. A configuration that is not legal is done after 9
+       cycles with nothing written.
    * - T_crc
      - fsl_crc
-     - Not yet fixed. Its closed form is entered here together with the
-       unit.
+     - The table is complete, and ``crc_ready`` high, from cycle A + 26 in
+       every mode, RAW included. It stays high until the next load start.
 
 
 Fixed-point arithmetic
@@ -275,8 +326,10 @@ recovery turns them into 8-bit channel LLRs, and every LLR inside the engine is
    * - Metric update
      - pm' = min(pm + delta, 4095), with delta exact.
    * - Normalization
-     - After every step that changes metrics, the smallest metric of the
-       live slots is subtracted from every live slot. Dead slots hold 0.
+     - After every metric update (R0, PC and the first step of SPC) and
+       after every split, the smallest metric of the live slots is
+       subtracted from every live slot, even when no metric changed. Dead
+       slots hold 0.
 
 Path metrics are unsigned 12-bit values that saturate at 4095 rather than
 wrap. Ties are broken by index everywhere: the lower candidate index in
@@ -292,7 +345,14 @@ BCH and 10 for UCI, takes the K + n_PC most reliable positions from the
 reliability sequence after rate-matching pre-freezing, places the UCI
 parity-check bits of 38.212 5.3.1.2, and applies the input interleaver of
 38.212 5.3.1.1 for DCI and BCH. The result is a leaf map of N entries, one per
-u index.
+u index. Its ``legal`` output refuses exactly the configurations outside the
+interface specification's legal codes, and those whose N exceeds
+``DEC_N_MAX``.
+
+Of the three parity-check bits, two take the least reliable of the K + 3
+unfrozen positions. The third does too, unless E - K + 3 exceeds 192. It then
+takes the position of lowest row weight among the K most reliable positions,
+the most reliable of them on a tie.
 
 The CRC encoder's output is
 c = (a_0, ..., a_(A-1), p_0, ..., p_(L_crc - 1)), with L_crc parity bits. For
@@ -329,7 +389,14 @@ breaks this is an error of the construction, never a legal code.
 
 For engine tests without the job path there is a RAW mode with no CRC. Every
 information leaf is PAYLOAD with ``cidx`` equal to its ordinal among the
-information leaves, and there is no PC bit. RAW is never a job mode.
+information leaves, and there is no PC bit. RAW is never a job mode, and its
+results carry at most 192 information bits.
+
+The worked example of "Architectures of Polar Decoders" (N = 8, frozen set
+{0, 1, 2, 4}) is decoded in RAW mode. Its channel LLRs are multiplied by 8,
+rounded half away from zero and saturated to [-32, 31], which gives 11, -2, 7,
+0, 28, -22, -3 and -13. Its schedule is F(3) REP(2) G(3) SPC(2) C(3) END, with
+T_core = 33 and T_out = 7, and it decodes u6 = u7 = 1.
 
 
 Node schedule
@@ -484,9 +551,10 @@ DCI, and 0 otherwise. z starts at 0.
 Each information leaf has a row. A PAYLOAD leaf j at u index t has the crc
 part x^(A - 1 - j + L_crc) mod g(x), the contribution of a_j alone to the
 parity bits, and the z part e[t mod 5]. A CRC or CRC_MASKED leaf for parity
-bit k has the crc part e_k and the z part e[t mod 5]. FROZEN and PC leaves have no row. A
-decided information bit of value 1 XORs its row into the state, so the state
-is the same in any order of decisions.
+bit k has the crc part e_k and the z part e[t mod 5]. FROZEN and PC leaves
+have no row. A decided information bit of value 1 XORs its row into the state
+in every mode, although only a code with PC leaves reads z, so the state is
+the same in any order of decisions.
 
 After a slot decides an unmasked CRC bit k, its failed flag is ORed with
 crc[k]. A failed slot stays live, keeps its slot and metric, and competes in
@@ -524,8 +592,9 @@ Read-out
 After END, the crc part of each slot's state is its residual. For DCI,
 residual bits 8 to 23 are compared with each listed RNTI, with the RNTI's most
 significant bit at bit 8, and a slot passes when any of the first
-``RNTI_COUNT`` RNTIs matches. For BCH and UCI a slot passes when the residual
-is zero.
+``RNTI_COUNT`` RNTIs matches. Bits 0 to 7 are not checked again, since each
+was checked when it was decided and no later decision changes it. For BCH and
+UCI a slot passes when the residual is zero.
 
 The winner is the live, non-failed, passing slot with the smallest metric, the
 lower slot on a tie, and its lowest matching RNTI index. The result is
@@ -541,13 +610,14 @@ tie), and the result is ``FOUND`` with the information bits in ordinal order.
 Rate recovery and the LLR buffer
 ================================
 
-fsl_llr_buf and fsl_ratercv are not yet built.
-
-fsl_llr_buf fills its two occasion buffers alternately and keeps each until
-the release watermark passes it and no admitted job still has to load from
-it. It counts, per occasion, the admitted jobs that have not finished loading.
-The buffer is banked so that one read port delivers 16 LLRs from any LLR
-offset per cycle, and candidates that overlap read the same stored LLRs.
+fsl_llr_buf stores an occasion in buffer 0 when both buffers are free and
+otherwise in the free one, and keeps it until the release watermark passes it
+and no admitted job still has to load from it. fsl_sched answers the second
+question every cycle, by a parallel compare of the held and arriving sequence
+numbers with the occasions of its admitted jobs that have not finished
+loading. The buffer is banked so that one read port delivers 16 LLRs from any
+LLR offset per cycle, two cycles after the request, and candidates that
+overlap read the same stored LLRs.
 
 PDCCH scrambling restarts at each candidate's first bit, so one CCE is
 scrambled differently in overlapping candidates of different aggregation
@@ -558,10 +628,15 @@ output is ready in one step.
 
 fsl_ratercv runs 16 LLRs wide. For a PDCCH candidate it reads the candidate's
 REGs in frequency-then-symbol order, which for interleaved or multi-symbol
-CORESETs is not CCE order. It descrambles, deinterleaves the coded bits of
-uplink jobs (38.212 5.4.1.3) through an E-sized banked store, de-selects the
-bits of 38.212 5.4.1.2 into an N-sized combining buffer, and sub-block
-deinterleaves (38.212 5.4.1.1) into the engine's shadow channel buffer.
+CORESETs is not CCE order. For those it reads every REG as 16 and 2 LLRs, 12
+cycles per CCE, and for a one-symbol non-interleaved CORESET it reads one
+contiguous run. For an interleaved candidate it first orders the candidate's REG
+bundles (x div R and the shift modulo the bundle count by restoring division,
+then one bundle a cycle inserted in increasing bundle index). It descrambles,
+de-selects the bits of 38.212 5.4.1.2 into an N-sized combining buffer, and
+sub-block deinterleaves (38.212 5.4.1.1) into the engine's shadow channel
+buffer. Uplink jobs also need coded-bit deinterleaving (38.212 5.4.1.3)
+through an E-sized banked store before de-selection, which is not built.
 
 .. list-table:: De-selection into the combining buffer
    :header-rows: 1
@@ -579,16 +654,17 @@ deinterleaves (38.212 5.4.1.1) into the engine's shadow channel buffer.
    * - None (E = N)
      - y_k = e_k.
 
-No skew of the triangular interleaver's cells over 16 banks is conflict-free
-for beats that straddle a row or a column, so the deinterleaver never lets a
-beat straddle one. Cell (r, c) is in bank (r + c) mod 16 at word
+The coded-bit deinterleaver is designed as follows. No skew of the
+triangular interleaver's cells over 16 banks is conflict-free for beats that
+straddle a row or a column, so the deinterleaver never lets a beat straddle
+one. Cell (r, c) is in bank (r + c) mod 16 at word
 r x 8 + c / 16, and a rotate repacks the output.
 
 
 Encoder
 =======
 
-fsl_enc is not yet built. It is a pipeline, so consecutive jobs overlap. Its
+fsl_enc is not built. It is a pipeline, so consecutive jobs overlap. Its
 stages are payload fetch, CRC attachment with the RNTI mask (and the 24
 leading ones for DCI), input interleaving, PC bits, the polar transform at 64
 bits per cycle (G_64 within a word, then the stages across words), rate

@@ -6,11 +6,11 @@ The architecture was reviewed before design work by working concrete cases
 through it, and the parts that changed as a result were reviewed again. Each
 fault found is listed below with its failing case, its severity and the fix
 now in the design. The last column names the test or run that covers the
-case.
+case, or says why there is none.
 
 .. list-table:: Review findings
    :header-rows: 1
-   :widths: 40 9 36 15
+   :widths: 33 8 30 29
 
    * - Failing case
      - Severity
@@ -24,7 +24,10 @@ case.
      - Every free-time is a busy flag and a stamp, and the flag clears when
        the counter reaches the stamp. Budgets are below 2^30. Its test needs a
        narrowed counter and idle gaps of 2^31 cycles plus and minus one.
-     - not yet written
+     - ``top_idle_gap`` (``CYCLE_W`` = 16, gaps of 2^15 and one cycle either
+       side) in ``make test-top``, and the idle-gap tests of
+       ``dv/model/tests/test_job.py`` at 2^31 and 2^15, which also show the
+       failure with plain stamps, in ``make test-model``.
    * - Three jobs share one tick. The first is refused ``DEADLINE`` at the
        boundary, and the second, decided a cycle later, is still given
        tick + D_ADM as its earliest load start. That cycle is already past,
@@ -36,7 +39,10 @@ case.
        d_k. A job not ready by d_k is refused ``LATE``. Its tests need a boundary
        refusal followed by an admission on idle engines, and 64 jobs on one
        tick.
-     - not yet written
+     - ``top_deadline_boundary``, ``top_refuse_then_admit`` and
+       ``top_64_one_tick`` in ``make test-top``, and the matching boundary,
+       refusal-then-admission and 64-job tests of ``test_job.py`` in
+       ``make test-model``.
    * - The admission arithmetic (three-way wrap-safe max, add, max, add,
        compare, engine choice) is a loop of about 5.9 ns through the
        free-times and cannot close at one decision per 2.083 ns cycle.
@@ -44,7 +50,9 @@ case.
      - Decisions run at the fixed cadence C_ADM, which is part of the formula
        firmware uses, and the latency sums of each job are computed when it
        is queued. Synthesis checks the path.
-     - not yet written
+     - ``top_64_one_tick`` checks the four-cycle cadence. The timing of the
+       decision path has not been checked, because synthesis of the top level
+       does not yet complete.
    * - An AL8 candidate on CCEs 0 to 7 and an AL4 candidate on CCEs 4 to 7
        need different scrambling on CCE 4 (c(432) in one, c(0) in the
        other). The demapper cannot descramble LLRs that both share, so every
@@ -54,7 +62,8 @@ case.
        the descriptor's c_init, index 0 at the job's first LLR. Its test needs
        overlapping candidates of two aggregation levels with real
        scrambling.
-     - not yet written
+     - ``top_blind_search_48`` (AL4, AL8 and AL16 candidates sharing CCEs,
+       each with its own scrambling) and ``top_single_dci``.
    * - Encode jobs for symbol 12 sit ahead of decode jobs for symbol 10 in
        one in-order queue, so the decodes are refused ``LATE``. A modulator
        that holds ``m_axis_enc`` blocks every decode queued behind an encode
@@ -62,7 +71,7 @@ case.
      - high
      - Each ring has its own queue and credits, and decodes never wait on
        the encoder. Its test stalls ``m_axis_enc`` during a blind search.
-     - not yet written
+     - Not yet written, encoder not built.
    * - Occasion 21 overflows, so all its jobs end ``INPUT_ERROR``, the one
        flagged last included. Its buffer is never released, the next occasion
        is missed as well, and the LLR stream stays back-pressured until
@@ -73,7 +82,9 @@ case.
        Late occasions at or below the watermark are dropped and counted.
        Its tests need an overflowed occasion followed by normal ones, and an
        occasion that no job names.
-     - not yet written
+     - ``top_overflow_then_normal``, and ``top_backpressured_occasion`` for
+       the occasion that no job names, in ``make test-top``, with the occasion
+       tests of ``test_job.py``.
    * - A UE monitors two RNTIs. Pruning on the RNTI-masked CRC bits kills the
        transmitted path whenever the job carries the other RNTI, so every
        candidate needs one job per RNTI. 48 candidates become 96 jobs, more
@@ -83,7 +94,11 @@ case.
        path's masked residual is compared with up to four RNTIs from the
        descriptor, and the record gives the matching index. Its test sends a
        DCI masked with the second listed RNTI.
-     - not yet written
+     - ``dec_dci_a40_al2_r2rnti`` (and its ``_l2`` and ``_l4`` forms),
+       ``dec_dci_a40_al4_r4rnti``, ``dec_dci_a40_al2_otherrnti`` and
+       ``dec_noise_rntimiss_dci_a136_al8`` in ``make test-dec``,
+       ``top_blind_search_48``, which finds one DCI for each listed RNTI, and
+       ``test_second_rnti_reports_index_one`` in ``make test-model``.
    * - 64 candidates fill the job queue and eight more descriptor reads are
        issued. Their data cannot be accepted, read data stalls, and an
        encoder payload read waits behind them until the next slot.
@@ -91,7 +106,8 @@ case.
      - A descriptor read is issued only after a job-queue entry is reserved
        for it, and read data is never stalled. Its test fills the decode
        queue during an encode job.
-     - not yet written
+     - Not yet written, encoder not built. ``top_64_one_tick`` fills the
+       decode queue under the reservation rule, without an encode job.
    * - The modulator stalls for 80 us. A UCI encode job for symbol 3 then
        starts two symbols late and reports ``DONE``, so its bits land in the
        wrong symbol and firmware cannot tell.
@@ -100,7 +116,7 @@ case.
        then is refused ``LATE`` without streaming, and records carry the
        observed start. Its test stalls the stream across a job's latest
        start.
-     - not yet written
+     - Not yet written, encoder not built.
    * - At E = 8,192 (a triangle of 128 rows) either natural bank skew lets
        beats that straddle a row or column of the coded-bit interleaver hit
        one bank twice, about 128 times per walk. The stall count then depends
@@ -108,9 +124,9 @@ case.
      - medium
      - Beats never straddle a row or column. Cell (r, c) is in bank
        (r + c) mod 16 at word r x 8 + c / 16, a rotate repacks the output,
-       and the walk's closed-form cycle count is part of T_rr. Its test needs E
-       at triangle sizes T(T+1)/2 and one either side.
-     - not yet written
+       and the walk's closed-form cycle count is to be added to T_rr. Its
+       test needs E at triangle sizes T(T+1)/2 and one either side.
+     - Not yet written, uplink coded-bit deinterleaving not built.
    * - A 64-leaf rate-1 node at any payload ordinal needs 64 CRC rows folded
        at its end. Done at once that is about 110,000 multiplexers per
        engine, and done serially it is up to 64 cycles that T_core does not
@@ -121,14 +137,21 @@ case.
        codeword-domain rows with one broadcast row per split, was withdrawn
        because it fails in single parity check nodes (see below). Its test is
        the bit-exact comparison with the model on DCI with distributed CRC.
-     - not yet written
+     - Every DCI, BCH and UCI case of ``make test-dec`` compares payload and
+       metric bit for bit with the model, with R1 and SPC nodes of up to 16
+       leaves (``dec_uci_a189_e1500_*``, ``dec_uci_a180_n1024``). No case has
+       a 64-leaf node, so that size is not covered.
    * - Three-cycle beats on stages held in single-port RAM add 96 cycles to a
        decode at N = 1024, where the plan estimated under 60.
      - low
      - The figure was corrected. Both cycle targets keep their margin by
        estimate, about 34,000 of 72,000 cycles for the UE and about 1,600 of
        3,000 for the gNB.
-     - not yet written
+     - ``make test-dec`` checks the done cycle of every engine case, N = 1024
+       included (T_core + T_out is 1,676 cycles for
+       ``dec_uci_a189_e1500_*``).
+       ``top_blind_search_48`` measures 28,046 cycles against 72,000. The gNB
+       rate is not measured at the top level, because UCI is refused there.
    * - A slot whose path fails an unmasked CRC bit is refilled with a copy of
        a surviving path. For BCH and UCI, where every CRC bit is unmasked,
        every path left at the end has then passed all CRC bits, so the best
@@ -138,7 +161,10 @@ case.
      - Failed flags. A failed path keeps its slot and metric and competes in
        every selection, its descendants inherit the flag, and failed paths
        are left out of the final choice.
-     - not yet written
+     - ``dec_noise_allfail_*`` (DCI, BCH and UCI on pure noise, all ending
+       ``NOT_FOUND`` on the predicted cycle) in ``make test-dec``, and
+       ``test_failed_path_is_kept_not_refilled`` and
+       ``test_failed_flag_is_inherited`` in ``make test-model``.
    * - In a two-symbol CORESET an AL2 candidate on CCEs 0 and 1 covers
        resource blocks 0 to 5 in both symbols. 38.211 7.3.2.5 orders its bits
        frequency first, all of symbol 0 and then symbol 1, but reading 108
@@ -150,7 +176,8 @@ case.
        (REG bundle size, interleaver size, shift index). Rate recovery reads
        the candidate's REGs in frequency-then-symbol order, and the cost of
        that read is part of T_rr.
-     - not yet written
+     - ``top_two_symbol_coreset`` and ``top_interleaved_coreset`` in
+       ``make test-top``, and the PDCCH read-order tests of ``test_job.py``.
    * - Both occasion buffers are held, so occasion q is back-pressured. The
        job flagged last of q is decided and moves the watermark to q. When a
        buffer frees, q arrives at or below the watermark and is dropped, and
@@ -160,7 +187,8 @@ case.
      - An occasion at or below the watermark is dropped only when no
        admitted job still has to load from it. Otherwise it is stored and
        released after the last such load.
-     - not yet written
+     - ``top_backpressured_occasion`` in ``make test-top``, and
+       ``test_late_occasion_kept_for_admitted_job`` in ``make test-model``.
    * - After an idle gap longer than 2^31 cycles, the held previous decision
        time d_(k-1) + C_ADM looks like a future time to a wrap-safe max. The
        next job's decision cycle, and every cycle derived from it, is then
@@ -170,7 +198,8 @@ case.
      - The previous decision time is held as a busy flag and a stamp, like
        the free-times, and the flag clears when the counter reaches the
        stamp.
-     - not yet written
+     - ``top_idle_gap``, whose last gap follows a refused job, and
+       ``test_stale_decision_time_after_long_gap`` in ``make test-model``.
    * - In a single parity check node, choosing the branch other than h_j also
        toggles x_m, where m is the least reliable position of that slot, and
        each codeword bit changes several u bits. One codeword-domain CRC row
@@ -181,4 +210,7 @@ case.
        its end and folds the u of its payload leaves into the CRC state, with
        the fold's cycles in T_core. No split updates the CRC state inside a
        special node.
-     - not yet written
+     - Every engine case of ``make test-dec`` except ``dec_dci_a12_al1`` has
+       SPC nodes, from the SPC(2) of ``dec_n8_worked_l*`` to 15 per schedule
+       in the N = 1024 UCI cases. The noisy frames (``dec_*_snr*_f*`` and
+       ``dec_noise_*``) take the branches that toggle x_m.

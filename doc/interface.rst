@@ -48,8 +48,28 @@ Both builds have the same ports and differ only in their parameters.
      - 8
      - 8
      - List size L of the decoder.
+   * - ``CYCLE_W``
+     - 32
+     - 32
+     - Width of the cycle counter, 16 to 32. Values below 32 are for tests
+       only.
 
 The encoder is the same in both builds and encodes every mode up to N = 1024.
+
+Two parts of this specification are not built. The encoder is absent, so the
+encode ring issues no descriptor read. ``ENC_BUSY`` stays 0, ``ENC_CONS``
+never moves, the doorbell checks still apply to ``ENC_PROD``, encode
+descriptors wait in memory and ``m_axis_enc_tvalid`` stays low. Coded-bit
+deinterleaving for uplink control is also absent, so both builds refuse every
+UCI decode ``UNSUPPORTED``, which falls short of the gNB build's function.
+The sections on these parts give the behaviour they are to be built to.
+
+``CYCLE_W`` narrows the cycle counter, the held strobe cycle, every free-time
+and decision stamp, the deadline tick + ``BUDGET`` and all compares on them to
+that many bits, so that a test can reach idle gaps of 2^(CYCLE_W - 1) cycles.
+``CYCLE``, ``STROBE_CYCLE``, ``PREDICTED`` and ``OBSERVED`` are then
+zero-extended to 32 bits, budgets must stay below 2^(CYCLE_W - 2), and
+``slot_time`` compares keep 32 bits.
 
 
 Ports
@@ -352,7 +372,9 @@ At most eight read bursts and four write bursts are outstanding.
 ``m_axi_rready`` and ``m_axi_bready`` are high on every cycle outside reset,
 so the block never stalls read data or write responses. The W beats of a burst
 follow the order of the write addresses, and ``m_axi_wvalid`` for a burst is
-asserted no earlier than the cycle of its address handshake. When a payload
+asserted no earlier than the cycle after its address handshake. Descriptor
+read addresses are issued at most once every three cycles, and so are record
+write addresses. When a payload
 read and a descriptor read are both ready on one cycle, the payload read is
 issued first. The order in which the two submission rings get their descriptor
 reads is free.
@@ -457,7 +479,10 @@ W1C (write one to clear) and WO (write only, reads return zero).
      - RO
      - 0
      - Completion slots that can still be reserved, in [15:0]. Zero while
-       the completion ring is disabled.
+       the completion ring is disabled. It is computed from the indices and
+       reservations of the previous cycle, so it trails them by one cycle,
+       and it reads zero rather than wrapping when the size of an idle
+       completion ring is lowered below the slots still reserved.
    * - 0x040
      - ``DEC_BASE_LO``
      - RW
@@ -518,7 +543,8 @@ W1C (write one to clear) and WO (write only, reads return zero).
      - RO
      - 0
      - Sequence number held in buffer 0 in [15:0] and in buffer 1 in
-       [31:16].
+       [31:16]. Each field keeps the last sequence number stored in its
+       buffer and is not cleared on release.
    * - 0x0C0
      - ``SLOT_TIME``
      - RO
@@ -581,8 +607,8 @@ W1C (write one to clear) and WO (write only, reads return zero).
      - Description
    * - [0]
      - ``DEC_HALTED``
-     - The decode ring halted on a descriptor read error. Clears when
-       ``DEC_EN`` is cleared.
+     - The decode ring halted on a descriptor read error. Cleared by a
+       ``CTRL`` write with ``DEC_EN`` = 0.
    * - [1]
      - ``ENC_HALTED``
      - As ``DEC_HALTED``, for the encode ring.
@@ -623,10 +649,12 @@ W1C (write one to clear) and WO (write only, reads return zero).
        range. The write is ignored.
    * - [4]
      - ``LLR_OVERFLOW``
-     - An occasion is longer than an occasion buffer.
+     - A stored occasion is longer than an occasion buffer. Set on the
+       cycle after the beat that does not fit.
    * - [5]
      - ``TIMING``
-     - An engine completes a job on a cycle other than the predicted one.
+     - An engine's completion misses its predicted cycle, as given under
+       Latency.
 
 .. list-table:: ``IRQ_STATUS`` and ``IRQ_ENABLE`` fields
    :header-rows: 1
@@ -702,8 +730,9 @@ After reset every ring is disabled. Firmware programs each ring's base and
 size, sets ``CPL_EN`` and then ``DEC_EN`` and ``ENC_EN``. To submit, it writes
 descriptors into the slots from the producer index on and then writes the new
 producer index (the doorbell). The block reads descriptors in ring order. It
-advances the consumer index past a descriptor once all four beats of its read
-have been accepted, and from then on firmware may overwrite that slot.
+advances the consumer index past a descriptor on the cycle after the fourth
+beat of its read is accepted, and from then on firmware may overwrite that
+slot.
 
 Before each descriptor read the block reserves three things: an entry of that
 ring's job queue, one of that ring's result credits, and one completion slot.
@@ -712,8 +741,8 @@ enabled and not halted, and fewer than eight reads are outstanding. An entry
 of the job queue is returned when the job leaves the queue. A result credit is
 returned when the job's record write has been answered. A completion slot is
 returned when firmware moves the completion consumer index past it. The
-credits of a descriptor whose read fails, and of the descriptors read after
-it that are discarded, are returned at once.
+credits of a failed or discarded descriptor read are returned as given under
+Halt on a read error.
 
 .. list-table:: Queue and credit sizes
    :header-rows: 1
@@ -760,19 +789,25 @@ ignored while the ring is enabled.
 
 While a ring is disabled and its ``BUSY`` bit (``STATUS``) is clear, both of
 its index registers and its base and size registers take any written value.
-While it is disabled but busy, index writes are ignored. While it is enabled,
-base and size writes are ignored. Disabling and re-enabling a ring keeps its
-indices.
+While it is disabled but busy, index writes are ignored. Base and size writes
+are ignored while the ring is enabled or busy. Disabling and re-enabling a
+ring keeps its indices.
 
 Halt on a read error
 --------------------
 
-A descriptor read that returns an error on any beat sets that ring's
-``*_FETCH`` error and ``*_HALTED`` status. The ring issues no more reads. The
-consumer index stays at the failed descriptor, and descriptors read after it
-are discarded, so they are read again on restart. Jobs fetched before the
-error run normally. Firmware clears the ring's enable, repairs the ring, and
-sets the enable again to resume at the consumer index.
+A descriptor read that returns an error on any beat halts its ring. The error
+is acted on when the read's fourth beat has been accepted. On the next cycle
+the ring's ``*_FETCH`` error and ``*_HALTED`` status are set, the ring issues
+no more reads, and the failed read's credits are returned. The consumer index
+stays at the failed descriptor. Every later read of that ring that was issued
+by then is discarded on the cycle after its own fourth beat, whatever its
+response, and its credits are returned on that cycle. Those descriptors are
+read again on restart. Jobs fetched before the error run normally.
+
+``*_HALTED`` is cleared by a ``CTRL`` write whose enable bit for that ring is
+0, not by the enable being low. Firmware clears the ring's enable, repairs the
+ring, and sets the enable again to resume at the consumer index.
 
 Clearing ``DEC_EN`` or ``ENC_EN`` stops new descriptor reads. Reads already
 issued complete, and their jobs run. Clearing ``CPL_EN`` holds produced
@@ -923,7 +958,7 @@ with the CRC of 38.212 5.1 and, for UCI, the parity-check bits of 38.212
      - 12 to 19
      - 6 bits (CRC6) and 3 parity-check bits
      - 10
-     - No input interleaving, coded-bit interleaving.
+     - No input interleaving, coded-bit interleaving. E is at least K + 3.
    * - UCI
      - 20 to 189
      - 11 bits (CRC11)
@@ -955,7 +990,9 @@ A decode descriptor is refused ``BAD_DESCRIPTOR`` when any of these holds:
   exceeds 274.
 
 A descriptor that passes is refused ``UNSUPPORTED`` when its mode is UCI and
-``DEC_UPLINK`` is 0, or when its N exceeds ``DEC_N_MAX``.
+``DEC_UPLINK`` is 0, or when its N exceeds ``DEC_N_MAX``. While coded-bit
+deinterleaving is not built, every UCI descriptor that passes is refused
+``UNSUPPORTED`` in both builds.
 
 LLR range
 ---------
@@ -978,7 +1015,7 @@ non-interleaved mapping. CCE j is bundles f(6j/L + t) for t = 0 to 6/L - 1,
 with f(x) = x for the non-interleaved mapping and, for the interleaved one,
 f(x) = (r C + c + n_shift) mod (N_REG / L) where x = c R + r, 0 <= r < R and
 C = N_REG / (L R). The candidate is CCEs ``FIRST_CCE`` to
-``FIRST_CCE`` + 2^``AL_LOG2`` - 1.
+``FIRST_CCE`` + 2^AL_LOG2 - 1.
 
 Because L is a multiple of D, each bundle covers whole resource blocks in
 every symbol, and the candidate covers one set of resource blocks in every
@@ -1222,8 +1259,11 @@ descriptor in every record, even a refused one.
 
 When records are produced on the same cycle, they enter the completion ring in
 this order: the decode refusal, then engine results by engine index, then the
-encoder's record. Per engine, results leave in admission order, which is
-decode-ring order, and none is lost or duplicated.
+encoder's record. They are passed to the record writer one per cycle, so a
+record can be written up to ``ENGINES`` cycles later than one produced alone.
+``DONE_SLOT`` is still taken on the production cycle. Per engine, results
+leave in admission order, which is decode-ring order, and none is lost or
+duplicated.
 
 
 Time and admission
@@ -1236,8 +1276,9 @@ The block keeps a free-running 32-bit cycle counter. It is zero on the first
 cycle after reset and counts every cycle. All cycle values below are counter
 values, taken modulo 2^32 and compared in serial order. The block holds the
 counter value and ``slot_time`` of the latest strobe (``STROBE_CYCLE``,
-``SLOT_TIME``), with a flag that one has been seen since reset. Strobes during
-reset are ignored.
+``SLOT_TIME``), with a flag that one has been seen since reset. These change
+at the end of the strobe cycle, so a read on the strobe cycle returns the
+previous strobe. Strobes during reset are ignored.
 
 A job's start tick, tick_k for the k-th decode job, is the cycle on which
 ``symbol_strobe`` is high with ``slot_time`` equal to the job's ``START``.
@@ -1251,7 +1292,9 @@ Decisions
 
 Decode jobs leave the decode job queue in ring order, one decision per pop,
 whether the job is admitted or refused. The decision cadence is C_ADM, and the
-decision of job k takes effect D_ADM cycles after its decision cycle d_k.
+decision of job k takes effect D_ADM cycles after its decision cycle d_k. The
+job leaves the queue, and its ``DEC_QUEUE`` entry is returned, on cycle
+d_k + 1.
 
 .. list-table:: Admission constants
    :header-rows: 1
@@ -1291,10 +1334,18 @@ decision cycle and outcome are:
      - max(tick_k, d_(k-1) + C_ADM)
      - admitted or ``DEADLINE``
 
-For the first job after reset, d_(k-1) + C_ADM is absent from the max. The
-time a descriptor takes from doorbell to r_k depends on memory latency and on
-the scheduler's construction cache. Its bound is to be fixed with fsl_sched,
-which is not built.
+For the first job after reset, d_(k-1) + C_ADM is absent from the max.
+
+The time from a doorbell to r_k depends on memory latency and on the
+scheduler's construction cache, which keeps the figures of eight
+configurations keyed by mode, A and E. A descriptor enters the decode job
+queue two cycles after the fourth beat of its read is accepted. The
+scheduler then computes the figures of the queued jobs in order, in 4 cycles
+for a cache hit or a descriptor that fails its checks and in T_cons + 5 cycles
+for a miss. An interleaved PDCCH candidate takes up to about 60 cycles more,
+because its LLR extent depends on its highest bundle index. A job is at the
+head of the queue with its figure 3 cycles after the later of its own figure
+and the previous job's decision.
 
 Latency
 -------
@@ -1327,11 +1378,18 @@ old stamp never looks like a future time, even after a gap past 2^31 cycles.
 All flags are clear after reset.
 
 The engine hands the job's result to the result queue on cycle done, whatever
-the data, including when every path fails its CRC. The block compares that
-cycle with the prediction and sets ``TIMING`` if they differ. A job cancelled
-at load start keeps its committed times. Its engine stays idle until done, and
-its record is produced on cycle done, so every later prediction holds. A
-stalled record write delays the record in memory but never the decode.
+the data, including when every path fails its CRC. The block sets ``TIMING``
+when an engine's done comes on a cycle other than the predicted one, and when
+the predicted cycle passes without it. The record is then produced when the
+done comes.
+
+A job cancelled at load start keeps its committed times. Rate recovery does
+not run for it, but its engine still loads and decodes whatever its shadow
+channel buffer holds, and on cycle done the result is replaced by the
+cancellation status. The record carries the engine, ``PREDICTED`` equal to
+``OBSERVED``, and zero ``METRIC``, ``RNTI_INDEX``, ``CRC_OK`` and
+``PAYLOAD``. Every later prediction therefore holds. A stalled record write
+delays the record in memory but never the decode.
 
 Durations
 ---------
@@ -1345,15 +1403,18 @@ Durations
    * - T_load
      - max(T_rr, T_cons, T_crc).
    * - T_rr
-     - Rate recovery, from the first read of the occasion to the last write
-       of the shadow channel buffer. Defined in the architecture document,
-       Load durations.
+     - Rate recovery, S + R + max(32, N/16) + 10. R is 12 times the
+       aggregation level for a PDCCH candidate whose ``DURATION`` is 2 or 3
+       or whose ``INTERLEAVED`` is set, and ceil(E/16) otherwise. S is 64 for a PDCCH
+       candidate with ``INTERLEAVED`` set, and 0 otherwise. The last channel
+       LLRs are written on cycle load_start + T_rr - 1. The form has no term
+       for coded-bit deinterleaving, which is not built.
    * - T_cons
-     - Engine construction of the node schedule and leaf map. Defined in
-       the architecture document, Load durations.
+     - Construction of the node schedule and leaf map,
+       151 + N/8 + L_sch, where L_sch is the length of the job's node
+       schedule in words, END included.
    * - T_crc
-     - CRC table build. Defined in the architecture document, Load
-       durations.
+     - CRC table build, A + 26.
    * - T_core
      - 1 + the sum of the costs below over the job's node schedule, which
        is defined in the architecture document, Node schedule.
@@ -1412,7 +1473,9 @@ Occasion buffers
 ================
 
 The block has two occasion buffers of 16,384 LLRs each. Sequence numbers are
-16 bits and compared in serial order.
+16 bits and compared in serial order. Occasion q is at or below w when
+(w - q) mod 2^16 < 2^15. At a distance of exactly 2^15 neither is at or below
+the other.
 
 Storing
 -------
@@ -1422,11 +1485,13 @@ cycle the occasion q is dropped when a buffer already holds q, or when q is
 at or below the release watermark and no admitted job still has to load from
 q. A dropped occasion's beats are accepted and discarded through its last
 beat, ``OCC_DROPS`` counts it, and no buffer is used. Otherwise it is stored
-in a free buffer.
+in buffer 0 when both buffers are free, and in the free one otherwise.
 
-An occasion overflows on its first beat that does not fit in the buffer. It
-sets ``LLR_OVERFLOW`` and is marked bad. Its remaining beats are accepted and
-discarded, and it keeps its buffer until released.
+A stored occasion overflows on its first beat that does not fit in its
+buffer. It sets ``LLR_OVERFLOW`` and is marked bad. Its remaining beats are
+accepted and discarded, and it keeps its buffer until released. A dropped
+occasion, or one released while it arrives, is discarded without setting
+``LLR_OVERFLOW``, however long it is.
 
 Release
 -------
@@ -1435,17 +1500,19 @@ The release watermark has no value after reset, and no occasion is at or
 below it. It moves to q, or stays where it is if it is already at or past q,
 on two events. The first is the decision of a decode job whose
 ``LAST_OF_OCCASION`` is set and whose ``OCCASION`` is q, whatever the outcome
-except ``BAD_DESCRIPTOR``, with effect on cycle d_k + D_ADM. The second is a
-firmware write of q to ``OCC_RELEASE``, with effect at the end of the write
-handshake cycle.
+except ``BAD_DESCRIPTOR``, on cycle d_k + D_ADM. The second is a firmware
+write of q to ``OCC_RELEASE``, on its handshake cycle. The watermark takes its
+new value at the end of the event's cycle, and the release rule and the
+judgement of a first beat use the new value from the next cycle.
 
-An admitted job has to load from its occasion from cycle d_k + D_ADM until
-load_start + T_rr, or until its load start if it is cancelled there. A held
-occasion at or below the watermark is released on the first cycle on which no
-admitted job still has to load from it. Its buffer is then free. If the
-occasion is still arriving, its remaining beats are accepted and discarded,
-and the buffer becomes free after its last beat. A released occasion is not
-counted as a drop.
+An admitted job has to load from its occasion from cycle d_k + D_ADM through
+cycle load_start + T_rr, or through its load-start cycle if it is cancelled
+there. A held occasion at or below the watermark is released on the first
+cycle on which no admitted job still has to load from it. Its buffer is then
+free. If the occasion is still arriving, its remaining beats are accepted and
+discarded, its ``HELD``, ``COMPLETE`` and ``BAD`` bits read 0 from the cycle
+after the release, and the buffer becomes free after its last beat. A
+released occasion is not counted as a drop.
 
 These rules keep an occasion that admitted jobs still need even when it
 arrives after the watermark has passed it. This happens when it was held back
@@ -1457,8 +1524,12 @@ Input status at load start
 At load_start the job's occasion is checked. The job is cancelled
 ``INPUT_MISSING`` when no buffer holds its occasion, or the occasion's last
 beat was not accepted before the load_start cycle. Otherwise it is cancelled
-``INPUT_ERROR`` when the occasion is bad or any LLR the job reads lies at or
-beyond the occasion's length.
+``INPUT_ERROR`` when the occasion is bad or the job's extent exceeds the
+occasion's length. The extent is one past the highest LLR the job reads. It is
+``LLR_OFFSET`` + E when ``PDCCH`` is clear, and
+``LLR_OFFSET`` + 18 L (b_max + 1) for a PDCCH candidate, where b_max is the
+highest bundle index among its REGs and L is 6 for the non-interleaved
+mapping.
 
 
 Interrupts
@@ -1470,7 +1541,8 @@ errors are never coalesced.
 
 ``CPL`` is coalesced. Let pending be (``CPL_PROD`` - ``CPL_CONS``) mod 2^16.
 A timer counts strobes while pending is not zero. It is cleared when pending
-is zero and when firmware writes ``CPL_CONS``, and it stops at 2^16 - 1.
+is zero and on every write to ``CPL_CONS`` with all four strobes, including an
+illegal one that is ignored and sets ``DOORBELL``. It stops at 2^16 - 1.
 ``CPL`` is set while ``IRQ_COUNT`` is not zero and pending is at least
 ``IRQ_COUNT``, or while ``IRQ_TIMEOUT`` is not zero and the timer is at least
 ``IRQ_TIMEOUT``. Firmware clears it by consuming records.
@@ -1489,7 +1561,8 @@ ring is disabled until firmware programs and enables it.
 
 While ``rst`` is high no port accepts a transfer. ``s_axil_awready``,
 ``s_axil_wready``, ``s_axil_arready``, ``s_axis_llr_tready``,
-``m_axi_rready`` and ``m_axi_bready`` are low, and every valid output is low.
+``m_axi_rready`` and ``m_axi_bready`` are low, and every valid output is low,
+from the first cycle on which ``rst`` is high.
 
 A reset in mid-operation abandons outstanding AXI transactions, a partly
 received occasion and a partly streamed encode job. The AXI peers (the
@@ -1555,6 +1628,8 @@ the outcome is as follows.
    * - A strobe and a job reaching the head of its queue
      - The strobe counts from its own cycle, so a job whose ``START`` equals
        its ``slot_time`` has that cycle as its tick.
+   * - A strobe and a read of ``SLOT_TIME`` or ``STROBE_CYCLE``
+     - The read returns the previous strobe.
    * - Doorbell write and a descriptor read error of the same ring
      - Both take effect. The ring halts with the new producer index.
    * - ``CTRL`` write clearing a ring's enable and a descriptor read error

@@ -289,4 +289,14 @@
 #define FSL_T_OUT_FIXED               6u
 #define FSL_T_OUT_BITS_PER_CYCLE      8u
 
+/* load durations in cycles */
+#define FSL_T_CRC_FIXED               26u
+#define FSL_T_CONS_FIXED              151u
+#define FSL_T_CONS_LEAVES_PER_CYCLE   8u
+#define FSL_T_RR_FIXED                10u
+#define FSL_T_RR_LLRS_PER_CYCLE       16u
+#define FSL_T_RR_WALK_MIN             32u
+#define FSL_T_RR_REG_CYCLES_PER_CCE   12u
+#define FSL_T_RR_BUNDLE_ORDER         64u
+
 #endif
