@@ -1,0 +1,395 @@
+#!/usr/bin/env python3
+"""One-line RTL faults for mutation testing.
+
+--draw picks lines once with shuf across the named units' files (half of them
+control lines) and appends a row per line to dv/mutants.tsv.  --run applies
+rows to a copy of the tree under build/mutants/<id>/ and runs each row's test
+there.  A build error or a wall-clock time-out is not a kill.
+"""
+
+import argparse
+import glob
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import signal
+import sys
+import threading
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+TABLE = os.path.join("dv", "mutants.tsv")
+BANNER = ("# Deliberate test bugs: each row is a one-line fault that is planted only in a copy "
+          "of rtl/ (scripts/mutants.py --run) to show that its test catches it.")
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
+COPIED = ["Makefile", "mk", "rtl", "dv", "scripts", "syn", "sw"]
+
+SKIP = re.compile(r"^\s*(for\b|//|/\*|\*|`|(input|output|inout|genvar|localparam|parameter|module|"
+                  r"endmodule|function|endfunction|task|endtask|generate|endgenerate|endcase|"
+                  r"default\s*:\s*;|begin|end|else|\)|\.\w+\s*\())")
+DECLARATION = re.compile(r"^\s*(wire|reg|integer)\b[^=]*$")
+CONTROL = re.compile(r"\bif\b|\bcase[zx]?\b|\?|state|valid|ready|start|done|busy|count|last|"
+                     r"_en\b|\brst\b")
+BUILD_ERROR = re.compile(r"Exiting due to \d+ error|: error:|bench build|No rule to make target")
+WALL_CLOCK = re.compile(r"wall-clock time-out|exit timeout")
+
+
+def depth_map(text):
+    depth, levels = 0, []
+    for ch in text:
+        if ch == ")":
+            depth -= 1
+        levels.append(depth)
+        if ch == "(":
+            depth += 1
+    return levels
+
+
+def swap_first(text, pairs, nested_only=False):
+    """Swap the first operator in pairs, skipping assignment and part-select forms."""
+    levels = depth_map(text)
+    pattern = re.compile("|".join(re.escape(a) for a, _ in sorted(pairs, key=lambda p: -len(p[0]))))
+    table = dict(pairs)
+    for match in pattern.finditer(text):
+        start, end = match.span()
+        token = match.group(0)
+        before = text[start - 1] if start else " "
+        after = text[end] if end < len(text) else " "
+        if nested_only and levels[start] < 1:
+            continue
+        if token in ("+", "-") and (after in ":+-=" or before in "+-[:'"):
+            continue
+        if token in ("&", "|") and (after == token or before == token or after == "="):
+            continue
+        if token in ("<", ">") and (after in "<>=" or before in "<>"):
+            continue
+        if token in ("==", "!=") and (after == "=" or before in "=!<>"):
+            continue
+        if token in ("<=", ">=") and levels[start] < 1:
+            continue
+        return text[:start] + table[token] + text[end:]
+    return None
+
+
+def swap_equality(text):
+    return swap_first(text, [("==", "!="), ("!=", "==")])
+
+
+def swap_relation(text):
+    return swap_first(text, [("<=", "<"), ("<", "<="), (">=", ">"), (">", ">=")], True)
+
+
+def swap_arithmetic(text):
+    body = text.split("=", 1)
+    if len(body) < 2:
+        return None
+    new = swap_first(body[1], [("+", "-"), ("-", "+")])
+    return None if new is None else body[0] + "=" + new
+
+
+def swap_logic(text):
+    new = swap_first(text, [("&&", "||"), ("||", "&&")])
+    return new if new is not None else swap_first(text, [("&", "|"), ("|", "&")])
+
+
+def invert_condition(text):
+    match = re.search(r"\bif\s*\(", text)
+    if not match:
+        return None
+    levels = depth_map(text)
+    open_at = match.end() - 1
+    for index in range(open_at + 1, len(text)):
+        if text[index] == ")" and levels[index] == levels[open_at]:
+            return text[:open_at + 1] + "!(" + text[open_at + 1:index] + ")" + text[index:]
+    return None
+
+
+def change_constant(text):
+    levels = depth_map(text)
+    for match in re.finditer(r"(\d+)'([dhb])([0-9a-fA-F_]+)|(?<![\w'\[:])(\d+)(?![\w':\]])", text):
+        if match.group(4) is not None:
+            if text[:match.start()].rstrip().endswith("#") or levels[match.start()] < 0:
+                continue
+            return text[:match.start()] + str(int(match.group(4)) + 1) + text[match.end():]
+        width, base, digits = int(match.group(1)), match.group(2), match.group(3).replace("_", "")
+        value = (int(digits, {"d": 10, "h": 16, "b": 2}[base]) + 1) % (1 << width)
+        literal = "%d'%s%s" % (width, base, format(value, {"d": "d", "h": "x", "b": "b"}[base]))
+        return text[:match.start()] + literal + text[match.end():]
+    return None
+
+
+def drop_reset_assignment(text, lines, index):
+    if not re.match(r"^\s*\w+(\[[^\]]*\])?\s*<=", text):
+        return None
+    indent = len(text) - len(text.lstrip())
+    for back in range(index - 1, max(index - 40, -1), -1):
+        above = lines[back]
+        if not above.strip():
+            continue
+        if len(above) - len(above.lstrip()) < indent:
+            if re.search(r"\bif\s*\(\s*rst\s*\)", above):
+                return text[:indent] + "// " + text[indent:]
+            return None
+    return None
+
+
+OPERATORS = [
+    lambda t, ls, i: swap_equality(t),
+    lambda t, ls, i: swap_relation(t),
+    lambda t, ls, i: swap_arithmetic(t),
+    lambda t, ls, i: swap_logic(t),
+    lambda t, ls, i: invert_condition(t),
+    lambda t, ls, i: change_constant(t),
+    drop_reset_assignment,
+]
+
+
+def mutate(lines, index, rotation):
+    """Fault for one line: the first operator that applies, starting at rotation."""
+    text = lines[index].rstrip("\n")
+    for step in range(len(OPERATORS)):
+        new = OPERATORS[(rotation + step) % len(OPERATORS)](text, lines, index)
+        if new is not None and new != text:
+            return new
+    return None
+
+
+def unit_files(unit):
+    found = glob.glob(os.path.join("rtl", "**", unit + ".v"), recursive=True)
+    found += glob.glob(os.path.join("rtl", "**", unit + "_*.v"), recursive=True)
+    return sorted(set(found))
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        rows = [line.rstrip("\n").split("\t") for line in handle if not line.startswith("#")]
+    return [dict(zip(COLUMNS, row)) for row in rows[1:] if row and row[0]]
+
+
+def random_source(seed):
+    path = os.path.join("build", "mutants", "shuf-source-%d.bin" % seed)
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "wb") as handle:
+        for block in range(4096):
+            handle.write(hashlib.sha256(b"%d:%d" % (seed, block)).digest())
+    return path
+
+
+def shuf(items, count, source):
+    if count <= 0 or not items:
+        return []
+    text = "".join(item + "\n" for item in items)
+    out = subprocess.run(["shuf", "-n", str(count), "--random-source=" + source], input=text,
+                         capture_output=True, text=True, check=True).stdout
+    return out.split()
+
+
+def draw(args):
+    tests = dict(("=" in t and t.split("=", 1)) or ("", t) for t in args.test)
+    tests.setdefault("", args.test[-1])
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pools = {True: [], False: []}
+    sources = {}
+    for unit in args.units:
+        files = unit_files(unit)
+        if not files:
+            sys.exit("no RTL file for unit %s" % unit)
+        for path in files:
+            with open(path) as handle:
+                sources[path] = (unit, handle.readlines())
+            for index, text in enumerate(sources[path][1]):
+                if not text.strip() or DECLARATION.match(text):
+                    continue
+                if SKIP.match(text) and not re.match(r"^\s*(end\s+)?else\s+if\b", text):
+                    continue
+                if (path, str(index + 1)) in taken:
+                    continue
+                if mutate(sources[path][1], index, 0) is None:
+                    continue
+                pools[bool(CONTROL.search(text))].append("%s:%d" % (path, index + 1))
+
+    source = random_source(args.seed)
+    control_count = min((args.draw + 1) // 2, len(pools[True]))
+    data_count = min(args.draw - control_count, len(pools[False]))
+    control_count = min(args.draw - data_count, len(pools[True]))
+    picked = shuf(pools[True], control_count, source) + shuf(pools[False], data_count, source)
+
+    new_rows = []
+    for spot in picked:
+        path, number = spot.rsplit(":", 1)
+        unit, lines = sources[path]
+        index = int(number) - 1
+        rotation = (len(rows) + len(new_rows)) % len(OPERATORS)
+        new_rows.append({
+            "id": "m%03d" % (len(rows) + len(new_rows) + 1), "unit": unit, "file": path,
+            "line": number, "old": lines[index].strip(),
+            "new": mutate(lines, index, rotation).strip(), "test": tests.get(unit, tests[""]),
+            "status": "drawn",
+        })
+    write_table(rows + new_rows)
+    for row in new_rows:
+        print("%s %s:%s  %s  ->  %s" % (row["id"], row["file"], row["line"], row["old"], row["new"]))
+
+
+def write_table(rows):
+    with open(TABLE, "w") as handle:
+        handle.write(BANNER + "\n")
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(row[c].replace("\t", " ") for c in COLUMNS) + "\n")
+
+
+def plant(row):
+    """Copy of the tree with the row's fault in it, or None when its line is gone."""
+    copy = os.path.join("build", "mutants", row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    for item in COPIED:
+        if os.path.isdir(item):
+            shutil.copytree(item, os.path.join(copy, item))
+        elif os.path.exists(item):
+            shutil.copy(item, os.path.join(copy, item))
+    target = os.path.join(copy, row["file"])
+    with open(target) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return None
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    return copy
+
+
+def run_one(row, timeout):
+    """Verdict and seconds for one row, run in its own copy of the tree."""
+    copy = plant(row)
+    if copy is None:
+        return "line-gone", 0
+    log = os.path.join(copy, "mutant.log")
+    began = time.time()
+    with open(log, "w") as handle:
+        proc = subprocess.Popen(["make", "-C", copy] + row["test"].split(), stdout=handle,
+                                stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                start_new_session=True)
+        try:
+            code = proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            code = None
+    seconds = int(time.time() - began)
+    with open(log, errors="replace") as handle:
+        output = handle.read()
+    if code is None or WALL_CLOCK.search(output):
+        return "timeout", seconds
+    if code == 0:
+        return "survived", seconds
+    return ("no-build" if BUILD_ERROR.search(output) else "killed"), seconds
+
+
+EQY = """[gold]
+read_slang -I {gold}/rtl {gold_files} --top {top}
+prep -top {top}
+
+[gate]
+read_slang -I {gate}/rtl {gate_files} --top {top}
+prep -top {top}
+
+[strategy sat]
+use sat
+depth 4
+"""
+
+
+def prove(args):
+    """Equivalence of each row's module with and without its fault, at default parameters."""
+    rows = {row["id"]: row for row in read_table()}
+    failed = 0
+    for ident in args.eqy:
+        row = rows[ident]
+        copy = plant(row)
+        with open(row["file"]) as handle:
+            top = re.search(r"^module\s+(\w+)", handle.read(), re.M).group(1)
+        files = sorted(glob.glob("rtl/**/*.v", recursive=True))
+        config = os.path.join(copy, ident + ".eqy")
+        with open(config, "w") as handle:
+            handle.write(EQY.format(top=top, gold=ROOT, gate=os.path.abspath(copy),
+                                    gold_files=" ".join(os.path.join(ROOT, f) for f in files),
+                                    gate_files=" ".join(os.path.abspath(os.path.join(copy, f))
+                                                        for f in files)))
+        code = subprocess.run(["eqy", "-j", "2", "-f", "-d", os.path.join(copy, "eqy"), config],
+                              stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT).returncode
+        print("%s %s" % (ident, "equivalent" if code == 0 else "not proved (eqy exit %d)" % code))
+        failed += code != 0
+    return 1 if failed else 0
+
+
+def run(args):
+    rows = {row["id"]: row for row in read_table()}
+    missing = [ident for ident in args.run if ident not in rows]
+    if missing:
+        sys.exit("no mutant %s in %s" % (" ".join(missing), TABLE))
+    lock = threading.Lock()
+    verdicts = {}
+
+    def one(ident):
+        verdict, seconds = run_one(rows[ident], args.timeout)
+        with lock:
+            verdicts[ident] = verdict
+            print("%s %s %ds" % (ident, verdict, seconds), flush=True)
+            with open(os.path.join("build", "mutants", "times.tsv"), "a") as handle:
+                handle.write("%s\t%s\t%d\n" % (ident, verdict, seconds))
+            if args.update:
+                table = read_table()
+                for row in table:
+                    if row["id"] == ident:
+                        row["status"] = verdict
+                write_table(table)
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        list(pool.map(one, args.run))
+    wrong = [i for i in args.run if args.expect and verdicts[i] != args.expect]
+    if wrong:
+        print("FAIL mutants: not %s: %s" % (args.expect, " ".join(wrong)))
+        return 1
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--draw", type=int, help="number of lines to draw")
+    parser.add_argument("--units", nargs="+", default=[], help="units to draw from, e.g. fsl_path")
+    parser.add_argument("--test", nargs="+", help="make target of the drawn rows, or UNIT=TARGET")
+    parser.add_argument("--seed", type=int, default=1, help="seed of shuf's random source")
+    parser.add_argument("--run", nargs="+", help="mutant ids to apply and run")
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds per mutant run")
+    parser.add_argument("--update", action="store_true", help="write run results to the table")
+    parser.add_argument("--eqy", nargs="+", help="mutant ids to prove equivalent with eqy")
+    parser.add_argument("--jobs", type=int, default=3, help="mutants run at the same time")
+    parser.add_argument("--expect", help="fail unless every run row ends with this verdict")
+    args = parser.parse_args()
+    os.chdir(ROOT)
+    if args.draw:
+        if not args.units or not args.test:
+            sys.exit("--draw needs --units and --test")
+        draw(args)
+    elif args.run:
+        return run(args)
+    elif args.eqy:
+        return prove(args)
+    else:
+        parser.print_help()
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
