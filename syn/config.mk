@@ -1,0 +1,49 @@
+# OpenROAD flow configuration for one unit build, chosen by FSL_UNIT:
+#   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=<repository>/syn/config.mk FSL_UNIT=path_l4
+FSL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+FSL_UNIT ?= path_l4
+
+# unit builds: file list, top module, parameters as name-value pairs
+FSL_RUN_path_l4        := fsl_dec fsl_path LIST_SIZE 4
+FSL_RUN_path_l8        := fsl_dec fsl_path LIST_SIZE 8
+FSL_RUN_crc_l4         := fsl_dec fsl_crc LIST_SIZE 4 DEC_UPLINK 0
+FSL_RUN_construct_n512 := fsl_construct fsl_construct DEC_N_MAX 512
+FSL_RUN_dec_n32_l2     := fsl_dec fsl_dec DEC_N_MAX 32 LIST_SIZE 2
+FSL_RUN                 = $(or $(FSL_RUN_$(FSL_UNIT)),$(error FSL_UNIT $(FSL_UNIT) is not a unit build))
+
+export PLATFORM           = asap7
+export DESIGN_NAME        = $(word 2,$(FSL_RUN))
+export DESIGN_NICKNAME    = fsl_$(FSL_UNIT)
+export VERILOG_FILES      = $(addprefix $(FSL_ROOT)/,$(shell sed -n 's|^\(rtl/.*\.v\)$$|\1|p' \
+                              $(FSL_ROOT)/rtl/$(word 1,$(FSL_RUN)).f))
+export VERILOG_INCLUDE_DIRS = $(FSL_ROOT)/rtl
+export VERILOG_DEFINES    = -D FSL_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = $(wordlist 3,99,$(FSL_RUN))
+export SDC_FILE           = $(FSL_ROOT)/syn/fsl.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     :=
+
+# The reliability ROM (1,024 x 10 bits) is a constant table and becomes logic. make synth
+# still refuses every writable array over 4,096 bits that is not behind a macro.
+export SYNTH_MEMORY_MAX_BITS = 10240
+
+# setup at the slow corner, hold at both
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# every macro the RAM wrappers can pick
+FSL_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+             fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
+             fakeram_32x46 fakeram_64x20 fakeram_64x22 fakeram_256x64 fakeram_256x128 \
+             fakeram_512x8 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS  = $(foreach macro,$(FSL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(FSL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
