@@ -1,5 +1,5 @@
 MUTANT_TABLE   := dv/mutants.tsv
-MUTANT_JOBS    ?= 3
+MUTANT_JOBS    ?= 4
 MUTANT_TIMEOUT ?= 2400
 
 # the cheapest bench for each unit: one build of each unit test, every case of that build
@@ -11,7 +11,8 @@ MUTANT_TOP_CASES = $(shell grep -l '^cycle_w 32' $(addsuffix /cfg.txt,$(TOP_CASE
 
 .PHONY: mutants mutant-construct mutant-path mutant-dec-ue mutant-dec-gnb mutant-ratercv mutant-top
 
-# every row that was killed must still be killed
+# every row that was killed must still be killed; outside CI, because the killed rows take
+# about 19 minutes three at a time on eight shared cores
 mutants:
 	@ids=$$(awk -F '\t' '$$8 == "killed" { print $$1 }' $(MUTANT_TABLE)); \
 	test -n "$$ids" || { echo "FAIL mutants: no killed row in $(MUTANT_TABLE)"; exit 1; }; \
@@ -53,3 +54,5 @@ mutant-top:
 	    grep -E '^tb_top (ERROR|FAIL)' $$log | head -n 5; echo "FAIL $$case (exit $$status)"; exit 1; \
 	  fi; echo "PASS $$case"; \
 	done
+
+TEST_TARGETS += mutants

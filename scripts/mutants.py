@@ -4,7 +4,8 @@
 --draw picks lines once with shuf across the named units' files (half of them
 control lines) and appends a row per line to dv/mutants.tsv.  --run applies
 rows to a copy of the tree under build/mutants/<id>/ and runs each row's test
-there.  A build error or a wall-clock time-out is not a kill.
+there.  A build error or a wall-clock time-out is not a kill.  --eqy proves a
+surviving row's module equivalent to the unchanged one, at default parameters.
 """
 
 import argparse
@@ -48,6 +49,13 @@ def depth_map(text):
     return levels
 
 
+def in_width(text, start, end):
+    """A select bound or replication count, where a change mostly only moves truncated bits."""
+    if text[:start].count("[") > text[:start].count("]"):
+        return True
+    return re.match(r"[\w\s+\-*]*\)?\s*\{", text[end:]) is not None
+
+
 def swap_first(text, pairs, nested_only=False):
     """Swap the first operator in pairs, skipping assignment and part-select forms."""
     levels = depth_map(text)
@@ -60,7 +68,7 @@ def swap_first(text, pairs, nested_only=False):
         after = text[end] if end < len(text) else " "
         if nested_only and levels[start] < 1:
             continue
-        if token in ("+", "-") and (after in ":+-=" or before in "+-[:'"):
+        if token in ("+", "-") and (after in ":+-=" or before in "+-[:'" or in_width(text, start, end)):
             continue
         if token in ("&", "|") and (after == token or before == token or after == "="):
             continue
@@ -110,6 +118,8 @@ def invert_condition(text):
 def change_constant(text):
     levels = depth_map(text)
     for match in re.finditer(r"(\d+)'([dhb])([0-9a-fA-F_]+)|(?<![\w'\[:])(\d+)(?![\w':\]])", text):
+        if in_width(text, match.start(), match.end()):
+            continue
         if match.group(4) is not None:
             if text[:match.start()].rstrip().endswith("#") or levels[match.start()] < 0:
                 continue
@@ -245,9 +255,9 @@ def write_table(rows):
             handle.write("\t".join(row[c].replace("\t", " ") for c in COLUMNS) + "\n")
 
 
-def plant(row):
+def plant(row, suffix=""):
     """Copy of the tree with the row's fault in it, or None when its line is gone."""
-    copy = os.path.join("build", "mutants", row["id"])
+    copy = os.path.join("build", "mutants", row["id"] + suffix)
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
     for item in COPIED:
@@ -296,12 +306,14 @@ def run_one(row, timeout):
 
 
 EQY = """[gold]
-read_slang -I {gold}/rtl {gold_files} --top {top}
+read_slang -Wno-range-oob -I {gold}/rtl {gold_files} --top {top}
 prep -top {top}
+blackbox A:top %n
 
 [gate]
-read_slang -I {gate}/rtl {gate_files} --top {top}
+read_slang -Wno-range-oob -I {gate}/rtl {gate_files} --top {top}
 prep -top {top}
+blackbox A:top %n
 
 [strategy sat]
 use sat
@@ -315,7 +327,7 @@ def prove(args):
     failed = 0
     for ident in args.eqy:
         row = rows[ident]
-        copy = plant(row)
+        copy = plant(row, "-eqy")
         with open(row["file"]) as handle:
             top = re.search(r"^module\s+(\w+)", handle.read(), re.M).group(1)
         files = sorted(glob.glob("rtl/**/*.v", recursive=True))
