@@ -11,8 +11,8 @@ MUTANT_TOP_CASES = $(shell grep -l '^cycle_w 32' $(addsuffix /cfg.txt,$(TOP_CASE
 
 .PHONY: mutants mutant-construct mutant-path mutant-dec-ue mutant-dec-gnb mutant-ratercv mutant-top
 
-# every row that was killed must still be killed; outside CI, because the killed rows take
-# about 19 minutes three at a time on eight shared cores
+# every row that was killed must still be killed; the killed rows take about 19 minutes
+# three at a time on eight shared cores
 mutants:
 	@ids=$$(awk -F '\t' '$$8 == "killed" { print $$1 }' $(MUTANT_TABLE)); \
 	test -n "$$ids" || { echo "FAIL mutants: no killed row in $(MUTANT_TABLE)"; exit 1; }; \

@@ -151,11 +151,12 @@ clock, before placement and without wires, so these slacks are optimistic:
 
 ## Known issues
 
-- Five of the 30 mutants in `dv/mutants.tsv` survive their tests and have
+- Four of the 30 mutants in `dv/mutants.tsv` survive their tests and have
   neither a killing test nor an equivalence proof yet: m004 and m006 in
-  `fsl_path`, m015 and m016 in `fsl_ratercv`, and m026 in `fsl_sched`. Three
-  more were proved equivalent with eqy and two are waived with their reasons
-  in the table.
+  `fsl_path`, m015 in `fsl_ratercv` and m026 in `fsl_sched`. Each changes a
+  reset or idle value that looks unobservable at the ports, which only a
+  sequential equivalence proof can settle. Four more were proved equivalent
+  with eqy, and two are waived with their reasons in the table.
 
 - The encoder `fsl_enc` is not built. `m_axis_enc` is held idle, the encode
   ring issues no descriptor reads, and the design-review cases on encoder
