@@ -36,12 +36,14 @@ yosys read_slang -D SYNTHESIS -D FSL_ASAP7_MACROS -f $::env(SYNTH_FILELIST) --to
 yosys hierarchy -check -top $top
 
 # A net with two drivers or none at this point makes the mapped netlist differ from the
-# RTL, so make synth fails the unit on any problem found here. The first opt removes the
-# unread locals of functions and loops that the frontend gives several drivers.
+# RTL, so make synth fails the unit on any problem found here, and stops on a latch. The
+# first opt removes the unread locals of functions and loops that the frontend gives
+# several drivers.
 yosys proc
 yosys flatten
 yosys opt
 yosys tee -q -o $out/check.txt check
+yosys select -assert-none {t:$dlatch} {t:$adlatch} {t:$dlatchsr} {t:$sr}
 
 set synth_args [list -top $top -noabc -extra-map $platform/common/lcu_kogge_stone.v]
 yosys synth -flatten -run :fine {*}$synth_args
@@ -63,7 +65,6 @@ yosys opt -purge
 
 # name every flop after the register it holds
 yosys rename -wire t:*DFF*
-yosys select -assert-none {t:$dlatch} {t:$adlatch} {t:$dlatchsr} {t:$sr}
 
 yosys dfflibmap -liberty $seq_lib {*}$dont_use
 yosys opt
