@@ -137,17 +137,17 @@ clock, before placement and without wires, so these slacks are optimistic:
 
 | unit | cells | flops | macros | worst setup slack (ps) | measured by |
 |---|---|---|---|---|---|
-| fsl_construct, DEC_N_MAX 512 | 30,761 | 4,309 | 0 | 1,139 | `make synth-construct` |
-| fsl_construct, DEC_N_MAX 1024 | 38,006 | 5,697 | 0 | 1,177 | `make synth-construct` |
-| fsl_path, L = 8 | 14,675 | 659 | 0 | 625 | `make synth-path` |
-| fsl_crc, L = 8, downlink | 153,548 | 10,793 | 0 | 904 | `make synth-crc` |
-| fsl_crc, L = 8, uplink | 155,803 | 10,838 | 0 | 598 | `make synth-crc` |
-| fsl_regs | 4,498 | 438 | 0 | 880 | `make synth-job` |
-| fsl_dma | 11,173 | 2,466 | 7 | 907 | `make synth-job` |
-| fsl_llr_buf | 4,271 | 221 | 24 | 760 | `make synth-job` |
-| fsl_sched, UE | 92,585 | 15,049 | 25 | 443 | `make synth-job` |
-| fsl_ratercv, UE | 41,872 | 6,125 | 0 | 669 | `make synth-job` |
-| fsl_ratercv, gNB | 19,924 | 1,914 | 2 | 541 | `make synth-job` |
+| fsl_construct, DEC_N_MAX 512 | 30,738 | 4,308 | 0 | 1,149 | `make synth-construct` |
+| fsl_construct, DEC_N_MAX 1024 | 37,890 | 5,696 | 0 | 1,167 | `make synth-construct` |
+| fsl_path, L = 8 | 15,228 | 659 | 0 | 643 | `make synth-path` |
+| fsl_crc, L = 8, downlink | 153,343 | 10,793 | 0 | 885 | `make synth-crc` |
+| fsl_crc, L = 8, uplink | 156,262 | 10,838 | 0 | 640 | `make synth-crc` |
+| fsl_regs | 4,558 | 438 | 0 | 889 | `make synth-job` |
+| fsl_dma | 11,285 | 2,466 | 7 | 1,014 | `make synth-job` |
+| fsl_llr_buf | 4,243 | 221 | 24 | 726 | `make synth-job` |
+| fsl_sched, UE | 92,609 | 15,045 | 25 | 497 | `make synth-job` |
+| fsl_ratercv, UE | 41,835 | 6,125 | 0 | 618 | `make synth-job` |
+| fsl_ratercv, gNB | 20,128 | 1,906 | 2 | 588 | `make synth-job` |
 
 ## Known issues
 
@@ -172,7 +172,7 @@ clock, before placement and without wires, so these slacks are optimistic:
   of `make fer` have been made.
 - The scheduler's own `fsl_construct` is built for N = 1024 in both builds, so
   the UE build carries a larger construction unit than it needs.
-- Coverage and the formal target are not yet part of CI, and `make pnr` has
+- Coverage and the formal target are not yet part of CI, and layout has
   not been run. Synthesis of the engine `fsl_dec` and of the whole top level
   has not completed (`make synth-dec`, `make synth-top`), so the datapath of
   the engine, the paths it is most likely to miss (the node-load cycle with
@@ -181,9 +181,14 @@ clock, before placement and without wires, so these slacks are optimistic:
 - `fsl_crc` is large (about 154,000 cells at L = 8), mostly the eight random
   row reads of each fold beat and the c-register writes. `fsl_sched` carries a
   full construction unit. Both need a smaller design before layout.
-- The unit synthesis of `fsl_sched` reports 356 check problems that have not
-  been read yet, and `fsl_dma` shows a small negative hold slack before clock
-  tree synthesis.
+- `fsl_dma` shows a small negative hold slack (an input port straight into a
+  register-file macro) before clock tree synthesis, which hold repair in
+  layout is expected to fix.
+- Only `fsl_path` at list size 4 has been taken through layout, with the
+  OpenROAD flow on `syn/config.mk` and `syn/fsl.sdc`. There is no `make pnr`
+  target yet, and every other unit is past the flow's size for a whole-unit
+  layout or has not been tried. `make synth` fails until the engine and top
+  runs finish.
 - Some properties proved in `make formal` have no concurrent twin in the
   Verilator checkers yet: metric values after a selection (saturation), the
   ascending free-slot order, schedule fetch order, and any check of the
