@@ -172,8 +172,7 @@ clock, before placement and without wires, so these slacks are optimistic:
   of `make fer` have been made.
 - The scheduler's own `fsl_construct` is built for N = 1024 in both builds, so
   the UE build carries a larger construction unit than it needs.
-- Coverage and the formal target are not yet part of CI, and layout has
-  not been run. Synthesis of the engine `fsl_dec` and of the whole top level
+- Coverage and the formal target are not yet part of CI. Synthesis of the engine `fsl_dec` and of the whole top level
   has not completed (`make synth-dec`, `make synth-top`), so the datapath of
   the engine, the paths it is most likely to miss (the node-load cycle with
   its stage mux, crossbar and sums, and the one-cycle combine) and the full
