@@ -204,8 +204,8 @@ Memories
      - 16 LLRs per cycle.
    * - Coded-bit deinterleaving store
      - fsl_ratercv
-     - 8,192 x 6 bits (gNB, not built)
-     - 16 LLRs per cycle.
+     - 16 banks x 1,024 x 7 bits (gNB only)
+     - Single port, one beat of up to 16 cells per cycle.
 
 ``SCH_DEPTH`` is 384 because the longest schedule of any legal configuration,
 found by a sweep of the model over every mode, A and E, is 370 words with END
@@ -283,10 +283,9 @@ load start as cycle 0.
        sub-block deinterleaving walk reads the combining store on cycles
        R + 8 to R + 7 + max(32, N/16). The last channel buffer write is on
        cycle T_rr - 1, and the unit takes the next job on cycle T_rr. None of
-       this depends on the data, K or descrambling. The coded-bit
-       deinterleaver, not built, is designed to add one walk of
-       sum over r = 0 to T - 1 of ceil((T - r) / 16) cycles for a triangle of
-       T rows (576 cycles at E = 8,192).
+       this depends on the data, K or descrambling. A UCI job spends R =
+       2W + 5 cycles in the coded-bit deinterleaver, as given under Rate
+       recovery, and its de-selection then ends as for any other job.
    * - T_cons
      - fsl_construct
      - Leaf-map words are written on cycles 148 to 147 + N/8, one a cycle,
@@ -635,8 +634,8 @@ bundles (x div R and the shift modulo the bundle count by restoring division,
 then one bundle a cycle inserted in increasing bundle index). It descrambles,
 de-selects the bits of 38.212 5.4.1.2 into an N-sized combining buffer, and
 sub-block deinterleaves (38.212 5.4.1.1) into the engine's shadow channel
-buffer. Uplink jobs also need coded-bit deinterleaving (38.212 5.4.1.3)
-through an E-sized banked store before de-selection, which is not built.
+buffer. UCI jobs are also coded-bit deinterleaved (38.212 5.4.1.3) through
+a banked store between descrambling and de-selection, which is not built.
 
 .. list-table:: De-selection into the combining buffer
    :header-rows: 1
@@ -654,11 +653,49 @@ through an E-sized banked store before de-selection, which is not built.
    * - None (E = N)
      - y_k = e_k.
 
-The coded-bit deinterleaver is designed as follows. No skew of the
-triangular interleaver's cells over 16 banks is conflict-free for beats that
-straddle a row or a column, so the deinterleaver never lets a beat straddle
-one. Cell (r, c) is in bank (r + c) mod 16 at word
-r x 8 + c / 16, and a rotate repacks the output.
+Coded-bit deinterleaving
+------------------------
+
+The coded-bit interleaver of a UCI job writes e_0 to e_(E-1) row by row into
+a triangle of T rows, where T is the smallest integer with T(T + 1)/2 >= E
+and row r has columns 0 to T - 1 - r, and transmits it column by column. The
+last T(T + 1)/2 - E cells in row order are empty and are skipped. The
+deinterleaver, present only when ``DEC_UPLINK`` is 1, writes the received
+LLRs into a triangle store column by column and reads them back row by row.
+
+The store has 16 single-port banks of 1,024 words. Cell (r, c) is in bank
+(r + c) mod 16 at word r x 8 + c / 16 (integer division). A beat holds up to
+16 cells of one column, rows 16j to 16j + 15, or of one row, columns 16j to
+16j + 15, and never straddles a row or column. No skew of the cells over 16
+banks is conflict-free for beats that straddle one, but a beat that does not
+puts its cells in 16 different banks. A column beat of column c rotates its
+lanes by c mod 16 into bank order, and bank b takes row
+16j + ((b - c) mod 16). A row beat of row r uses word r x 8 + j in every bank
+and is rotated by r mod 16 back into lane order. Cells are 7 bits because
+descrambling negates -32 to +32. The address needs no multiplier, at the
+cost of leaving about half of each bank unused.
+
+Each walk of the triangle, by columns or by rows, takes one beat a cycle,
+W = sum over r = 0 to T - 1 of ceil((T - r)/16) cycles, which is 576 at
+E = 8,192. The scheduler evaluates it as (q + 1)(8q + s) with T = 16q + s
+and 0 <= s < 16, and finds T by comparing E with the 128 triangle sizes.
+Neither walk depends on E beyond T, since empty cells take their place in
+the beats.
+
+Counting the load start as cycle 0, the unit finds T, the number of empty
+cells and the rows and columns that they shorten on cycles 1 to 3. The write
+walk runs on cycles 4 to W + 3. Each of its beats reads the beat's cells,
+which are consecutive in the job's LLR order, from the occasion buffer in
+one read, so the occasion reads are paced by the walk and overlap it.
+Descrambling takes the beat's bits from a 32-bit window of the Gold
+sequence, and the beat is written into the store three cycles after its
+read, the last on cycle W + 6. The read walk runs on cycles W + 7 to 2W + 6
+and overlaps de-selection. Its beats go through the same packer as REG
+reads, which closes the gaps at row ends, and e_k then enters the combining
+buffer as in any other job. Everything after the read walk keeps the timing
+of the Load durations table with R = 2W + 5. The two walks never overlap
+each other, the sub-block deinterleaving walk or another job, because the
+store has one port and the unit takes one job at a time.
 
 
 Encoder

@@ -1405,10 +1405,13 @@ Durations
    * - T_rr
      - Rate recovery, S + R + max(32, N/16) + 10. R is 12 times the
        aggregation level for a PDCCH candidate whose ``DURATION`` is 2 or 3
-       or whose ``INTERLEAVED`` is set, and ceil(E/16) otherwise. S is 64 for a PDCCH
-       candidate with ``INTERLEAVED`` set, and 0 otherwise. The last channel
-       LLRs are written on cycle load_start + T_rr - 1. The form has no term
-       for coded-bit deinterleaving, which is not built.
+       or whose ``INTERLEAVED`` is set, 2W + 5 for a UCI job, and
+       ceil(E/16) otherwise. S is 64 for a PDCCH candidate with
+       ``INTERLEAVED`` set, and 0 otherwise. For a UCI job, T is the
+       smallest integer with T(T + 1)/2 >= E, and W is the sum over
+       r = 0 to T - 1 of ceil((T - r)/16), which is 576 at E = 8,192. The
+       last channel LLRs are written on cycle load_start + T_rr - 1. The UCI
+       term is for coded-bit deinterleaving, which is not built.
    * - T_cons
      - Construction of the node schedule and leaf map,
        151 + N/8 + L_sch, where L_sch is the length of the job's node
