@@ -16,9 +16,8 @@ and the instruction costs, is specified in the Felsite-SCL interface
 specification. This document describes how the block is built and gives the
 decoding arithmetic that fixes payload, status and metric bit for bit.
 
-The encoder (fsl_enc) and the coded-bit deinterleaving of uplink rate
-recovery are not built. The sections that describe them give the design they
-are to be built to.
+The encoder (fsl_enc) is not built. The section that describes it gives the
+design it is to be built to.
 
 
 Builds
@@ -115,8 +114,7 @@ Units
    * - fsl_ratercv
      - Descrambling, coded-bit deinterleaving (uplink), bit de-selection with
        repetition combining, puncturing and shortening, sub-block
-       deinterleaving, 16 LLRs per cycle. Coded-bit deinterleaving is not
-       built.
+       deinterleaving, 16 LLRs per cycle.
      - 1, shared
    * - fsl_dec
      - Engine: sequencer, channel and schedule stores, and the four units
@@ -635,7 +633,7 @@ then one bundle a cycle inserted in increasing bundle index). It descrambles,
 de-selects the bits of 38.212 5.4.1.2 into an N-sized combining buffer, and
 sub-block deinterleaves (38.212 5.4.1.1) into the engine's shadow channel
 buffer. UCI jobs are also coded-bit deinterleaved (38.212 5.4.1.3) through
-a banked store between descrambling and de-selection, which is not built.
+a banked store between descrambling and de-selection.
 
 .. list-table:: De-selection into the combining buffer
    :header-rows: 1
@@ -663,7 +661,9 @@ last T(T + 1)/2 - E cells in row order are empty and are skipped. The
 deinterleaver, present only when ``DEC_UPLINK`` is 1, writes the received
 LLRs into a triangle store column by column and reads them back row by row.
 
-The store has 16 single-port banks of 1,024 words. Cell (r, c) is in bank
+The deinterleaver is fsl_ratercv_triangle, and fsl_ratercv_rows finds T and W
+for it and for the scheduler. The store has 16 single-port banks of 1,024
+words. Cell (r, c) is in bank
 (r + c) mod 16 at word r x 8 + c / 16 (integer division). A beat holds up to
 16 cells of one column, rows 16j to 16j + 15, or of one row, columns 16j to
 16j + 15, and never straddles a row or column. No skew of the cells over 16

@@ -124,9 +124,12 @@ case, or says why there is none.
      - medium
      - Beats never straddle a row or column. Cell (r, c) is in bank
        (r + c) mod 16 at word r x 8 + c / 16, a rotate repacks the output,
-       and the walk's closed-form cycle count is to be added to T_rr. Its
-       test needs E at triangle sizes T(T+1)/2 and one either side.
-     - Not yet written, uplink coded-bit deinterleaving not built.
+       and T_rr counts both walks of the triangle.
+     - The gNB run of ``make test-ratercv`` has E at triangle sizes T(T+1)/2
+       and one either side, every T mod 16, E = 8,192 and E = N - 1, N and
+       N + 1, each bit-exact with the model and ending on the cycle of T_rr.
+       Its checker asserts the bank rule, that no beat straddles a row or
+       column, and that every cell is written once before it is read.
    * - A 64-leaf rate-1 node at any payload ordinal needs 64 CRC rows folded
        at its end. Done at once that is about 110,000 multiplexers per
        engine, and done serially it is up to 64 cycles that T_core does not

@@ -56,13 +56,11 @@ Both builds have the same ports and differ only in their parameters.
 
 The encoder is the same in both builds and encodes every mode up to N = 1024.
 
-Two parts of this specification are not built. The encoder is absent, so the
+One part of this specification is not built. The encoder is absent, so the
 encode ring issues no descriptor read. ``ENC_BUSY`` stays 0, ``ENC_CONS``
 never moves, the doorbell checks still apply to ``ENC_PROD``, encode
-descriptors wait in memory and ``m_axis_enc_tvalid`` stays low. Coded-bit
-deinterleaving for uplink control is also absent, so both builds refuse every
-UCI decode ``UNSUPPORTED``, which falls short of the gNB build's function.
-The sections on these parts give the behaviour they are to be built to.
+descriptors wait in memory and ``m_axis_enc_tvalid`` stays low. The sections
+on the encoder give the behaviour it is to be built to.
 
 ``CYCLE_W`` narrows the cycle counter, the held strobe cycle, every free-time
 and decision stamp, the deadline tick + ``BUDGET`` and all compares on them to
@@ -990,9 +988,7 @@ A decode descriptor is refused ``BAD_DESCRIPTOR`` when any of these holds:
   exceeds 274.
 
 A descriptor that passes is refused ``UNSUPPORTED`` when its mode is UCI and
-``DEC_UPLINK`` is 0, or when its N exceeds ``DEC_N_MAX``. While coded-bit
-deinterleaving is not built, every UCI descriptor that passes is refused
-``UNSUPPORTED`` in both builds.
+``DEC_UPLINK`` is 0, or when its N exceeds ``DEC_N_MAX``.
 
 LLR range
 ---------
@@ -1410,8 +1406,7 @@ Durations
        ``INTERLEAVED`` set, and 0 otherwise. For a UCI job, T is the
        smallest integer with T(T + 1)/2 >= E, and W is the sum over
        r = 0 to T - 1 of ceil((T - r)/16), which is 576 at E = 8,192. The
-       last channel LLRs are written on cycle load_start + T_rr - 1. The UCI
-       term is for coded-bit deinterleaving, which is not built.
+       last channel LLRs are written on cycle load_start + T_rr - 1.
    * - T_cons
      - Construction of the node schedule and leaf map,
        151 + N/8 + L_sch, where L_sch is the length of the job's node

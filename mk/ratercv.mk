@@ -1,12 +1,13 @@
 RATERCV_DIR   := $(BUILD)/ratercv
-RATERCV_RTL   := rtl/fsl_defs.vh rtl/common/fsl_ram_1r1w.v rtl/job/fsl_ratercv_gold_table.v \
-                 rtl/job/fsl_ratercv_gold.v rtl/job/fsl_ratercv_pack.v rtl/job/fsl_ratercv_read.v \
+RATERCV_RTL   := rtl/fsl_defs.vh rtl/common/fsl_ram_sp.v rtl/common/fsl_ram_1r1w.v \
+                 rtl/job/fsl_ratercv_gold_table.v rtl/job/fsl_ratercv_gold.v rtl/job/fsl_ratercv_pack.v \
+                 rtl/job/fsl_ratercv_rows.v rtl/job/fsl_ratercv_triangle.v rtl/job/fsl_ratercv_read.v \
                  rtl/job/fsl_ratercv_bundle.v \
                  rtl/job/fsl_ratercv_deil.v rtl/job/fsl_ratercv.v
-RATERCV_TB    := dv/sva/fsl_ratercv_chk.sv dv/tb/tb_ratercv.sv
+RATERCV_TB    := dv/sva/fsl_ratercv_chk.sv dv/sva/fsl_ratercv_triangle_chk.sv dv/tb/tb_ratercv.sv
 RATERCV_MODEL := dv/tb/tb_ratercv_expect.py $(wildcard dv/model/fslmodel/*.py)
-# build name, DEC_N_MAX, ENGINES, vector seed
-RATERCV_RUNS  := ue:512:2:2026 gnb:1024:1:1024
+# build name, DEC_N_MAX, ENGINES, vector seed, DEC_UPLINK and its count of random UCI cases
+RATERCV_RUNS  := ue:512:2:2026:0:0 gnb:1024:1:1024:1:200
 
 .PHONY: test-ratercv
 
@@ -17,6 +18,7 @@ $(RATERCV_DIR)/%/Vtb_ratercv: $(RATERCV_RTL) $(RATERCV_TB)
 	  -Wall -Wno-fatal --top-module tb_ratercv -Mdir $(@D) \
 	  -GDEC_N_MAX=$(word 2,$(subst :, ,$(filter $*:%,$(RATERCV_RUNS)))) \
 	  -GENGINES=$(word 3,$(subst :, ,$(filter $*:%,$(RATERCV_RUNS)))) \
+	  -GDEC_UPLINK=$(word 5,$(subst :, ,$(filter $*:%,$(RATERCV_RUNS)))) \
 	  +incdir+rtl $(filter %.v,$(RATERCV_RTL)) $(RATERCV_TB) > $(@D)/build.log 2>&1 \
 	  || (cat $(@D)/build.log; exit 1)
 
@@ -26,7 +28,8 @@ $(RATERCV_DIR)/%/cases.txt: $(RATERCV_MODEL)
 	$(PYTHON) dv/tb/tb_ratercv_expect.py --count 400 --out $@ \
 	  --n-max $(word 2,$(subst :, ,$(filter $*:%,$(RATERCV_RUNS)))) \
 	  --engines $(word 3,$(subst :, ,$(filter $*:%,$(RATERCV_RUNS)))) \
-	  --seed $(word 4,$(subst :, ,$(filter $*:%,$(RATERCV_RUNS))))
+	  --seed $(word 4,$(subst :, ,$(filter $*:%,$(RATERCV_RUNS)))) \
+	  --uplink $(word 6,$(subst :, ,$(filter $*:%,$(RATERCV_RUNS))))
 
 test-ratercv: $(foreach run,$(RATERCV_RUNS),$(RATERCV_DIR)/$(firstword $(subst :, ,$(run)))/Vtb_ratercv \
               $(RATERCV_DIR)/$(firstword $(subst :, ,$(run)))/cases.txt)

@@ -26,7 +26,7 @@ SYNTH_RUN_dma             := fsl_ue fsl_dma ENCODER=0
 SYNTH_RUN_llr_buf         := fsl_ue fsl_llr_buf
 SYNTH_RUN_sched           := fsl_ue fsl_sched ENGINES=2 DEC_N_MAX=512
 SYNTH_RUN_ratercv_n512    := fsl_ue fsl_ratercv ENGINES=2 DEC_N_MAX=512
-SYNTH_RUN_ratercv_n1024   := fsl_ue fsl_ratercv ENGINES=1 DEC_N_MAX=1024
+SYNTH_RUN_ratercv_n1024   := fsl_ue fsl_ratercv ENGINES=1 DEC_N_MAX=1024 DEC_UPLINK=1
 
 SYNTH_UNIT_construct := construct_n512 construct_n1024
 SYNTH_UNIT_path      := path_l8

@@ -392,6 +392,7 @@ module fsl_top #(
   fsl_sched #(
       .ENGINES  (ENGINES),
       .DEC_N_MAX(DEC_N_MAX),
+      .DEC_UPLINK(DEC_UPLINK),
       .ENGINE_W (ENGINE_W),
       .CYCLE_W  (CYCLE_W)
   ) u_sched (
@@ -462,6 +463,7 @@ module fsl_top #(
   fsl_ratercv #(
       .ENGINES(ENGINES),
       .DEC_N_MAX(DEC_N_MAX),
+      .DEC_UPLINK(DEC_UPLINK),
       .ENGINE_W(ENGINE_W),
       .CH_AW(CH_AW)
   ) u_ratercv (
@@ -473,6 +475,7 @@ module fsl_top #(
       .start_n_log(load_n_log),
       .start_k(load_k),
       .start_e(load_e),
+      .start_uci(load_mode == `FSL_MODE_UCI),
       .start_descramble(rr_descramble),
       .start_c_init(rr_c_init),
       .start_pdcch(rr_pdcch),

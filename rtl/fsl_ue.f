@@ -45,6 +45,8 @@ rtl/job/fsl_sched.v
 rtl/job/fsl_ratercv_gold_table.v
 rtl/job/fsl_ratercv_gold.v
 rtl/job/fsl_ratercv_pack.v
+rtl/job/fsl_ratercv_rows.v
+rtl/job/fsl_ratercv_triangle.v
 rtl/job/fsl_ratercv_bundle.v
 rtl/job/fsl_ratercv_read.v
 rtl/job/fsl_ratercv_deil.v

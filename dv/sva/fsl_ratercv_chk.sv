@@ -3,6 +3,7 @@
 module fsl_ratercv_chk #(
     parameter int ENGINES = 2,
     parameter int DEC_N_MAX = 512,
+    parameter int DEC_UPLINK = 0,
     parameter int ENGINE_W = 1,
     parameter int CH_AW = $clog2(DEC_N_MAX / 16)
 ) (
@@ -11,6 +12,7 @@ module fsl_ratercv_chk #(
     input logic start,
     input logic [`FSL_N_LOG_W-1:0] start_n_log,
     input logic [`FSL_E_W-1:0] start_e,
+    input logic start_uci,
     input logic start_pdcch,
     input logic [2:0] start_al_log2,
     input logic [1:0] start_duration,
@@ -22,16 +24,29 @@ module fsl_ratercv_chk #(
     input logic [CH_AW-1:0] ch_wr_addr
 );
 
-  // closed form of the unit's run time, written from the architecture document
+  // one walk of the coded-bit interleaver's triangle
+  function automatic int unsigned walk_beats(int unsigned e);
+    int unsigned rows;
+    int unsigned beats;
+    rows = 0;
+    while (rows * (rows + 1) / 2 < e) rows++;
+    beats = 0;
+    for (int unsigned r = 0; r < rows; r++) beats += (rows - r + 15) / 16;
+    return beats;
+  endfunction
+
+  // closed form of the unit's run time, written from the interface specification
   function automatic int unsigned rate_recovery_time(int unsigned n_log, int unsigned e, bit pdcch,
                                                      int unsigned al_log2, int unsigned duration,
-                                                     bit interleaved);
+                                                     bit interleaved, bit uci);
     int unsigned reads;
     int unsigned pass;
     int unsigned sort;
-    reads = (pdcch && (duration != 1 || interleaved)) ? 12 << al_log2 : (e + 15) / 16;
-    pass  = (n_log == 10) ? 64 : 32;
-    sort  = (pdcch && interleaved) ? 64 : 0;
+    if (pdcch && (duration != 1 || interleaved)) reads = 12 << al_log2;
+    else if (uci) reads = 2 * walk_beats(e) + 5;
+    else reads = (e + 15) / 16;
+    pass = (n_log == 10) ? 64 : 32;
+    sort = (pdcch && interleaved) ? 64 : 0;
     return sort + reads + pass + 10;
   endfunction
 
@@ -49,7 +64,13 @@ module fsl_ratercv_chk #(
     end else begin
       if (start && !busy) begin
         remaining <= rate_recovery_time(
-            start_n_log, start_e, start_pdcch, start_al_log2, start_duration, start_interleaved
+            start_n_log,
+            start_e,
+            start_pdcch,
+            start_al_log2,
+            start_duration,
+            start_interleaved,
+            DEC_UPLINK != 0 && start_uci
         ) - 1;
         job_beats <= (1 << start_n_log) / 16;
         job_engine <= start_engine;
@@ -78,6 +99,10 @@ module fsl_ratercv_chk #(
   a_write_in_range :
   assert property (@(posedge clk) disable iff (rst) ch_wr_en != '0 |-> ch_wr_addr < job_beats);
 
+  // a uci job is never a pdcch candidate
+  a_uci_contiguous :
+  assert property (@(posedge clk) disable iff (rst) start && !busy && start_uci |-> !start_pdcch);
+
   a_read_busy :
   assert property (@(posedge clk) disable iff (rst) llr_rd_en |-> busy);
 
@@ -91,6 +116,7 @@ endmodule
 bind fsl_ratercv fsl_ratercv_chk #(
     .ENGINES(ENGINES),
     .DEC_N_MAX(DEC_N_MAX),
+    .DEC_UPLINK(DEC_UPLINK),
     .ENGINE_W(ENGINE_W),
     .CH_AW(CH_AW)
 ) u_fsl_ratercv_chk (
@@ -99,6 +125,7 @@ bind fsl_ratercv fsl_ratercv_chk #(
     .start(start),
     .start_n_log(start_n_log),
     .start_e(start_e),
+    .start_uci(start_uci),
     .start_pdcch(start_pdcch),
     .start_al_log2(start_al_log2),
     .start_duration(start_duration),

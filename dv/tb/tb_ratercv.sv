@@ -5,6 +5,7 @@ module tb_ratercv;
 
   parameter ENGINES = 2;
   parameter DEC_N_MAX = 512;
+  parameter DEC_UPLINK = 0;
 
   localparam ENGINE_W = 1;
   localparam CH_AW = $clog2(DEC_N_MAX / 16);
@@ -21,6 +22,7 @@ module tb_ratercv;
   logic [3:0] start_n_log = 4'd5;
   logic [7:0] start_k = '0;
   logic [13:0] start_e = '0;
+  logic start_uci = 1'b0;
   logic start_descramble = 1'b0;
   logic [30:0] start_c_init = '0;
   logic start_pdcch = 1'b0;
@@ -43,9 +45,10 @@ module tb_ratercv;
   logic [127:0] ch_wr_data;
 
   fsl_ratercv #(
-      .ENGINES  (ENGINES),
+      .ENGINES(ENGINES),
       .DEC_N_MAX(DEC_N_MAX),
-      .ENGINE_W (ENGINE_W)
+      .DEC_UPLINK(DEC_UPLINK),
+      .ENGINE_W(ENGINE_W)
   ) dut (
       .clk(clk),
       .rst(rst),
@@ -55,6 +58,7 @@ module tb_ratercv;
       .start_n_log(start_n_log),
       .start_k(start_k),
       .start_e(start_e),
+      .start_uci(start_uci),
       .start_descramble(start_descramble),
       .start_c_init(start_c_init),
       .start_pdcch(start_pdcch),
@@ -124,7 +128,8 @@ module tb_ratercv;
   string word;
   int n_log, k, e, descramble, pdcch, offset, first_cce, al_log2, duration, engine, buffer;
   int seed, t_rr;
-  int interleaved, coreset_cces, bundle, il_size, shift;
+  int interleaved, coreset_cces, bundle, il_size, shift, uci;
+  int uci_cases = 0;
   longint c_init;
   logic [7:0] expect_value[DEC_N_MAX];
   int start_cycle;
@@ -189,7 +194,7 @@ module tb_ratercv;
       if (word != "case") $fatal(1, "FAIL tb_ratercv: unparsed word %s", word);
       if ($fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               n_log,
               k,
               e,
@@ -208,14 +213,17 @@ module tb_ratercv;
               coreset_cces,
               bundle,
               il_size,
-              shift
-          ) != 19)
+              shift,
+              uci
+          ) != 20)
         $fatal(1, "FAIL tb_ratercv: short case line");
       for (int i = 0; i < (1 << n_log); i++) begin
         if ($fscanf(fd, "%h", expect_value[i]) != 1) $fatal(1, "FAIL tb_ratercv: short case");
       end
       if (engine >= ENGINES || n_log > $clog2(DEC_N_MAX))
         $fatal(1, "FAIL tb_ratercv: case too big");
+      if (uci != 0 && DEC_UPLINK == 0) $fatal(1, "FAIL tb_ratercv: uci case for a downlink build");
+      uci_cases += uci;
 
       // the next job starts exactly when the last one frees the unit, or a little later
       while (cycle < next_start - 1) @(posedge clk);
@@ -229,6 +237,7 @@ module tb_ratercv;
       start_n_log <= 4'(n_log);
       start_k <= 8'(k);
       start_e <= 14'(e);
+      start_uci <= uci[0];
       start_descramble <= descramble[0];
       start_c_init <= 31'(c_init);
       start_pdcch <= pdcch[0];
@@ -251,6 +260,7 @@ module tb_ratercv;
       start_engine <= 'x;
       start_e <= 'x;
       start_n_log <= 'x;
+      start_uci <= 1'bx;
       while (cycle < start_cycle + t_rr + 1) @(posedge clk);
       check_case(cases);
       gap = ($urandom % 4 == 0) ? $urandom % 4 : 0;
@@ -259,7 +269,11 @@ module tb_ratercv;
     end
     $fclose(fd);
     if (cases == 0) $fatal(1, "FAIL tb_ratercv: no cases");
-    if (errors == 0) $display("PASS tb_ratercv %0d cases", cases);
+    if (DEC_UPLINK != 0 && uci_cases == 0) begin
+      $display("FAIL tb_ratercv: no uci cases for an uplink build");
+      errors++;
+    end
+    if (errors == 0) $display("PASS tb_ratercv %0d cases, %0d uci", cases, uci_cases);
     else $display("FAIL tb_ratercv %0d errors in %0d cases", errors, cases);
     $finish;
   end

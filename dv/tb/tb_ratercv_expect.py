@@ -5,15 +5,22 @@ Writes one block per job: a header line
 
     case <n_log> <K> <E> <descramble> <c_init> <pdcch> <llr_offset> <first_cce>
          <al_log2> <duration> <engine> <buffer> <seed> <t_rr> <interleaved>
-         <coreset_cces> <bundle> <il_size> <shift>
+         <coreset_cces> <bundle> <il_size> <shift> <uci>
 
 followed by the N expected channel LLRs (8-bit two's complement, two hex digits a
 line). The occasion buffers hold occasion_llr(seed, buffer, offset), which the
 testbench computes the same way. t_rr is the rate-recovery time of the
-architecture document: sort + reads + max(32, N/16) + 10, with reads = 12 x
+interface specification: sort + reads + max(32, N/16) + 10, with reads = 12 x
 the aggregation level for a PDCCH candidate in a CORESET of two or three
-symbols or with interleaved mapping and ceil(E/16) otherwise, and sort = 64
-for an interleaved candidate and 0 otherwise.
+symbols or with interleaved mapping, 2W + 5 for a UCI job, whose LLRs are
+coded-bit interleaved, and ceil(E/16) otherwise, and sort = 64 for an
+interleaved candidate and 0 otherwise. W is the sum over r = 0 to T - 1 of
+ceil((T - r)/16), where T is the smallest integer with T(T + 1)/2 >= E.
+
+UCI cases are made only for a build with coded-bit deinterleaving. Besides
+random ones they cover E at every triangle size T(T + 1)/2 and one either
+side for a spread of T, T mod 16 at every value, E = 8192, and E = N - 1, N
+and N + 1 for every N of the build.
 """
 
 import argparse
@@ -36,21 +43,33 @@ def occasion_llr(seed, buffer, offset):
     return value - 64 if value >= 32 else value
 
 
-def t_rr(desc, N):
+def walk_beats(E):
+    T = 0
+    while T * (T + 1) // 2 < E:
+        T += 1
+    return sum(-(-(T - r) // 16) for r in range(T))
+
+
+def t_rr(desc, N, uci=False):
     if desc.pdcch and (desc.duration != 1 or desc.interleaved):
         reads = 12 << desc.al_log2
+    elif uci:
+        reads = 2 * walk_beats(desc.e) + 5
     else:
         reads = -(-desc.e // 16)
     sort = RR_SORT if desc.pdcch and desc.interleaved else 0
     return sort + reads + max(32, N // 16) + RR_FIXED
 
 
-def synthetic(rng, n_max_log):
+def synthetic(rng, n_max_log, uci=False, E=None, n=None):
     """A rate-matching configuration of any N, K and E, without the code limits."""
-    n = rng.randint(5, n_max_log)
+    if n is None:
+        n = rng.randint(5, n_max_log)
     N = 1 << n
     kind = rng.choice(["edge", "short", "wide"])
-    if kind == "edge":
+    if E is not None:
+        pass
+    elif kind == "edge":
         E = max(1, rng.choice([N - 1, N, N + 1, N // 2 + 1, (3 * N) // 4, (3 * N) // 4 + 1,
                                N - 15, N + 15, 2 * N, 2 * N + 7]))
     elif kind == "short":
@@ -59,9 +78,42 @@ def synthetic(rng, n_max_log):
         E = rng.randint(N, 8192)
     K = rng.randint(1, min(E, 200))
     code = SimpleNamespace(N=N, n=n, E=E, K=K, rate=nr.rate_matching_kind(K, E, N),
-                           subblock=nr.subblock_pattern(N), interleave_coded=False)
-    desc = DecodeDescriptor(e=E, llr_offset=rng.randint(0, BUFFER_LLRS - E))
+                           subblock=nr.subblock_pattern(N), interleave_coded=uci)
+    desc = DecodeDescriptor(mode=2 if uci else 0, e=E, llr_offset=rng.randint(0, BUFFER_LLRS - E))
     return code, desc
+
+
+def uci_code(rng, n_max_log):
+    """A UCI job as the model constructs it."""
+    while True:
+        A = rng.randint(12, 189)
+        E = rng.choice([rng.randint(A + 20, 400), rng.randint(A + 20, 2000), rng.randint(A + 20, 8192)])
+        try:
+            code = construct("UCI", A, E)
+        except ConstructionError:
+            continue
+        if code.n > n_max_log:
+            continue
+        desc = DecodeDescriptor(mode=2, a=A, e=E, llr_offset=rng.randint(0, BUFFER_LLRS - E))
+        return code, desc
+
+
+def uci_directed(rng, n_max_log):
+    """Triangle sizes and one either side, every T mod 16, E = 8192, E = N - 1, N and N + 1."""
+    sizes = set()
+    for T in list(range(2, 20)) + list(range(20, 128, 7)) + [127, 128]:
+        size = T * (T + 1) // 2
+        sizes.update(E for E in (size - 1, size, size + 1) if 1 <= E <= 8192)
+    for residue in range(16):
+        T = 16 * rng.randint(1, 7) + residue
+        sizes.add(rng.randint((T - 1) * T // 2 + 1, T * (T + 1) // 2))
+    sizes.add(8192)
+    jobs = [synthetic(rng, n_max_log, uci=True, E=E) for E in sorted(sizes)]
+    for n in range(5, n_max_log + 1):
+        for E in ((1 << n) - 1, 1 << n, (1 << n) + 1):
+            jobs.append(synthetic(rng, n_max_log, uci=True, E=E, n=n))
+    jobs.append(synthetic(rng, n_max_log, uci=True, E=8192, n=n_max_log))
+    return jobs
 
 
 def pdcch(rng, n_max_log):
@@ -98,6 +150,7 @@ def pdcch(rng, n_max_log):
 
 
 def case_lines(rng, code, desc, engines):
+    uci = bool(code.interleave_coded)
     seed = rng.randint(0, 1 << 20)
     buffer = rng.randint(0, 1)
     engine = rng.randint(0, engines - 1)
@@ -107,8 +160,8 @@ def case_lines(rng, code, desc, engines):
     channel = ratematch.rate_recover(code, llrs, c_init if descramble else None)
     header = (f"case {code.n} {code.K} {desc.e} {int(descramble)} {c_init} {int(desc.pdcch)} "
               f"{desc.llr_offset} {desc.first_cce} {desc.al_log2} {desc.duration} {engine} "
-              f"{buffer} {seed} {t_rr(desc, code.N)} {int(desc.interleaved)} {desc.coreset_cces} "
-              f"{desc.bundle} {desc.il_size} {desc.shift}")
+              f"{buffer} {seed} {t_rr(desc, code.N, uci)} {int(desc.interleaved)} "
+              f"{desc.coreset_cces} {desc.bundle} {desc.il_size} {desc.shift} {int(uci)}")
     return [header] + [f"{value & 0xFF:02x}" for value in channel]
 
 
@@ -118,6 +171,7 @@ def main():
     parser.add_argument("--engines", type=int, default=2)
     parser.add_argument("--count", type=int, default=200)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--uplink", type=int, default=0, help="random UCI cases, and the directed ones")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     rng = random.Random(args.seed)
@@ -127,6 +181,16 @@ def main():
         maker = pdcch if index % 3 == 0 else synthetic
         code, desc = maker(rng, n_max_log)
         lines += case_lines(rng, code, desc, args.engines)
+    if args.uplink:
+        # a stream of its own, so the downlink cases stay as they were
+        rng = random.Random(args.seed + 1)
+        jobs = uci_directed(rng, n_max_log)
+        for index in range(args.uplink):
+            jobs.append(uci_code(rng, n_max_log) if index % 2 else
+                        synthetic(rng, n_max_log, uci=True))
+        rng.shuffle(jobs)
+        for code, desc in jobs:
+            lines += case_lines(rng, code, desc, args.engines)
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")
 

@@ -3,6 +3,7 @@
 module fsl_ratercv #(
     parameter ENGINES = 2,
     parameter DEC_N_MAX = 512,
+    parameter DEC_UPLINK = 0,
     parameter ENGINE_W = 1,
     parameter CH_AW = $clog2(DEC_N_MAX / 16)
 ) (
@@ -16,6 +17,7 @@ module fsl_ratercv #(
     input [`FSL_N_LOG_W-1:0] start_n_log,
     input [`FSL_K_W-1:0] start_k,
     input [`FSL_E_W-1:0] start_e,
+    input start_uci,
     input start_descramble,
     input [30:0] start_c_init,
     input start_pdcch,
@@ -61,6 +63,7 @@ module fsl_ratercv #(
   reg [`FSL_N_LOG_W-1:0] n_log_reg;
   reg [`FSL_K_W-1:0] k_reg;
   reg [`FSL_E_W-1:0] e_reg;
+  reg uci_reg;
   reg descramble_reg;
   reg [30:0] c_init_reg;
   reg pdcch_reg;
@@ -81,6 +84,7 @@ module fsl_ratercv #(
       n_log_reg <= 4'd5;
       k_reg <= {`FSL_K_W{1'b0}};
       e_reg <= {`FSL_E_W{1'b0}};
+      uci_reg <= 1'b0;
       descramble_reg <= 1'b0;
       c_init_reg <= 31'd0;
       pdcch_reg <= 1'b0;
@@ -99,6 +103,7 @@ module fsl_ratercv #(
       n_log_reg <= start_n_log;
       k_reg <= start_k;
       e_reg <= start_e;
+      uci_reg <= start_uci;
       descramble_reg <= start_descramble;
       c_init_reg <= start_c_init;
       pdcch_reg <= start_pdcch;
@@ -129,6 +134,7 @@ module fsl_ratercv #(
   wire [13:0] base;
   wire [7:0] symbol_regs;
   wire [6:0] pass_length;
+  wire uci;
 
   assign n_value = 11'd1 << n_log_reg;
   assign e_wide = {1'b0, e_reg};
@@ -145,6 +151,7 @@ module fsl_ratercv #(
                                                  : llr_offset_reg;
   assign symbol_regs = (duration_reg == 2'd3) ? {3'd0, level} << 1 : {3'd0, level} * 8'd3;
   assign pass_length = (n_log_reg == 4'd10) ? 7'd64 : 7'd32;
+  assign uci = (DEC_UPLINK != 0) && uci_reg;
 
   // phase control
   reg busy_reg;
@@ -169,7 +176,11 @@ module fsl_ratercv #(
   assign pass_index = count_reg[5:0] - pass_first_reg[5:0];
 
   // reads start once the interleaved candidate's bundles are in order
-  wire read_setup = busy_reg && (count_reg == lead + 1'b1);
+  wire read_setup = busy_reg && (count_reg == lead + 1'b1) && !uci;
+
+  // a uci job's span in the deinterleaver replaces its read count
+  wire span_valid;
+  wire [10:0] span;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -202,6 +213,11 @@ module fsl_ratercv #(
         punctured_to_reg <= offset;
         shortened_from_reg <= shortening ? e_reg[10:0] : n_value;
         last_beat_reg <= n_value[4+:Y_AW] - 1'b1;
+      end
+      if (span_valid) begin
+        pass_first_reg <= span + PASS_GAP + 1;
+        pass_last_reg <= span + PASS_GAP + {4'd0, pass_length};
+        end_reg <= span + END_GAP + {4'd0, pass_length};
       end
       if (read_setup) begin
         reading_reg <= 1'b1;
@@ -237,6 +253,9 @@ module fsl_ratercv #(
 
   // occasion reads
   wire [4:0] read_count;
+  wire [13:0] read_addr;
+  wire triangle_rd_en;
+  wire [13:0] triangle_rd_addr;
 
   fsl_ratercv_read u_read (
       .clk(clk),
@@ -253,13 +272,14 @@ module fsl_ratercv #(
       .bundle_index(bundle_index),
       .bundle_entry(bundle_entry),
       .step(reading_reg),
-      .addr(llr_rd_addr),
+      .addr(read_addr),
       .count(read_count),
       .last(read_last)
   );
 
-  assign llr_rd_en = reading_reg;
+  assign llr_rd_en = reading_reg || triangle_rd_en;
   assign llr_rd_buffer = buffer_reg;
+  assign llr_rd_addr = triangle_rd_en ? triangle_rd_addr : read_addr;
 
   // read data alignment
   reg [  READ_LAT-1:0] data_valid_reg;
@@ -278,6 +298,8 @@ module fsl_ratercv #(
     end
   end
 
+  integer i;
+
   // packing into beats of the job's llr order
   wire packed_valid;
   wire [16*IN_W-1:0] packed_data;
@@ -294,19 +316,64 @@ module fsl_ratercv #(
       .out_data(packed_data)
   );
 
-  // descrambling
+  // coded-bit deinterleaving of uci jobs, descrambled on the way in
+  localparam CELL_W = IN_W + 1;
+
+  wire triangle_gold_advance;
+  wire triangle_valid;
+  wire [16*CELL_W-1:0] triangle_data;
+  reg [BEAT_W-1:0] triangle_llrs;
   wire [15:0] gold_bits;
+
+  generate
+    if (DEC_UPLINK != 0) begin : g_uplink
+      fsl_ratercv_triangle u_triangle (
+          .clk(clk),
+          .rst(rst),
+          .setup(setup_reg && uci),
+          .e(e_reg),
+          .base(llr_offset_reg),
+          .descramble(descramble_reg),
+          .span_valid(span_valid),
+          .span(span),
+          .gold_bits(gold_bits),
+          .gold_advance(triangle_gold_advance),
+          .rd_en(triangle_rd_en),
+          .rd_addr(triangle_rd_addr),
+          .rd_data(llr_rd_data),
+          .out_valid(triangle_valid),
+          .out_data(triangle_data)
+      );
+    end else begin : g_downlink
+      assign span_valid = 1'b0;
+      assign span = 11'd0;
+      assign triangle_gold_advance = 1'b0;
+      assign triangle_rd_en = 1'b0;
+      assign triangle_rd_addr = 14'd0;
+      assign triangle_valid = 1'b0;
+      assign triangle_data = {16 * CELL_W{1'b0}};
+    end
+  endgenerate
+
+  always @(*) begin
+    for (i = 0; i < 16; i = i + 1) begin
+      triangle_llrs[W*i+:W] = {
+        {(W - CELL_W) {triangle_data[CELL_W*i+CELL_W-1]}}, triangle_data[CELL_W*i+:CELL_W]
+      };
+    end
+  end
+
+  // descrambling
   reg e_valid_reg;
   reg [BEAT_W-1:0] e_data_reg;
   reg [W-1:0] lane_value;
-  integer i;
 
   fsl_ratercv_gold u_gold (
       .clk(clk),
       .rst(rst),
       .load(setup_reg),
       .c_init(c_init_reg),
-      .advance(packed_valid),
+      .advance(uci ? triangle_gold_advance : packed_valid),
       .bits(gold_bits)
   );
 
@@ -315,7 +382,7 @@ module fsl_ratercv #(
   always @(*) begin
     for (i = 0; i < 16; i = i + 1) begin
       lane_value = {{(W - IN_W) {packed_data[IN_W*i+IN_W-1]}}, packed_data[IN_W*i+:IN_W]};
-      descrambled[W*i+:W] = (descramble_reg && gold_bits[i]) ? -lane_value : lane_value;
+      descrambled[W*i+:W] = (descramble_reg && !uci && gold_bits[i]) ? -lane_value : lane_value;
     end
   end
 
@@ -324,8 +391,8 @@ module fsl_ratercv #(
       e_valid_reg <= 1'b0;
       e_data_reg  <= {BEAT_W{1'b0}};
     end else begin
-      e_valid_reg <= packed_valid;
-      e_data_reg  <= descrambled;
+      e_valid_reg <= packed_valid || triangle_valid;
+      e_data_reg  <= uci ? triangle_llrs : descrambled;
     end
   end
 

@@ -1,18 +1,20 @@
 `include "fsl_defs.vh"
 
-module fsl_ratercv_pack (
+module fsl_ratercv_pack #(
+    parameter LANE_W = `FSL_LLR_IN_W
+) (
     input clk,
     input rst,
     input clear,
     input in_valid,
-    input [16*`FSL_LLR_IN_W-1:0] in_data,
+    input [16*LANE_W-1:0] in_data,
     input [4:0] in_count,
     input in_last,
     output reg out_valid,
-    output reg [16*`FSL_LLR_IN_W-1:0] out_data
+    output reg [16*LANE_W-1:0] out_data
 );
 
-  localparam W = `FSL_LLR_IN_W;
+  localparam W = LANE_W;
   localparam BEAT_W = 16 * W;
 
   reg [2*BEAT_W-1:0] acc_reg;

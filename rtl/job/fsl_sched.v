@@ -1,10 +1,11 @@
 `include "fsl_defs.vh"
 
 module fsl_sched #(
-    parameter ENGINES   = 2,
+    parameter ENGINES = 2,
     parameter DEC_N_MAX = 512,
-    parameter ENGINE_W  = 1,
-    parameter CYCLE_W   = 32
+    parameter DEC_UPLINK = 0,
+    parameter ENGINE_W = 1,
+    parameter CYCLE_W = 32
 ) (
     input clk,
     input rst,
@@ -338,7 +339,7 @@ module fsl_sched #(
 
   fsl_sched_latency #(
       .DEC_N_MAX(DEC_N_MAX),
-      .UPLINK(0)
+      .UPLINK(DEC_UPLINK)
   ) u_latency (
       .clk(clk),
       .rst(rst),

@@ -45,6 +45,7 @@ module fsl_sched_latency #(
   localparam [15:0] RR_FIXED = 16'd10;
   localparam [15:0] CRC_FIXED = 16'd26;
   localparam [15:0] RR_SORT = 16'd64;
+  localparam [15:0] RR_WALK_GAP = 16'd5;
 
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_KEY = 3'd1;
@@ -283,10 +284,43 @@ module fsl_sched_latency #(
     end
   end
 
+  // both walks of a uci job's coded-bit deinterleaver
+  wire [9:0] walk;
+
+  generate
+    if (UPLINK != 0) begin : g_uplink
+      wire [7:0] rows_unused;
+      wire [`FSL_E_W-1:0] size_unused;
+      wire [9:0] walk_value;
+      reg [9:0] walk_reg;
+
+      fsl_ratercv_rows u_rows (
+          .e(key_e),
+          .rows(rows_unused),
+          .size(size_unused),
+          .walk(walk_value)
+      );
+
+      always @(posedge clk) begin
+        if (rst) begin
+          walk_reg <= 10'd0;
+        end else if (state_reg == STATE_KEY) begin
+          walk_reg <= (key_mode == `FSL_MODE_UCI) ? walk_value : 10'd0;
+        end
+      end
+
+      assign walk = walk_reg;
+    end else begin : g_downlink
+      assign walk = 10'd0;
+    end
+  endgenerate
+
   // load durations and the checks that need the code
   wire [4:0] level = 5'd1 << al_log2_reg;
   wire reg_wise = pdcch_reg && ((duration_reg != 2'd1) || interleaved_reg);
-  wire [15:0] reads = reg_wise ? {11'd0, level} * 16'd12 : {6'd0, e_reg[13:4]} + {15'd0, e_reg[3:0] != 4'd0};
+  wire uci_walks = (UPLINK != 0) && (mode_reg == `FSL_MODE_UCI);
+  wire [15:0] reads = uci_walks ? {5'd0, walk, 1'b0} + RR_WALK_GAP
+                    : (reg_wise ? {11'd0, level} * 16'd12 : {6'd0, e_reg[13:4]} + {15'd0, e_reg[3:0] != 4'd0});
   wire [15:0] pass = (n_log_reg == 4'd10) ? 16'd64 : 16'd32;
   wire [15:0] t_rr = reads + pass + RR_FIXED + (interleaved ? RR_SORT : 16'd0);
   wire [15:0] t_crc = {8'd0, a_reg} + CRC_FIXED;

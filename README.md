@@ -49,14 +49,17 @@ Built and tested:
   buffers with release by watermark, PDCCH descrambling and rate recovery in
   REG order at 16 LLRs per cycle, and the scheduler with start-tick gating,
   decision cadence, LATE and DEADLINE refusals, engine choice and timestamps.
+- Coded-bit deinterleaving of UCI jobs in the gNB build
+  (`fsl_ratercv_triangle`): a 16-bank triangle store written by columns and
+  read by rows, one beat of up to 16 cells a cycle, ahead of de-selection with
+  repetition combining, puncturing and shortening. The scheduler admits UCI
+  jobs in the gNB build and counts both walks of the triangle in T_rr.
 - A Python fixed-point reference model (`dv/model/fslmodel`) that gives
   payload, status, metric and every cycle figure, and generates the test
   vectors in `dv/tests/cases`.
 
 Not built yet (see the known issues): the encoder `fsl_enc` (`m_axis_enc` is
-held idle and the encode ring issues no reads), and uplink coded-bit
-deinterleaving, so UCI jobs are refused `UNSUPPORTED` at the top level in both
-builds. The gNB build lints and elaborates.
+held idle and the encode ring issues no reads).
 
 ## Layout
 
@@ -162,11 +165,13 @@ clock, before placement and without wires, so these slacks are optimistic:
   ring issues no descriptor reads, and the design-review cases on encoder
   back-pressure, late encode starts and coded-bit interleaver banking have no
   test yet.
-- Uplink coded-bit deinterleaving is not built, so UCI jobs are refused
-  `UNSUPPORTED` by the scheduler in both builds. The engine decodes UCI codes
-  with CRC6, parity-check bits and CRC11 at N = 1024 in `make test-dec`, but the
-  gNB throughput target is a model figure only and has not been measured at
-  the top level.
+- `make test-top` runs the UE build only. UCI jobs through the gNB top level,
+  from descriptor to record, have no committed case, and the gNB throughput
+  target is a model figure only. The deinterleaver is tested in
+  `make test-ratercv` and the engine decodes UCI codes with CRC6,
+  parity-check bits and CRC11 at N = 1024 in `make test-dec`.
+- The `fsl_ratercv, gNB` synthesis figure was measured before the coded-bit
+  deinterleaver was added and has not been run again.
 - The FER target (within 0.25 dB of the floating-point list decoder at FER
   1e-2) has not been measured at 20,000 frames a point. Only short smoke runs
   of `make fer` have been made.
