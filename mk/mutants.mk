@@ -41,7 +41,7 @@ mutant-dec-gnb:
 	@$(MAKE) --no-print-directory test-dec DEC_CASES="$(MUTANT_DEC_GNB)"
 
 mutant-ratercv:
-	@$(MAKE) --no-print-directory test-ratercv RATERCV_RUNS=ue:512:2:2026
+	@$(MAKE) --no-print-directory test-ratercv RATERCV_RUNS=ue:512:2:2026:0:0
 
 # stops at the first failing case; a wall-clock time-out is reported as such and is no kill
 mutant-top:
