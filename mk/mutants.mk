@@ -9,7 +9,8 @@ MUTANT_DEC_GNB  = $(shell grep -l '^list_size = 8' $(addsuffix /cfg.txt,$(DEC_CA
                     xargs grep -l -e '^mode = 2' -e '^n_log = 10' | xargs -n 1 dirname)
 MUTANT_TOP_CASES = $(shell grep -l '^cycle_w 32' $(addsuffix /cfg.txt,$(TOP_CASES)) | xargs -n 1 dirname)
 
-.PHONY: mutants mutant-construct mutant-path mutant-dec-ue mutant-dec-gnb mutant-ratercv mutant-top
+.PHONY: mutants mutant-construct mutant-path mutant-dec-ue mutant-dec-gnb mutant-ratercv mutant-ratercv-gnb \
+        mutant-top
 
 # every row that was killed must still be killed; the killed rows take about 19 minutes
 # three at a time on eight shared cores
@@ -42,6 +43,9 @@ mutant-dec-gnb:
 
 mutant-ratercv:
 	@$(MAKE) --no-print-directory test-ratercv RATERCV_RUNS=ue:512:2:2026:0:0
+
+mutant-ratercv-gnb:
+	@$(MAKE) --no-print-directory test-ratercv RATERCV_RUNS=gnb:1024:1:1024:1:200
 
 # stops at the first failing case; a wall-clock time-out is reported as such and is no kill
 mutant-top:
