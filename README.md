@@ -154,9 +154,10 @@ clock, before placement and without wires, so these slacks are optimistic:
 
 ## Known issues
 
-- Four of the 30 mutants in `dv/mutants.tsv` survive their tests and have
+- Five of the 34 mutants in `dv/mutants.tsv` survive their tests and have
   neither a killing test nor an equivalence proof yet: m004 and m006 in
-  `fsl_path`, m015 in `fsl_ratercv` and m026 in `fsl_sched`. Each changes a
+  `fsl_path`, m015 in `fsl_ratercv`, m026 in `fsl_sched` and m034 in
+  `fsl_ratercv_triangle`. Each changes a
   reset or idle value that looks unobservable at the ports, which only a
   sequential equivalence proof can settle. Four more were proved equivalent
   with eqy, and two are waived with their reasons in the table.
