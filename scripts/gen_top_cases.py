@@ -44,15 +44,20 @@ def mark_last(descs):
     return descs
 
 
+def one_occasion(case, probe, size=8 * 108, rnti=UE_RNTI, es_n0_db=4.0, present=100, **program):
+    case.program(**program)
+    llrs = case.noise(size)
+    case.transmit(llrs, probe, rnti=rnti, es_n0_db=es_n0_db)
+    case.occasion(probe.occasion, llrs, present=present)
+    return llrs
+
+
 # cases
 
 def single_dci():
     case = TopCase("top_single_dci", 11)
-    case.program()
-    llrs = case.noise(8 * 108)
     desc = dci(40, 1, 2, 8, start=10, budget=20000, occasion=1, tag=0x0101, last=True)
-    case.transmit(llrs, desc, rnti=UE_RNTI, es_n0_db=4.0)
-    case.occasion(1, llrs, present=200)
+    one_occasion(case, desc, present=200)
     case.strobes_every(1000, 2000, 8, 7)
     case.submit([desc], 300)
     case.consume(1)
@@ -62,11 +67,8 @@ def single_dci():
 
 def bch_decode():
     case = TopCase("top_bch", 12)
-    case.program()
-    llrs = case.noise(1200)
     desc = bch(start=3, budget=20000, occasion=9, tag=0x0B0C, offset=101, last=True)
-    case.transmit(llrs, desc, es_n0_db=1.0)
-    case.occasion(9, llrs, present=100)
+    one_occasion(case, desc, 1200, rnti=None, es_n0_db=1.0)
     case.strobes_every(2000, 3000, 4, 2)
     case.submit([desc], 300)
     case.consume(1)
@@ -103,12 +105,9 @@ def blind_search():
 
 def deadline_boundary():
     case = TopCase("top_deadline_boundary", 14)
-    case.program()
-    llrs = case.noise(8 * 108)
     probe = dci(40, 1, 0, 8, start=0, budget=0, occasion=1, tag=0)
     exact = idle_latency(probe)
-    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
-    case.occasion(1, llrs, present=100)
+    one_occasion(case, probe)
     case.strobes_every(4000, 8000, 6, 10)
     descs = [dci(40, 1, 0, 8, start=10, budget=exact, occasion=1, tag=0x10),
              dci(40, 1, 0, 8, start=11, budget=exact - 1, occasion=1, tag=0x11),
@@ -121,12 +120,9 @@ def deadline_boundary():
 
 def refuse_then_admit():
     case = TopCase("top_refuse_then_admit", 15)
-    case.program()
-    llrs = case.noise(8 * 108)
     probe = dci(40, 1, 0, 8, start=0, budget=0, occasion=1, tag=0)
     exact = idle_latency(probe)
-    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
-    case.occasion(1, llrs, present=100)
+    one_occasion(case, probe)
     case.strobes_every(4000, 8000, 4, 10)
     # job 1 fits only when its load starts D_ADM after its own decision, not after the tick
     descs = [dci(40, 1, 0, 8, start=10, budget=exact - 1, occasion=1, tag=0x20),
@@ -183,11 +179,7 @@ def all_fail_crc():
 
 def tick_passed():
     case = TopCase("top_tick_passed", 18)
-    case.program()
-    llrs = case.noise(8 * 108)
-    probe = dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0)
-    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
-    case.occasion(1, llrs, present=100)
+    one_occasion(case, dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0))
     # slot 10 never strobes
     for cycle, slot in ((1000, 7), (9000, 8), (17000, 9), (25000, 11), (33000, 12), (41000, 13)):
         case.strobe(cycle, slot)
@@ -205,12 +197,9 @@ def idle_gap():
     bits = 16
     build = job.Build(2, 512, False, 8, bits)
     case = TopCase("top_idle_gap", 19, build, timeout=400000)
-    case.program()
-    llrs = case.noise(8 * 108)
     probe = dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0)
     exact = idle_latency(probe)
-    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
-    case.occasion(1, llrs, present=100)
+    one_occasion(case, probe)
     half = 1 << (bits - 1)
     budget = 4000
     tick = 5000
@@ -291,11 +280,8 @@ def reset_mid_search():
 
 def full_completion_ring():
     case = TopCase("top_full_cpl_ring", 21)
-    case.program(dec_size_log=4, cpl_size_log=2)
-    llrs = case.noise(8 * 108)
-    probe = dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0)
-    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
-    case.occasion(1, llrs, present=100)
+    one_occasion(case, dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0), dec_size_log=4,
+                 cpl_size_log=2)
     for cycle, slot in ((6000, 1), (8000, 2), (20000, 3), (22000, 4)):
         case.strobe(cycle, slot)
     descs = []
@@ -446,11 +432,7 @@ def random_backpressure():
 def bus_errors():
     case = TopCase("top_bus_errors", 26, allowed_errors=0x5, required_errors=0x5,
                    read_latency_min=10, read_latency_max=30)
-    case.program(dec_size_log=3)
-    llrs = case.noise(8 * 108)
-    probe = dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0)
-    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
-    case.occasion(1, llrs, present=100)
+    one_occasion(case, dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0), dec_size_log=3)
     case.strobe(8000, 1)
     case.strobe(16000, 2)
     descs = [dci(40, 1, 2, 8, start=1 if k < 2 else 2, budget=BIG_BUDGET, occasion=1, tag=0xD0 + k,
