@@ -315,6 +315,17 @@ T_RR_FIXED = 10
 T_RR_WALK_MIN = 32
 T_RR_REG_BEATS = 2
 T_RR_BUNDLE_ORDER = 64
+T_RR_CODED_FIXED = 5
+
+
+def coded_walk(E):
+    """Beats of one walk of the coded-bit triangle, by rows or by columns.
+
+    No beat straddles a row or column, so row r of T - r cells takes
+    ceil((T - r)/16) beats; empty cells keep their places in the beats.
+    """
+    rows = ratematch.triangle_size(E)
+    return sum(-(-(rows - r) // LLRS_PER_BEAT) for r in range(rows))
 
 
 def t_rr(code, desc):
@@ -322,21 +333,19 @@ def t_rr(code, desc):
 
     A PDCCH candidate of a multi-symbol or interleaved CORESET is read REG by
     REG (16 + 2 LLRs, two beats each); anything else is one contiguous run.
-    An interleaved candidate first puts its bundles in order.  Uplink jobs
-    add one walk of the coded-bit deinterleaver.
+    An interleaved candidate first puts its bundles in order.  A UCI job
+    walks the coded-bit triangle twice instead of the contiguous run.
     """
     reads = 0
     if desc.pdcch and desc.interleaved:
         reads += T_RR_BUNDLE_ORDER
     if desc.pdcch and (desc.duration >= 2 or desc.interleaved):
         reads += T_RR_REG_BEATS * REGS_PER_CCE * (1 << desc.al_log2)
+    elif code.interleave_coded:
+        reads += 2 * coded_walk(code.E) + T_RR_CODED_FIXED
     else:
         reads += -(-desc.e // LLRS_PER_BEAT)
-    walk = 0
-    if code.interleave_coded:
-        rows = ratematch.triangle_size(code.E)
-        walk = sum(-(-(rows - r) // LLRS_PER_BEAT) for r in range(rows))
-    return reads + walk + max(T_RR_WALK_MIN, code.N // LLRS_PER_BEAT) + T_RR_FIXED
+    return reads + max(T_RR_WALK_MIN, code.N // LLRS_PER_BEAT) + T_RR_FIXED
 
 
 # PDCCH candidate LLR order

@@ -352,3 +352,89 @@ def test_rate_recovery_duration():
                            (interleaved, 64 + 24 + 32 + 10)):
         code = nr.construct(desc.mode, desc.a, desc.e)
         assert job.t_rr(code, desc) == expected
+
+
+# uplink control in the gNB build
+
+def uci_code(a, e):
+    return nr.construct("UCI", a, e), job.DecodeDescriptor(mode=2, a=a, e=e)
+
+
+def test_coded_walk_by_hand():
+    # T = 6 (E = 21): six rows of at most 16 cells; T = 17: rows of 17 and 16 to 1 cells
+    assert job.coded_walk(21) == 6
+    assert job.coded_walk(16) == 6
+    assert job.coded_walk(153) == 2 + 16
+    assert job.coded_walk(154) == 2 + 2 + 16
+    assert job.coded_walk(8192) == 576
+
+
+def test_coded_walk_closed_form():
+    for rows in range(1, 129):
+        q, s = divmod(rows, 16)
+        full = rows * (rows + 1) // 2
+        for e in (full - rows + 1, full):
+            assert job.coded_walk(e) == (q + 1) * (8 * q + s), (rows, e)
+
+
+# walks by hand: T rows of T down to 1 cells, rows of 16j + 1 to 16j + 16 cells take j + 1 beats
+@pytest.mark.parametrize("a,e,walk", [(12, 24, 7), (19, 8192, 576), (100, 1023, 13 * 3 + 16 * 2 + 16),
+                                      (100, 1500, 7 * 4 + 16 * 3 + 16 * 2 + 16),
+                                      (139, 255, 7 * 2 + 16)])
+def test_uci_rate_recovery_duration(a, e, walk):
+    code, desc = uci_code(a, e)
+    assert job.coded_walk(e) == walk
+    # the two walks and 5 replace ceil(E/16); the sub-block walk and 10 stay
+    assert job.t_rr(code, desc) == 2 * walk + 5 + max(32, code.N // 16) + 10
+
+
+def test_uci_admitted_in_gnb_only():
+    _, desc = uci_code(100, 1500)
+    assert job.check_decode(desc, job.UE_BUILD)[0] == job.UNSUPPORTED
+    assert job.check_decode(desc, job.GNB_BUILD)[0] is None
+    big = job.DecodeDescriptor(mode=0, a=40, e=2000, rnti_count=1)
+    assert nr.construct("DCI", 40, 2000).N == 512
+    assert job.check_decode(big, job.GNB_BUILD)[0] is None
+
+
+def uci_run(build, a=100, e=1500, es_n0_db=1.0, seed=5):
+    import numpy as np
+    from fslmodel import channel
+    rng = np.random.default_rng(seed)
+    code = nr.construct("UCI", a, e)
+    payload = [int(b) for b in rng.integers(0, 2, a)]
+    bits = encoder.encode(code, payload)
+    llrs = [int(v) for v in channel.quantize(channel.qpsk_awgn(bits, es_n0_db, rng))]
+    desc = job.DecodeDescriptor(mode=2, a=a, e=e, start=1, budget=100000, occasion=1, tag=7,
+                                last_of_occasion=True, llr_offset=16)
+    occasion = job.Occasion(1, [0] * 16 + llrs, present=0)
+    results, _ = job.run([job.JobInput(desc, 0)], [(1000, 1)], [occasion], build)
+    return code, desc, payload, results[0]
+
+
+def test_uci_job_end_to_end_gnb():
+    code, desc, payload, result = uci_run(job.GNB_BUILD)
+    decision = result.decision
+    timing = job.job_timing(code, desc)
+    assert result.status == job.FOUND and result.record.crc_ok == 1
+    assert result.record.payload == sum(b << j for j, b in enumerate(payload))
+    assert result.record.engine == 0
+    assert decision.load_start == 1000 + job.D_ADM
+    assert decision.dec_start == decision.load_start + timing.t_load
+    assert result.record.predicted == result.record.observed == decision.done - 1000
+    assert decision.done == decision.dec_start + timing.t_core + timing.t_out
+
+
+def test_uci_job_refused_in_ue():
+    _, _, _, result = uci_run(job.UE_BUILD)
+    assert result.status == job.UNSUPPORTED
+    words = result.record.words()
+    assert words[0] == (7 << 16) | job.UNSUPPORTED
+    assert words[1] == words[3] == words[4] == 0 and words[8:14] == [0] * 6
+    assert result.decision.produced == result.decision.decision + job.D_ADM
+
+
+def test_build_register():
+    from fslmodel import topcase
+    assert topcase.build_register(job.UE_BUILD) == topcase.BUILD_UE == 0x0008_0902
+    assert topcase.build_register(job.GNB_BUILD) == topcase.BUILD_GNB == 0x0108_0A01
