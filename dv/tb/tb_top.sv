@@ -27,19 +27,28 @@ endclass
 
 class TbConfig;
   longint values[string];
+  string texts[string];
 
   function new(string path);
     int fd;
     string key;
+    string text;
     longint value;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "tb_top: cannot open %s", path);
-    while ($fscanf(fd, "%s %d", key, value) == 2) values[key] = value;
+    while ($fscanf(fd, "%s %s", key, text) == 2) begin
+      texts[key] = text;
+      if ($sscanf(text, "%d", value) == 1) values[key] = value;
+    end
     $fclose(fd);
   endfunction
 
   function longint get(string key, longint fallback);
     return values.exists(key) ? values[key] : fallback;
+  endfunction
+
+  function string get_text(string key, string fallback);
+    return texts.exists(key) ? texts[key] : fallback;
   endfunction
 endclass
 
@@ -75,9 +84,18 @@ endclass
 
 module tb_top;
 
+  // build under test, gNB with +define+TB_GNB
+`ifdef TB_GNB
+  parameter int ENGINES = 1;
+  parameter int DEC_N_MAX = 1024;
+  parameter int DEC_UPLINK = 1;
+  localparam string BUILD_NAME = "gnb";
+`else
   parameter int ENGINES = 2;
   parameter int DEC_N_MAX = 512;
   parameter int DEC_UPLINK = 0;
+  localparam string BUILD_NAME = "ue";
+`endif
   parameter int LIST_SIZE = 8;
 
   localparam bit [31:0] ID_VALUE = 32'h4653_0100;
@@ -659,6 +677,7 @@ module tb_top;
   longint first_tick;
   longint last_done;
   longint worst_write_lag;
+  longint done_cycles[$];
 
   function automatic string record_text(bit [511:0] record);
     return $sformatf(
@@ -709,6 +728,7 @@ module tb_top;
       if (tick >= 0) begin
         if (first_tick < 0 || tick < first_tick) first_tick = tick;
         if (done > last_done) last_done = done;
+        done_cycles.push_back(done);
         if (index < record_write_cycle.size()) begin
           if (record_write_cycle[index] < done)
             fail($sformatf("record %0d written on cycle %0d before its completion %0d", index,
@@ -769,6 +789,25 @@ module tb_top;
                      expect_value, mask));
   endtask
 
+  // completion interval of back-to-back decodes, with the record channel never stalled
+  task automatic measure_interval(int jobs, longint target);
+    longint sorted[$];
+    longint worst = -1;
+    sorted = done_cycles;
+    sorted.sort();
+    if (awready_percent != 100 || wready_percent != 100 || bvalid_percent != 100)
+      fail("the interval is measured with the record channel stalled");
+    if (sorted.size() < jobs) begin
+      fail($sformatf("%0d completions to measure, %0d needed", sorted.size(), jobs));
+      return;
+    end
+    for (int i = 1; i < sorted.size(); i++)
+    if (sorted[i] - sorted[i-1] > worst) worst = sorted[i] - sorted[i-1];
+    $display("tb_top measure: %0d decodes, longest interval between consecutive completions %0d cycles (target %0d), worst record write %0d cycles after completion",
+             sorted.size(), worst, target, worst_write_lag);
+    if (worst > target) fail("completion interval over its cycle target");
+  endtask
+
   task automatic do_reset(int cycles);
     @(posedge clk);
     $display("tb_top reset at cycle %0d: %0d reads and %0d writes outstanding, beat %0d of an occasion",
@@ -781,6 +820,7 @@ module tb_top;
     phase++;
     cpl_consumer = 0;
     record_write_cycle.delete();
+    done_cycles.delete();
     #0.5 rst = 1'b0;
   endtask
 
@@ -913,6 +953,10 @@ module tb_top;
             if (last_done - first_tick > count) fail("blind search over its cycle target");
           end
         end
+        "I": begin
+          void'($fscanf(fd, "%d %d", count, timeout));
+          measure_interval(int'(count), timeout);
+        end
         "Q": begin
           if (consumed.exists(phase) ? consumed[phase] != expected_count(phase) :
               expected_count(phase) != 0)
@@ -963,7 +1007,8 @@ module tb_top;
     write_latency_min = int'(cfg.get("write_latency_min", 4));
     write_latency_max = int'(cfg.get("write_latency_max", 4));
     timeout_cycles = cfg.get("timeout", 1000000);
-    if (cfg.get("engines", ENGINES) != ENGINES || cfg.get("cycle_w", 32) !=
+    if (cfg.get_text("build", "ue") != BUILD_NAME ||
+        cfg.get("engines", ENGINES) != ENGINES || cfg.get("cycle_w", 32) !=
 `ifdef TB_CYCLE_W
         `TB_CYCLE_W
 `else
