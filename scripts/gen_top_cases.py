@@ -5,6 +5,7 @@ import argparse
 import sys
 
 from fslmodel import job
+from fslmodel import nr
 from fslmodel.scramble import pdcch_c_init
 from fslmodel.topcase import (CPL_BASE, DEC_BASE, ERROR_LLR_OVERFLOW, REG_STATUS, REG_CPL_FREE, REG_CPL_PROD, REG_CREDITS,
                               REG_CTRL, REG_DEC_CONS, REG_DEC_PROD, REG_ERROR, REG_ID,
@@ -460,13 +461,223 @@ CASES = [single_dci, bch_decode, blind_search, deadline_boundary, refuse_then_ad
          bus_errors, interleaved_coreset]
 
 
+# gNB build
+
+GNB = job.GNB_BUILD
+UCI = 2
+
+
+def uci(a, e, start, budget, occasion, tag, offset=0, last=False):
+    return job.DecodeDescriptor(mode=UCI, a=a, e=e, start=start, budget=budget, occasion=occasion,
+                                tag=tag, last_of_occasion=last, llr_offset=offset)
+
+
+def uci_occasions(case, codes, start, budget, first_seq, tag, present=100):
+    """UCI jobs for (A, E, Es/N0) in order, packed into occasions; None sends nothing."""
+    groups = [[]]
+    used = 0
+    for a, e, es_n0_db in codes:
+        if used + e > job.OCC_BUFFER_LLRS:
+            groups.append([])
+            used = 0
+        groups[-1].append((a, e, es_n0_db, used))
+        used += e
+    descs = []
+    for number, group in enumerate(groups):
+        seq = first_seq + number
+        size = group[-1][3] + group[-1][1]
+        llrs = case.noise(-(-size // job.LLRS_PER_BEAT) * job.LLRS_PER_BEAT)
+        for a, e, es_n0_db, offset in group:
+            desc = uci(a, e, start, budget, seq, tag + len(descs), offset)
+            if es_n0_db is not None:
+                case.transmit(llrs, desc, es_n0_db=es_n0_db)
+            descs.append(desc)
+        descs[-1].last_of_occasion = True
+        case.occasion(seq, llrs, present=present)
+    return descs
+
+
+def gnb_uci_rate_matching():
+    case = TopCase("top_gnb_uci_rate_matching", 31, GNB)
+    case.program()
+    codes = [
+        # CRC11 at N = 1024: puncturing, E = N, repetition, the maximum E
+        (100, 600, 1.0), (100, 1023, 1.0), (100, 1024, 1.0), (100, 1025, 1.0), (100, 8192, -6.0),
+        # CRC11 at N = 256: shortening, E = N, repetition
+        (139, 200, 8.0), (139, 255, 6.0), (100, 256, 4.0), (100, 257, 4.0), (100, 288, 4.0),
+        # CRC6 and parity-check bits at N = 32, 64 and 256
+        (12, 24, 8.0), (12, 31, 6.0), (12, 32, 6.0), (12, 33, 6.0),
+        (12, 45, 4.0), (12, 63, 4.0), (12, 64, 4.0), (12, 65, 4.0), (12, 2000, -8.0),
+        (19, 8192, -10.0),
+    ]
+    descs = uci_occasions(case, codes, start=3, budget=BIG_BUDGET, first_seq=1, tag=0x3100)
+    case.strobes_every(5000, 60000, 2, 3)
+    case.submit(descs, 300)
+    case.consume(len(descs))
+    case.finish()
+    return case
+
+
+def gnb_back_to_back():
+    case = TopCase("top_gnb_back_to_back", 32, GNB)
+    case.program()
+    payloads = (189, 150, 189, 120, 189, 100, 189, 64)
+    lengths = (1100, 1500, 2000, 3000)
+    codes = [(payloads[i % 8], lengths[i % 4], 0.0) for i in range(20)]
+    descs = uci_occasions(case, codes, start=2, budget=BIG_BUDGET, first_seq=1, tag=0x3200)
+    assert all(nr.construct(UCI, d.a, d.e).N == 1024 for d in descs)
+    case.strobes_every(5000, 60000, 2, 2)
+    case.submit(descs, 300)
+    case.consume(len(descs))
+    case.measure_interval(len(descs), 3000)
+    case.finish()
+    return case
+
+
+def gnb_all_fail_crc():
+    case = TopCase("top_gnb_all_fail_crc", 63, GNB)
+    case.program()
+    llrs = case.noise(6000)
+    descs = [uci(12, 100, 4, BIG_BUDGET, 1, 0x3300, 0),
+             uci(40, 300, 4, BIG_BUDGET, 1, 0x3301, 100),
+             uci(100, 1500, 4, BIG_BUDGET, 1, 0x3302, 400),
+             uci(101, 1024, 4, BIG_BUDGET, 1, 0x3303, 1900),
+             uci(18, 2000, 4, BIG_BUDGET, 1, 0x3304, 2924, last=True)]
+    # a code one payload bit off the transmitted one
+    case.transmit(llrs, uci(100, 1024, 0, 0, 1, 0, 1900), es_n0_db=4.0)
+    case.transmit(llrs, uci(19, 2000, 0, 0, 1, 0, 2924), es_n0_db=0.0)
+    case.occasion(1, llrs, present=100)
+    case.strobes_every(5000, 6000, 3, 4)
+    case.submit(descs, 300)
+    case.consume(len(descs))
+    case.finish()
+    return case
+
+
+def gnb_deadline_boundary():
+    case = TopCase("top_gnb_deadline_boundary", 34, GNB)
+    probe = uci(100, 1500, 0, 0, 1, 0)
+    exact = idle_latency(probe)
+    one_occasion(case, probe, 1504, es_n0_db=1.0)
+    case.strobes_every(5000, 6000, 4, 1)
+    descs = [uci(100, 1500, 1, exact - 1, 1, 0x3400),
+             uci(100, 1500, 2, exact, 1, 0x3401),
+             uci(100, 1500, 3, exact - 2, 1, 0x3402),
+             uci(100, 1500, 4, exact + 1, 1, 0x3403, last=True)]
+    case.submit(descs, 300)
+    case.consume(4)
+    case.finish()
+    return case
+
+
+def gnb_reset_mid_decode():
+    case = TopCase("top_gnb_reset_mid_decode", 35, GNB)
+    case.program()
+    codes = [(40, 300, 3.0), (189, 1500, 0.0), (100, 8192, -6.0)]
+    descs = uci_occasions(case, codes, start=1, budget=BIG_BUDGET, first_seq=1, tag=0x3500)
+    descs[1].start = descs[2].start = 2
+    case.strobes_every(5000, 5000, 2, 1)
+    case.submit(descs, 300)
+    case.solve()
+    results = {r.desc.tag: r.decision for r in case.records(0)}
+    decoding, walking = results[0x3501], results[0x3502]
+    # the reset hits the walk of job 2 while job 1 decodes
+    reset_at = walking.load_start + walking.t_rr // 2
+    assert decoding.dec_start < reset_at < decoding.done
+    assert walking.load_start < reset_at < walking.load_start + walking.t_rr
+    case.consume(1)
+    case.wait(reset_at)
+    case.reset(5)
+
+    # first cycle after reset: a register read and an LLR beat
+    case.expect_reg(REG_ID, ID_VALUE)
+    for address, value in ((REG_CTRL, 0), (REG_DEC_PROD, 0), (REG_DEC_CONS, 0), (REG_CPL_PROD, 0),
+                           (REG_ERROR, 0), (REG_CREDITS, CREDITS_RESET), (REG_OCC_DROPS, 0),
+                           (REG_CPL_FREE, 0)):
+        case.expect_reg(address, value)
+    again = uci(189, 1500, 2, BIG_BUDGET, 4, 0x3510, last=True)
+    llrs = case.noise(1504)
+    case.transmit(llrs, again, es_n0_db=0.0)
+    case.occasion(4, llrs, present=0)
+    case.program()
+    case.strobes_every(5000, 5000, 2, 1)
+    case.submit([again], 400)
+    case.consume(1)
+    case.finish()
+    return case
+
+
+def gnb_interleaver_banks():
+    case = TopCase("top_gnb_interleaver_banks", 36, GNB)
+    case.program()
+    # the last triangle row starts on bank (T - 1) mod 16, so T = 16 to 31 covers every bank
+    # with a full triangle and one cell short; one cell over starts a row of one cell
+    codes = [(150, 8127, -2.0), (150, 8128, -2.0), (150, 8129, -2.0)]
+    for T in range(16, 32):
+        full = T * (T + 1) // 2
+        offsets = (-1, 0, 1) if T in (16, 23, 31) else (-1, 0)
+        for offset in offsets:
+            codes.append((12 if T % 2 else 40, full + offset, 3.0))
+    descs = uci_occasions(case, codes, start=2, budget=BIG_BUDGET, first_seq=1, tag=0x3600)
+    case.strobes_every(5000, 80000, 2, 2)
+    case.submit(descs, 300)
+    case.consume(len(descs))
+    case.finish()
+    return case
+
+
+def gnb_random_backpressure():
+    case = TopCase("top_gnb_random_backpressure", 37, GNB, arready_percent=50, rvalid_percent=60,
+                   awready_percent=30, wready_percent=40, bvalid_percent=50, llr_percent=40,
+                   axil_percent=50, read_latency_min=2, read_latency_max=40, write_latency_min=2,
+                   write_latency_max=60)
+    case.set_stretch()
+    case.program()
+    first = uci_occasions(case, [(12, 40, 6.0), (189, 1100, 0.0), (60, 5000, -6.0), (19, 700, 0.0)],
+                          start=2, budget=BIG_BUDGET, first_seq=1, tag=0x3700, present=200)
+    second = uci_occasions(case, [(100, 1024, 1.0), (40, 130, 4.0), (150, 3000, -2.0)],
+                           start=3, budget=BIG_BUDGET, first_seq=2, tag=0x3710, present=3000)
+    case.strobes_every(12000, 20000, 2, 2)
+    case.submit(first, 300)
+    case.submit(second, 4000)
+    case.consume(len(first) + len(second))
+    case.finish()
+    return case
+
+
+def ue_uci_unsupported():
+    case = TopCase("top_ue_uci_unsupported", 38)
+    case.program()
+    coreset = 16
+    llrs = case.noise(coreset * 108)
+    descs = [dci(40, 2, first, coreset, start=3, budget=BIG_BUDGET, occasion=1, tag=0x3800 + first)
+             for first in range(0, coreset, 4)]
+    descs.insert(2, uci(100, 500, 3, BIG_BUDGET, 1, 0x38FF))
+    descs += [dci(64, 3, first, coreset, start=3, budget=BIG_BUDGET, occasion=1,
+                  tag=0x3810 + first) for first in (0, 8)]
+    mark_last(descs)
+    case.transmit(llrs, descs[0], rnti=UE_RNTI, es_n0_db=4.0)
+    case.transmit(llrs, descs[6], rnti=CS_RNTI, es_n0_db=4.0)
+    case.occasion(1, llrs, present=100)
+    case.strobes_every(5000, 6000, 3, 2)
+    case.submit(descs, 300)
+    case.consume(len(descs))
+    case.finish()
+    return case
+
+
+GNB_CASES = [gnb_uci_rate_matching, gnb_back_to_back, gnb_all_fail_crc, gnb_deadline_boundary,
+             gnb_reset_mid_decode, gnb_interleaver_banks, gnb_random_backpressure,
+             ue_uci_unsupported]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="dv/tests/cases")
     parser.add_argument("names", nargs="*", help="case names (default: all)")
     args = parser.parse_args()
     failed = 0
-    for build in CASES:
+    for build in CASES + GNB_CASES:
         if args.names and "top_" + build.__name__ not in args.names and build.__name__ not in args.names:
             continue
         case = build()

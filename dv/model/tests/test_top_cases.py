@@ -1,0 +1,141 @@
+import filecmp
+import importlib.util
+import os
+
+import pytest
+
+from fslmodel import job
+from fslmodel import nr
+from fslmodel import ratematch
+
+ROOT = os.path.join(os.path.dirname(__file__), "..", "..", "..")
+CASES = os.path.join(ROOT, "dv", "tests", "cases")
+
+
+def load_generator():
+    spec = importlib.util.spec_from_file_location(
+        "gen_top_cases", os.path.join(ROOT, "scripts", "gen_top_cases.py"))
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+@pytest.fixture(scope="module")
+def built():
+    generator = load_generator()
+    cases = {}
+    for builder in generator.GNB_CASES:
+        case = builder()
+        case.solve()
+        cases[case.name] = case
+    return cases
+
+
+def results(case, phase=0):
+    return sorted(case.records(phase), key=lambda r: r.index)
+
+
+def test_committed_files_match_the_generator(built, tmp_path):
+    for name, case in built.items():
+        directory = case.write_files(str(tmp_path))
+        for file in sorted(os.listdir(directory)):
+            assert filecmp.cmp(os.path.join(directory, file), os.path.join(CASES, name, file),
+                               shallow=False), f"{name}/{file} differs from the generator"
+
+
+def test_every_job_completes_on_its_prediction(built):
+    for case in built.values():
+        for phase in range(len(case.phases)):
+            for result in case.records(phase):
+                if result.decision.engine is not None and result.status in (job.FOUND, job.NOT_FOUND):
+                    record = result.record
+                    assert record.observed == record.predicted
+                    assert result.decision.done - result.decision.tick == record.predicted
+
+
+def test_rate_matching_straddles_n(built):
+    case = built["top_gnb_uci_rate_matching"]
+    seen = set()
+    for result in results(case):
+        code = result.code
+        assert result.status == job.FOUND
+        seen.add((code.crc_len, code.N, code.E - code.N))
+        seen.add((code.crc_len, code.rate))
+        if code.n_pc:
+            seen.add(("pc", code.n_pc_wm))
+    for crc_len, n in ((11, 1024), (11, 256), (6, 32), (6, 64)):
+        for offset in (-1, 0, 1):
+            if (crc_len, n) != (11, 1024) or offset != -1:
+                assert (crc_len, n, offset) in seen or (crc_len, n, -offset) in seen
+    assert (11, 1024, -1) in seen
+    for crc_len in (6, 11):
+        for kind in (nr.RATE_REPETITION, nr.RATE_PUNCTURING, nr.RATE_SHORTENING):
+            assert (crc_len, kind) in seen
+    assert ("pc", 0) in seen and ("pc", 1) in seen
+    assert max(r.code.E for r in results(case)) == nr.E_MAX
+
+
+def test_interleaver_rows_start_on_every_bank(built):
+    case = built["top_gnb_interleaver_banks"]
+    sides = {}
+    for result in results(case):
+        rows = ratematch.triangle_size(result.code.E)
+        full = rows * (rows + 1) // 2
+        # a triangle one cell over a full one has a last row of one cell
+        side = 1 if result.code.E == full - rows + 1 else result.code.E - full
+        sides.setdefault((rows - 1) % 16, set()).add(side)
+        assert result.status == job.FOUND
+    assert sorted(sides) == list(range(16))
+    assert all({-1, 0} <= found for found in sides.values())
+    assert sum(1 in found for found in sides.values()) >= 3
+    assert max(r.code.E for r in results(case)) == 8129
+
+
+def test_back_to_back_interval(built):
+    case = built["top_gnb_back_to_back"]
+    done = sorted(r.decision.done for r in results(case))
+    assert len(done) >= 16
+    assert all(r.status == job.FOUND and r.code.N == 1024 for r in results(case))
+    assert max(r.code.K for r in results(case)) == nr.K_MAX
+    assert max(b - a for a, b in zip(done, done[1:])) <= 3000
+    assert f"I {len(done)} 3000" in case.fw
+    assert all(case.cfg.get(key, 100) == 100 for key in
+               ("awready_percent", "wready_percent", "bvalid_percent"))
+
+
+def test_all_paths_fail(built):
+    assert [r.status for r in results(built["top_gnb_all_fail_crc"])] == [job.NOT_FOUND] * 5
+
+
+def test_deadline_either_side_of_the_boundary(built):
+    case = built["top_gnb_deadline_boundary"]
+    by_budget = {}
+    for result in results(case):
+        by_budget[result.desc.budget] = result
+    exact = min(b for b, r in by_budget.items() if r.status == job.FOUND)
+    assert sorted(by_budget) == [exact - 2, exact - 1, exact, exact + 1]
+    assert by_budget[exact].decision.done - by_budget[exact].decision.tick == exact
+    assert by_budget[exact - 1].status == by_budget[exact - 2].status == job.DEADLINE
+    assert by_budget[exact + 1].status == job.FOUND
+
+
+def test_reset_hits_a_walk_and_a_decode(built):
+    case = built["top_gnb_reset_mid_decode"]
+    wait = [line for line in case.fw if line.startswith("T ")]
+    reset_index = case.fw.index("X 5")
+    reset_at = int(case.fw[reset_index - 1].split()[1])
+    assert f"T {reset_at}" in wait
+    decisions = {r.desc.tag: r.decision for r in results(case)}
+    walking = decisions[0x3502]
+    decoding = decisions[0x3501]
+    assert walking.load_start < reset_at < walking.load_start + walking.t_rr
+    assert decoding.dec_start < reset_at < decoding.done
+    assert [r.status for r in results(case, 1)] == [job.FOUND]
+
+
+def test_ue_refuses_uci_inside_a_search(built):
+    case = built["top_ue_uci_unsupported"]
+    statuses = [r.status for r in results(case)]
+    assert statuses.count(job.UNSUPPORTED) == 1
+    assert statuses.count(job.FOUND) == 2
+    assert case.cfg.get("build", "ue") == "ue"
