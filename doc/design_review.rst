@@ -126,7 +126,10 @@ case, or says why there is none.
        (r + c) mod 16 at word r x 8 + c / 16, a rotate repacks the output,
        and the walk's closed-form cycle count is to be added to T_rr. Its
        test needs E at triangle sizes T(T+1)/2 and one either side.
-     - Not yet written, uplink coded-bit deinterleaving not built.
+     - ``top_gnb_interleaver_banks`` in ``make test-top`` on the gNB bench
+       (E at full triangles and one either side, with the last row on every
+       bank, up to E = 8,129), and ``test_coded_walk_closed_form`` in
+       ``make test-model``. The case fails until the deinterleaver is built.
    * - A 64-leaf rate-1 node at any payload ordinal needs 64 CRC rows folded
        at its end. Done at once that is about 110,000 multiplexers per
        engine, and done serially it is up to 64 cycles that T_core does not

@@ -166,7 +166,9 @@ clock, before placement and without wires, so these slacks are optimistic:
   `UNSUPPORTED` by the scheduler in both builds. The engine decodes UCI codes
   with CRC6, parity-check bits and CRC11 at N = 1024 in `make test-dec`, but the
   gNB throughput target is a model figure only and has not been measured at
-  the top level.
+  the top level. The seven `top_gnb_*` cases of `make test-top` run on the
+  gNB bench (`+define+TB_GNB`, `rtl/fsl_gnb.f`) and fail until it is built,
+  because every one of their UCI jobs is refused.
 - The FER target (within 0.25 dB of the floating-point list decoder at FER
   1e-2) has not been measured at 20,000 frames a point. Only short smoke runs
   of `make fer` have been made.
