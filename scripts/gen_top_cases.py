@@ -6,6 +6,8 @@ import sys
 
 from fslmodel import job
 from fslmodel import nr
+from fslmodel import schedule
+from fslmodel import topcase
 from fslmodel.scramble import pdcch_c_init
 from fslmodel.topcase import (CPL_BASE, DEC_BASE, ERROR_LLR_OVERFLOW, REG_STATUS, REG_CPL_FREE, REG_CPL_PROD, REG_CREDITS,
                               REG_CTRL, REG_DEC_CONS, REG_DEC_PROD, REG_ERROR, REG_ID,
@@ -472,6 +474,15 @@ def uci(a, e, start, budget, occasion, tag, offset=0, last=False):
                                 tag=tag, last_of_occasion=last, llr_offset=offset)
 
 
+def figures_ready(descs, cycle, after=0):
+    """Latest cycle at which the last job has its latency figure, every job a cache miss."""
+    ready = max(cycle + topcase.READY_MARGIN, after)
+    for desc in descs:
+        code = job.check_decode(desc, GNB)[1]
+        ready += job.t_cons(code, schedule.decompose(code.leafmap)) + 5
+    return ready
+
+
 def uci_occasions(case, codes, start, budget, first_seq, tag, present=100):
     """UCI jobs for (A, E, Es/N0) in order, packed into occasions; None sends nothing."""
     groups = [[]]
@@ -511,8 +522,9 @@ def gnb_uci_rate_matching():
         (19, 8192, -10.0),
     ]
     descs = uci_occasions(case, codes, start=3, budget=BIG_BUDGET, first_seq=1, tag=0x3100)
-    case.strobes_every(5000, 60000, 2, 3)
-    case.submit(descs, 300)
+    ready = figures_ready(descs, 300)
+    case.strobes_every(ready + 1000, 60000, 2, 3)
+    case.submit(descs, 300, ready=(300, ready))
     case.consume(len(descs))
     case.finish()
     return case
@@ -526,8 +538,9 @@ def gnb_back_to_back():
     codes = [(payloads[i % 8], lengths[i % 4], 0.0) for i in range(20)]
     descs = uci_occasions(case, codes, start=2, budget=BIG_BUDGET, first_seq=1, tag=0x3200)
     assert all(nr.construct(UCI, d.a, d.e).N == 1024 for d in descs)
-    case.strobes_every(5000, 60000, 2, 2)
-    case.submit(descs, 300)
+    ready = figures_ready(descs, 300)
+    case.strobes_every(ready + 1000, 60000, 2, 2)
+    case.submit(descs, 300, ready=(300, ready))
     case.consume(len(descs))
     case.measure_interval(len(descs), 3000)
     case.finish()
@@ -547,8 +560,9 @@ def gnb_all_fail_crc():
     case.transmit(llrs, uci(100, 1024, 0, 0, 1, 0, 1900), es_n0_db=4.0)
     case.transmit(llrs, uci(19, 2000, 0, 0, 1, 0, 2924), es_n0_db=0.0)
     case.occasion(1, llrs, present=100)
-    case.strobes_every(5000, 6000, 3, 4)
-    case.submit(descs, 300)
+    ready = figures_ready(descs, 300)
+    case.strobes_every(ready + 1000, 6000, 3, 4)
+    case.submit(descs, 300, ready=(300, ready))
     case.consume(len(descs))
     case.finish()
     return case
@@ -619,8 +633,9 @@ def gnb_interleaver_banks():
         for offset in offsets:
             codes.append((12 if T % 2 else 40, full + offset, 3.0))
     descs = uci_occasions(case, codes, start=2, budget=BIG_BUDGET, first_seq=1, tag=0x3600)
-    case.strobes_every(5000, 80000, 2, 2)
-    case.submit(descs, 300)
+    ready = figures_ready(descs, 300)
+    case.strobes_every(ready + 1000, 80000, 2, 2)
+    case.submit(descs, 300, ready=(300, ready))
     case.consume(len(descs))
     case.finish()
     return case
@@ -637,9 +652,12 @@ def gnb_random_backpressure():
                           start=2, budget=BIG_BUDGET, first_seq=1, tag=0x3700, present=200)
     second = uci_occasions(case, [(100, 1024, 1.0), (40, 130, 4.0), (150, 3000, -2.0)],
                            start=3, budget=BIG_BUDGET, first_seq=2, tag=0x3710, present=3000)
-    case.strobes_every(12000, 20000, 2, 2)
-    case.submit(first, 300)
-    case.submit(second, 4000)
+    ready = figures_ready(first, 300)
+    later = figures_ready(second, 4000, ready)
+    case.strobe(ready + 1000, 2)
+    case.strobe(later + 20000, 3)
+    case.submit(first, 300, ready=(300, ready))
+    case.submit(second, 4000, ready=(4000, later))
     case.consume(len(first) + len(second))
     case.finish()
     return case
