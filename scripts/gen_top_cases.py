@@ -623,20 +623,38 @@ def gnb_reset_mid_decode():
 
 def gnb_interleaver_banks():
     case = TopCase("top_gnb_interleaver_banks", 36, GNB)
-    case.program()
-    # the last triangle row starts on bank (T - 1) mod 16, so T = 16 to 31 covers every bank
-    # with a full triangle and one cell short; one cell over starts a row of one cell
-    codes = [(150, 8127, -2.0), (150, 8128, -2.0), (150, 8129, -2.0)]
+    case.program(dec_size_log=7)
+    # the last triangle row starts on bank (T - 1) mod 16, so T = 16 to 31 and 112 to 127
+    # cover every bank with a full triangle and one cell short; one cell over starts a row of
+    # one cell. From T = 112 on both walks outlast construction, so T_rr sets the load time.
+    small = []
     for T in range(16, 32):
         full = T * (T + 1) // 2
-        offsets = (-1, 0, 1) if T in (16, 23, 31) else (-1, 0)
-        for offset in offsets:
-            codes.append((12 if T % 2 else 40, full + offset, 3.0))
-    descs = uci_occasions(case, codes, start=2, budget=BIG_BUDGET, first_seq=1, tag=0x3600)
-    ready = figures_ready(descs, 300)
-    case.strobes_every(ready + 1000, 80000, 2, 2)
-    case.submit(descs, 300, ready=(300, ready))
-    case.consume(len(descs))
+        small += [(12 if T % 2 else 40, full - 1, 3.0), (12 if T % 2 else 40, full, 3.0)]
+    large = []
+    for T in range(112, 128):
+        full = T * (T + 1) // 2
+        large += [(150, full - 1, -2.0), (150, full, -2.0)]
+    large += [(150, 6329, -2.0), (150, 7141, -2.0), (150, 8129, -2.0), (150, 8192, -2.0)]
+    descs = uci_occasions(case, small, start=2, budget=BIG_BUDGET, first_seq=1, tag=0x3600)
+    descs += uci_occasions(case, large, start=2, budget=BIG_BUDGET, first_seq=2, tag=0x3640)
+    # the small jobs share a tick, and every large one has its own on an idle engine; an
+    # occasion streams once the one two before it has been read
+    ticks = [descs[:len(small)]] + [[desc] for desc in descs[len(small):]]
+    tick = 0
+    busy = 0
+    for slot, group in enumerate(ticks, 2):
+        for desc in group:
+            desc.start = slot
+        ready = figures_ready(descs[:descs.index(group[-1]) + 1], 300)
+        tick = max(ready + 1000, tick + busy)
+        case.strobe(tick, slot)
+        case.submit(group, 300, ready=(300, ready))
+        busy = 100 if group[-1].last_of_occasion is False else 4000
+        for desc in group:
+            timing = job.job_timing(job.check_decode(desc, GNB)[1], desc)
+            busy += timing.t_load + timing.t_exec
+    case.consume(len(descs), timeout=1000000)
     case.finish()
     return case
 

@@ -77,18 +77,26 @@ def test_rate_matching_straddles_n(built):
 
 def test_interleaver_rows_start_on_every_bank(built):
     case = built["top_gnb_interleaver_banks"]
-    sides = {}
+    for low, high in ((16, 31), (112, 127)):
+        sides = {}
+        for result in results(case):
+            rows = ratematch.triangle_size(result.code.E)
+            full = rows * (rows + 1) // 2
+            # a triangle one cell over a full one has a last row of one cell
+            side = 1 if result.code.E == full - rows + 1 else result.code.E - full
+            if low <= rows - (side == 1) <= high:
+                sides.setdefault((rows - 1) % 16, set()).add(side)
+            assert result.status == job.FOUND
+        assert sorted(sides) == list(range(16))
+        assert all({-1, 0} <= found for found in sides.values())
+    over = [r for r in results(case) if r.code.E in (6329, 7141, 8129)]
+    assert len(over) == 3
+    assert max(r.code.E for r in results(case)) == nr.E_MAX
+    # from 112 rows on, rate recovery sets the load time, so the walks are seen at the ports
     for result in results(case):
-        rows = ratematch.triangle_size(result.code.E)
-        full = rows * (rows + 1) // 2
-        # a triangle one cell over a full one has a last row of one cell
-        side = 1 if result.code.E == full - rows + 1 else result.code.E - full
-        sides.setdefault((rows - 1) % 16, set()).add(side)
-        assert result.status == job.FOUND
-    assert sorted(sides) == list(range(16))
-    assert all({-1, 0} <= found for found in sides.values())
-    assert sum(1 in found for found in sides.values()) >= 3
-    assert max(r.code.E for r in results(case)) == 8129
+        if ratematch.triangle_size(result.code.E) >= 112:
+            assert result.timing.t_load == result.timing.t_rr
+            assert result.decision.dec_start - result.decision.load_start == result.timing.t_rr
 
 
 def test_back_to_back_interval(built):
