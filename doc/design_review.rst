@@ -124,12 +124,16 @@ case, or says why there is none.
      - medium
      - Beats never straddle a row or column. Cell (r, c) is in bank
        (r + c) mod 16 at word r x 8 + c / 16, a rotate repacks the output,
-       and the walk's closed-form cycle count is to be added to T_rr. Its
-       test needs E at triangle sizes T(T+1)/2 and one either side.
-     - ``top_gnb_interleaver_banks`` in ``make test-top`` on the gNB bench
-       (E at full triangles and one either side, with the last row on every
-       bank, up to E = 8,129), and ``test_coded_walk_closed_form`` in
-       ``make test-model``. The case fails until the deinterleaver is built.
+       and T_rr counts both walks of the triangle.
+     - The gNB run of ``make test-ratercv`` has E at triangle sizes T(T+1)/2
+       and one either side, every T mod 16, E = 8,192 and E = N - 1, N and
+       N + 1, each bit-exact with the model and ending on the cycle of T_rr.
+       Its checker asserts the bank rule, that no beat straddles a row or
+       column, and that every cell is written once before it is read. At the
+       top level, ``top_gnb_interleaver_banks`` in ``make test-top`` (gNB
+       bench) runs full triangles and one cell short with the last row on
+       every bank, and E = 8,127 to 8,129, each job bit-exact with the model
+       and completing on its predicted cycle.
    * - A 64-leaf rate-1 node at any payload ordinal needs 64 CRC rows folded
        at its end. Done at once that is about 110,000 multiplexers per
        engine, and done serially it is up to 64 cycles that T_core does not
