@@ -147,3 +147,11 @@ def test_ue_refuses_uci_inside_a_search(built):
     assert statuses.count(job.UNSUPPORTED) == 1
     assert statuses.count(job.FOUND) == 2
     assert case.cfg.get("build", "ue") == "ue"
+    # the search around the refusal decodes as it would without it
+    phase = case.phases[0]
+    jobs = [job.JobInput(s.desc, s.ready[0]) for s in phase.submissions if s.desc.mode != 2]
+    alone, _ = job.run(jobs, phase.strobes, phase.occasions, case.build)
+    around = [r for r in results(case) if r.status != job.UNSUPPORTED]
+    alone = sorted(alone, key=lambda r: r.index)
+    assert [r.record.words() for r in around] == [r.record.words() for r in alone]
+    assert [r.decision.done for r in around] == [r.decision.done for r in alone]
