@@ -2,6 +2,7 @@
 """Writes the top-level cases dv/tests/cases/top_<name>/ from the job model."""
 
 import argparse
+import math
 import sys
 
 from fslmodel import job
@@ -681,6 +682,43 @@ def gnb_random_backpressure():
     return case
 
 
+def gnb_uci_random():
+    case = TopCase("top_gnb_uci_random", 39, GNB, llr_percent=70, wready_percent=70)
+    case.set_stretch()
+    case.program()
+    codes = []
+    while len(codes) < 30:
+        a = int(case.rng.integers(12, 190))
+        k = a + (6 if a <= 19 else 11)
+        if case.rng.random() < 0.3:
+            e = (1 << int(case.rng.integers(5, 11))) + int(case.rng.integers(-1, 2))
+        else:
+            e = int(round(math.exp(case.rng.uniform(math.log(k + 3), math.log(nr.E_MAX)))))
+        try:
+            nr.construct(UCI, a, e)
+        except nr.ConstructionError:
+            continue
+        codes.append((a, e, 10 * math.log10(k / e) + 4.0))
+    descs = uci_occasions(case, codes, start=2, budget=BIG_BUDGET, first_seq=1, tag=0x3900)
+    tick = 0
+    busy = 0
+    for seq in range(1, descs[-1].occasion + 1):
+        group = [d for d in descs if d.occasion == seq]
+        for desc in group:
+            desc.start = 1 + seq
+        ready = figures_ready(descs[:descs.index(group[-1]) + 1], 300)
+        tick = max(ready + 1000, tick + busy)
+        case.strobe(tick, 1 + seq)
+        case.submit(group, 300, ready=(300, ready))
+        busy = 6000
+        for desc in group:
+            timing = job.job_timing(job.check_decode(desc, GNB)[1], desc)
+            busy += timing.t_load + timing.t_exec
+    case.consume(len(descs), timeout=1000000)
+    case.finish()
+    return case
+
+
 def ue_uci_unsupported():
     case = TopCase("top_ue_uci_unsupported", 38)
     case.program()
@@ -704,7 +742,7 @@ def ue_uci_unsupported():
 
 GNB_CASES = [gnb_uci_rate_matching, gnb_back_to_back, gnb_all_fail_crc, gnb_deadline_boundary,
              gnb_reset_mid_decode, gnb_interleaver_banks, gnb_random_backpressure,
-             ue_uci_unsupported]
+             gnb_uci_random, ue_uci_unsupported]
 
 
 def main():

@@ -155,3 +155,11 @@ def test_ue_refuses_uci_inside_a_search(built):
     alone = sorted(alone, key=lambda r: r.index)
     assert [r.record.words() for r in around] == [r.record.words() for r in alone]
     assert [r.decision.done for r in around] == [r.decision.done for r in alone]
+
+
+def test_random_codes_spread(built):
+    codes = [r.code for r in results(built["top_gnb_uci_random"])]
+    assert len(codes) == 30
+    assert {c.crc_len for c in codes} == {6, 11}
+    assert {c.rate for c in codes} == {nr.RATE_REPETITION, nr.RATE_PUNCTURING, nr.RATE_SHORTENING}
+    assert len({c.N for c in codes}) >= 4

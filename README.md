@@ -166,11 +166,11 @@ clock, before placement and without wires, so these slacks are optimistic:
 - Uplink coded-bit deinterleaving is not built in this tree, so UCI jobs are
   refused `UNSUPPORTED` by the scheduler in both builds. The engine decodes
   UCI codes with CRC6, parity-check bits and CRC11 at N = 1024 in
-  `make test-dec`. The seven `top_gnb_*` cases of `make test-top` (a
+  `make test-dec`. The eight `top_gnb_*` cases of `make test-top` (a
   `build gnb` line in `cfg.txt`) need the bench built for the gNB build
   (`+define+TB_GNB` with `rtl/fsl_gnb.f`), which the make rule does not build
   yet, so they fail on the UE bench. Built by hand against the coded-bit
-  deinterleaver RTL, that bench runs all seven to PASS, and it measured the
+  deinterleaver RTL, that bench runs all eight to PASS, and it measured the
   gNB interval in the measured results.
 - The FER target (within 0.25 dB of the floating-point list decoder at FER
   1e-2) has not been measured at 20,000 frames a point. Only short smoke runs
