@@ -129,7 +129,11 @@ case, or says why there is none.
        and one either side, every T mod 16, E = 8,192 and E = N - 1, N and
        N + 1, each bit-exact with the model and ending on the cycle of T_rr.
        Its checker asserts the bank rule, that no beat straddles a row or
-       column, and that every cell is written once before it is read.
+       column, and that every cell is written once before it is read. At the
+       top level, ``top_gnb_interleaver_banks`` in ``make test-top`` (gNB
+       bench) runs full triangles and one cell short with the last row on
+       every bank, and E = 8,127 to 8,129, each job bit-exact with the model
+       and completing on its predicted cycle.
    * - A 64-leaf rate-1 node at any payload ordinal needs 64 CRC rows folded
        at its end. Done at once that is about 110,000 multiplexers per
        engine, and done serially it is up to 64 cycles that T_core does not

@@ -2,9 +2,13 @@
 """Writes the top-level cases dv/tests/cases/top_<name>/ from the job model."""
 
 import argparse
+import math
 import sys
 
 from fslmodel import job
+from fslmodel import nr
+from fslmodel import schedule
+from fslmodel import topcase
 from fslmodel.scramble import pdcch_c_init
 from fslmodel.topcase import (CPL_BASE, DEC_BASE, ERROR_LLR_OVERFLOW, REG_STATUS, REG_CPL_FREE, REG_CPL_PROD, REG_CREDITS,
                               REG_CTRL, REG_DEC_CONS, REG_DEC_PROD, REG_ERROR, REG_ID,
@@ -44,15 +48,20 @@ def mark_last(descs):
     return descs
 
 
+def one_occasion(case, probe, size=8 * 108, rnti=UE_RNTI, es_n0_db=4.0, present=100, **program):
+    case.program(**program)
+    llrs = case.noise(size)
+    case.transmit(llrs, probe, rnti=rnti, es_n0_db=es_n0_db)
+    case.occasion(probe.occasion, llrs, present=present)
+    return llrs
+
+
 # cases
 
 def single_dci():
     case = TopCase("top_single_dci", 11)
-    case.program()
-    llrs = case.noise(8 * 108)
     desc = dci(40, 1, 2, 8, start=10, budget=20000, occasion=1, tag=0x0101, last=True)
-    case.transmit(llrs, desc, rnti=UE_RNTI, es_n0_db=4.0)
-    case.occasion(1, llrs, present=200)
+    one_occasion(case, desc, present=200)
     case.strobes_every(1000, 2000, 8, 7)
     case.submit([desc], 300)
     case.consume(1)
@@ -62,11 +71,8 @@ def single_dci():
 
 def bch_decode():
     case = TopCase("top_bch", 12)
-    case.program()
-    llrs = case.noise(1200)
     desc = bch(start=3, budget=20000, occasion=9, tag=0x0B0C, offset=101, last=True)
-    case.transmit(llrs, desc, es_n0_db=1.0)
-    case.occasion(9, llrs, present=100)
+    one_occasion(case, desc, 1200, rnti=None, es_n0_db=1.0)
     case.strobes_every(2000, 3000, 4, 2)
     case.submit([desc], 300)
     case.consume(1)
@@ -103,12 +109,9 @@ def blind_search():
 
 def deadline_boundary():
     case = TopCase("top_deadline_boundary", 14)
-    case.program()
-    llrs = case.noise(8 * 108)
     probe = dci(40, 1, 0, 8, start=0, budget=0, occasion=1, tag=0)
     exact = idle_latency(probe)
-    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
-    case.occasion(1, llrs, present=100)
+    one_occasion(case, probe)
     case.strobes_every(4000, 8000, 6, 10)
     descs = [dci(40, 1, 0, 8, start=10, budget=exact, occasion=1, tag=0x10),
              dci(40, 1, 0, 8, start=11, budget=exact - 1, occasion=1, tag=0x11),
@@ -121,12 +124,9 @@ def deadline_boundary():
 
 def refuse_then_admit():
     case = TopCase("top_refuse_then_admit", 15)
-    case.program()
-    llrs = case.noise(8 * 108)
     probe = dci(40, 1, 0, 8, start=0, budget=0, occasion=1, tag=0)
     exact = idle_latency(probe)
-    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
-    case.occasion(1, llrs, present=100)
+    one_occasion(case, probe)
     case.strobes_every(4000, 8000, 4, 10)
     # job 1 fits only when its load starts D_ADM after its own decision, not after the tick
     descs = [dci(40, 1, 0, 8, start=10, budget=exact - 1, occasion=1, tag=0x20),
@@ -183,11 +183,7 @@ def all_fail_crc():
 
 def tick_passed():
     case = TopCase("top_tick_passed", 18)
-    case.program()
-    llrs = case.noise(8 * 108)
-    probe = dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0)
-    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
-    case.occasion(1, llrs, present=100)
+    one_occasion(case, dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0))
     # slot 10 never strobes
     for cycle, slot in ((1000, 7), (9000, 8), (17000, 9), (25000, 11), (33000, 12), (41000, 13)):
         case.strobe(cycle, slot)
@@ -205,12 +201,9 @@ def idle_gap():
     bits = 16
     build = job.Build(2, 512, False, 8, bits)
     case = TopCase("top_idle_gap", 19, build, timeout=400000)
-    case.program()
-    llrs = case.noise(8 * 108)
     probe = dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0)
     exact = idle_latency(probe)
-    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
-    case.occasion(1, llrs, present=100)
+    one_occasion(case, probe)
     half = 1 << (bits - 1)
     budget = 4000
     tick = 5000
@@ -291,11 +284,8 @@ def reset_mid_search():
 
 def full_completion_ring():
     case = TopCase("top_full_cpl_ring", 21)
-    case.program(dec_size_log=4, cpl_size_log=2)
-    llrs = case.noise(8 * 108)
-    probe = dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0)
-    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
-    case.occasion(1, llrs, present=100)
+    one_occasion(case, dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0), dec_size_log=4,
+                 cpl_size_log=2)
     for cycle, slot in ((6000, 1), (8000, 2), (20000, 3), (22000, 4)):
         case.strobe(cycle, slot)
     descs = []
@@ -446,11 +436,7 @@ def random_backpressure():
 def bus_errors():
     case = TopCase("top_bus_errors", 26, allowed_errors=0x5, required_errors=0x5,
                    read_latency_min=10, read_latency_max=30)
-    case.program(dec_size_log=3)
-    llrs = case.noise(8 * 108)
-    probe = dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0)
-    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
-    case.occasion(1, llrs, present=100)
+    one_occasion(case, dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0), dec_size_log=3)
     case.strobe(8000, 1)
     case.strobe(16000, 2)
     descs = [dci(40, 1, 2, 8, start=1 if k < 2 else 2, budget=BIG_BUDGET, occasion=1, tag=0xD0 + k,
@@ -478,13 +464,294 @@ CASES = [single_dci, bch_decode, blind_search, deadline_boundary, refuse_then_ad
          bus_errors, interleaved_coreset]
 
 
+# gNB build
+
+GNB = job.GNB_BUILD
+UCI = 2
+
+
+def uci(a, e, start, budget, occasion, tag, offset=0, last=False):
+    return job.DecodeDescriptor(mode=UCI, a=a, e=e, start=start, budget=budget, occasion=occasion,
+                                tag=tag, last_of_occasion=last, llr_offset=offset)
+
+
+def figures_ready(descs, cycle, after=0):
+    """Latest cycle at which the last job has its latency figure, every job a cache miss."""
+    ready = max(cycle + topcase.READY_MARGIN, after)
+    for desc in descs:
+        code = job.check_decode(desc, GNB)[1]
+        ready += job.t_cons(code, schedule.decompose(code.leafmap)) + 5
+    return ready
+
+
+def uci_occasions(case, codes, start, budget, first_seq, tag, present=100):
+    """UCI jobs for (A, E, Es/N0) in order, packed into occasions; None sends nothing."""
+    groups = [[]]
+    used = 0
+    for a, e, es_n0_db in codes:
+        if used + e > job.OCC_BUFFER_LLRS:
+            groups.append([])
+            used = 0
+        groups[-1].append((a, e, es_n0_db, used))
+        used += e
+    descs = []
+    for number, group in enumerate(groups):
+        seq = first_seq + number
+        size = group[-1][3] + group[-1][1]
+        llrs = case.noise(-(-size // job.LLRS_PER_BEAT) * job.LLRS_PER_BEAT)
+        for a, e, es_n0_db, offset in group:
+            desc = uci(a, e, start, budget, seq, tag + len(descs), offset)
+            if es_n0_db is not None:
+                case.transmit(llrs, desc, es_n0_db=es_n0_db)
+            descs.append(desc)
+        descs[-1].last_of_occasion = True
+        case.occasion(seq, llrs, present=present)
+    return descs
+
+
+def gnb_uci_rate_matching():
+    case = TopCase("top_gnb_uci_rate_matching", 31, GNB)
+    case.program()
+    codes = [
+        # CRC11 at N = 1024: puncturing, E = N, repetition, the maximum E
+        (100, 600, 1.0), (100, 1023, 1.0), (100, 1024, 1.0), (100, 1025, 1.0), (100, 8192, -6.0),
+        # CRC11 at N = 256: shortening, E = N, repetition
+        (139, 200, 8.0), (139, 255, 6.0), (100, 256, 4.0), (100, 257, 4.0), (100, 288, 4.0),
+        # CRC6 and parity-check bits at N = 32, 64 and 256
+        (12, 24, 8.0), (12, 31, 6.0), (12, 32, 6.0), (12, 33, 6.0),
+        (12, 45, 4.0), (12, 63, 4.0), (12, 64, 4.0), (12, 65, 4.0), (12, 2000, -8.0),
+        (19, 8192, -10.0),
+    ]
+    descs = uci_occasions(case, codes, start=3, budget=BIG_BUDGET, first_seq=1, tag=0x3100)
+    ready = figures_ready(descs, 300)
+    case.strobes_every(ready + 1000, 60000, 2, 3)
+    case.submit(descs, 300, ready=(300, ready))
+    case.consume(len(descs))
+    case.finish()
+    return case
+
+
+def gnb_back_to_back():
+    case = TopCase("top_gnb_back_to_back", 32, GNB)
+    case.program()
+    payloads = (189, 150, 189, 120, 189, 100, 189, 64)
+    lengths = (1100, 1500, 2000, 3000)
+    codes = [(payloads[i % 8], lengths[i % 4], 0.0) for i in range(20)]
+    descs = uci_occasions(case, codes, start=2, budget=BIG_BUDGET, first_seq=1, tag=0x3200)
+    assert all(nr.construct(UCI, d.a, d.e).N == 1024 for d in descs)
+    ready = figures_ready(descs, 300)
+    case.strobes_every(ready + 1000, 60000, 2, 2)
+    case.submit(descs, 300, ready=(300, ready))
+    case.consume(len(descs))
+    case.measure_interval(len(descs), 3000)
+    case.finish()
+    return case
+
+
+def gnb_all_fail_crc():
+    case = TopCase("top_gnb_all_fail_crc", 63, GNB)
+    case.program()
+    llrs = case.noise(6000)
+    descs = [uci(12, 100, 4, BIG_BUDGET, 1, 0x3300, 0),
+             uci(40, 300, 4, BIG_BUDGET, 1, 0x3301, 100),
+             uci(100, 1500, 4, BIG_BUDGET, 1, 0x3302, 400),
+             uci(101, 1024, 4, BIG_BUDGET, 1, 0x3303, 1900),
+             uci(18, 2000, 4, BIG_BUDGET, 1, 0x3304, 2924, last=True)]
+    # a code one payload bit off the transmitted one
+    case.transmit(llrs, uci(100, 1024, 0, 0, 1, 0, 1900), es_n0_db=4.0)
+    case.transmit(llrs, uci(19, 2000, 0, 0, 1, 0, 2924), es_n0_db=0.0)
+    case.occasion(1, llrs, present=100)
+    ready = figures_ready(descs, 300)
+    case.strobes_every(ready + 1000, 6000, 3, 4)
+    case.submit(descs, 300, ready=(300, ready))
+    case.consume(len(descs))
+    case.finish()
+    return case
+
+
+def gnb_deadline_boundary():
+    case = TopCase("top_gnb_deadline_boundary", 34, GNB)
+    probe = uci(100, 1500, 0, 0, 1, 0)
+    exact = idle_latency(probe)
+    one_occasion(case, probe, 1504, es_n0_db=1.0)
+    case.strobes_every(5000, 6000, 4, 1)
+    descs = [uci(100, 1500, 1, exact - 1, 1, 0x3400),
+             uci(100, 1500, 2, exact, 1, 0x3401),
+             uci(100, 1500, 3, exact - 2, 1, 0x3402),
+             uci(100, 1500, 4, exact + 1, 1, 0x3403, last=True)]
+    case.submit(descs, 300)
+    case.consume(4)
+    case.finish()
+    return case
+
+
+def gnb_reset_mid_decode():
+    case = TopCase("top_gnb_reset_mid_decode", 35, GNB)
+    case.program()
+    codes = [(40, 300, 3.0), (189, 1500, 0.0), (100, 8192, -6.0)]
+    descs = uci_occasions(case, codes, start=1, budget=BIG_BUDGET, first_seq=1, tag=0x3500)
+    descs[1].start = descs[2].start = 2
+    case.strobes_every(5000, 5000, 2, 1)
+    case.submit(descs, 300)
+    case.solve()
+    results = {r.desc.tag: r.decision for r in case.records(0)}
+    decoding, walking = results[0x3501], results[0x3502]
+    # the reset hits the walk of job 2 while job 1 decodes
+    reset_at = walking.load_start + walking.t_rr // 2
+    assert decoding.dec_start < reset_at < decoding.done
+    assert walking.load_start < reset_at < walking.load_start + walking.t_rr
+    case.consume(1)
+    case.wait(reset_at)
+    case.reset(5)
+
+    # first cycle after reset: a register read and an LLR beat
+    case.expect_reg(REG_ID, ID_VALUE)
+    for address, value in ((REG_CTRL, 0), (REG_DEC_PROD, 0), (REG_DEC_CONS, 0), (REG_CPL_PROD, 0),
+                           (REG_ERROR, 0), (REG_CREDITS, CREDITS_RESET), (REG_OCC_DROPS, 0),
+                           (REG_CPL_FREE, 0)):
+        case.expect_reg(address, value)
+    again = uci(189, 1500, 2, BIG_BUDGET, 4, 0x3510, last=True)
+    llrs = case.noise(1504)
+    case.transmit(llrs, again, es_n0_db=0.0)
+    case.occasion(4, llrs, present=0)
+    case.program()
+    case.strobes_every(5000, 5000, 2, 1)
+    case.submit([again], 400)
+    case.consume(1)
+    case.finish()
+    return case
+
+
+def gnb_interleaver_banks():
+    case = TopCase("top_gnb_interleaver_banks", 36, GNB)
+    case.program(dec_size_log=7)
+    # the last triangle row starts on bank (T - 1) mod 16, so T = 16 to 31 and 112 to 127
+    # cover every bank with a full triangle and one cell short; one cell over starts a row of
+    # one cell. From T = 112 on both walks outlast construction, so T_rr sets the load time.
+    small = []
+    for T in range(16, 32):
+        full = T * (T + 1) // 2
+        small += [(12 if T % 2 else 40, full - 1, 3.0), (12 if T % 2 else 40, full, 3.0)]
+    large = []
+    for T in range(112, 128):
+        full = T * (T + 1) // 2
+        large += [(150, full - 1, -2.0), (150, full, -2.0)]
+    large += [(150, 6329, -2.0), (150, 7141, -2.0), (150, 8129, -2.0), (150, 8192, -2.0)]
+    descs = uci_occasions(case, small, start=2, budget=BIG_BUDGET, first_seq=1, tag=0x3600)
+    descs += uci_occasions(case, large, start=2, budget=BIG_BUDGET, first_seq=2, tag=0x3640)
+    # the small jobs share a tick, and every large one has its own on an idle engine; an
+    # occasion streams once the one two before it has been read
+    ticks = [descs[:len(small)]] + [[desc] for desc in descs[len(small):]]
+    tick = 0
+    busy = 0
+    for slot, group in enumerate(ticks, 2):
+        for desc in group:
+            desc.start = slot
+        ready = figures_ready(descs[:descs.index(group[-1]) + 1], 300)
+        tick = max(ready + 1000, tick + busy)
+        case.strobe(tick, slot)
+        case.submit(group, 300, ready=(300, ready))
+        busy = 100 if group[-1].last_of_occasion is False else 4000
+        for desc in group:
+            timing = job.job_timing(job.check_decode(desc, GNB)[1], desc)
+            busy += timing.t_load + timing.t_exec
+    case.consume(len(descs), timeout=1000000)
+    case.finish()
+    return case
+
+
+def gnb_random_backpressure():
+    case = TopCase("top_gnb_random_backpressure", 37, GNB, arready_percent=50, rvalid_percent=60,
+                   awready_percent=30, wready_percent=40, bvalid_percent=50, llr_percent=40,
+                   axil_percent=50, read_latency_min=2, read_latency_max=40, write_latency_min=2,
+                   write_latency_max=60)
+    case.set_stretch()
+    case.program()
+    first = uci_occasions(case, [(12, 40, 6.0), (189, 1100, 0.0), (60, 5000, -6.0), (19, 700, 0.0)],
+                          start=2, budget=BIG_BUDGET, first_seq=1, tag=0x3700, present=200)
+    second = uci_occasions(case, [(100, 1024, 1.0), (40, 130, 4.0), (150, 3000, -2.0)],
+                           start=3, budget=BIG_BUDGET, first_seq=2, tag=0x3710, present=3000)
+    ready = figures_ready(first, 300)
+    later = figures_ready(second, 4000, ready)
+    case.strobe(ready + 1000, 2)
+    case.strobe(later + 20000, 3)
+    case.submit(first, 300, ready=(300, ready))
+    case.submit(second, 4000, ready=(4000, later))
+    case.consume(len(first) + len(second))
+    case.finish()
+    return case
+
+
+def gnb_uci_random():
+    case = TopCase("top_gnb_uci_random", 39, GNB, llr_percent=70, wready_percent=70)
+    case.set_stretch()
+    case.program()
+    codes = []
+    while len(codes) < 30:
+        a = int(case.rng.integers(12, 190))
+        k = a + (6 if a <= 19 else 11)
+        if case.rng.random() < 0.3:
+            e = (1 << int(case.rng.integers(5, 11))) + int(case.rng.integers(-1, 2))
+        else:
+            e = int(round(math.exp(case.rng.uniform(math.log(k + 3), math.log(nr.E_MAX)))))
+        try:
+            nr.construct(UCI, a, e)
+        except nr.ConstructionError:
+            continue
+        codes.append((a, e, 10 * math.log10(k / e) + 4.0))
+    descs = uci_occasions(case, codes, start=2, budget=BIG_BUDGET, first_seq=1, tag=0x3900)
+    tick = 0
+    busy = 0
+    for seq in range(1, descs[-1].occasion + 1):
+        group = [d for d in descs if d.occasion == seq]
+        for desc in group:
+            desc.start = 1 + seq
+        ready = figures_ready(descs[:descs.index(group[-1]) + 1], 300)
+        tick = max(ready + 1000, tick + busy)
+        case.strobe(tick, 1 + seq)
+        case.submit(group, 300, ready=(300, ready))
+        busy = 6000
+        for desc in group:
+            timing = job.job_timing(job.check_decode(desc, GNB)[1], desc)
+            busy += timing.t_load + timing.t_exec
+    case.consume(len(descs), timeout=1000000)
+    case.finish()
+    return case
+
+
+def ue_uci_unsupported():
+    case = TopCase("top_ue_uci_unsupported", 38)
+    case.program()
+    coreset = 16
+    llrs = case.noise(coreset * 108)
+    descs = [dci(40, 2, first, coreset, start=3, budget=BIG_BUDGET, occasion=1, tag=0x3800 + first)
+             for first in range(0, coreset, 4)]
+    descs.insert(2, uci(100, 500, 3, BIG_BUDGET, 1, 0x38FF))
+    descs += [dci(64, 3, first, coreset, start=3, budget=BIG_BUDGET, occasion=1,
+                  tag=0x3810 + first) for first in (0, 8)]
+    mark_last(descs)
+    case.transmit(llrs, descs[0], rnti=UE_RNTI, es_n0_db=4.0)
+    case.transmit(llrs, descs[6], rnti=CS_RNTI, es_n0_db=4.0)
+    case.occasion(1, llrs, present=100)
+    case.strobes_every(5000, 6000, 3, 2)
+    case.submit(descs, 300)
+    case.consume(len(descs))
+    case.finish()
+    return case
+
+
+GNB_CASES = [gnb_uci_rate_matching, gnb_back_to_back, gnb_all_fail_crc, gnb_deadline_boundary,
+             gnb_reset_mid_decode, gnb_interleaver_banks, gnb_random_backpressure,
+             gnb_uci_random, ue_uci_unsupported]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="dv/tests/cases")
     parser.add_argument("names", nargs="*", help="case names (default: all)")
     args = parser.parse_args()
     failed = 0
-    for build in CASES:
+    for build in CASES + GNB_CASES:
         if args.names and "top_" + build.__name__ not in args.names and build.__name__ not in args.names:
             continue
         case = build()
