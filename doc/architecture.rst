@@ -664,13 +664,126 @@ r x 8 + c / 16, and a rotate repacks the output.
 Encoder
 =======
 
-fsl_enc is not built. It is a pipeline, so consecutive jobs overlap. Its
-stages are payload fetch, CRC attachment with the RNTI mask (and the 24
-leading ones for DCI), input interleaving, PC bits, the polar transform at 64
-bits per cycle (G_64 within a word, then the stages across words), rate
-matching with bit selection and, for UCI, the triangular coded-bit
-interleaver. Back-pressure on ``m_axis_enc`` stalls only the encoder. Its own
-fsl_construct instance gives the frozen set and interleaver positions.
+fsl_enc is a pipeline, so consecutive jobs overlap. Its stages are payload
+fetch, CRC attachment with the RNTI mask (and the 24 leading ones for DCI),
+input interleaving, PC bits, the polar transform at 64 bits per cycle (G_64
+within a word, then the stages across words), rate matching with bit
+selection and, for UCI, the triangular coded-bit interleaver. Back-pressure on
+``m_axis_enc`` stalls only the encoder. The job queue, payload fetch and rate
+matching (fsl_enc and fsl_enc_back) are not built. The front end,
+fsl_enc_front, is built as described below.
+
+Encoder front
+-------------
+
+fsl_enc_front takes a job with its payload and gives the codeword x of the
+job's mother code as ceil(N/64) words of 64 bits, x_i in bit i mod 64 of word
+i div 64, in job order. For N = 32 the single word has bits 63 to 32 zero. It
+has its own fsl_construct, built for N up to 1024, and keeps the leaf maps it
+writes in a cache, so that a run of jobs of one configuration is constructed
+once.
+
+.. list-table:: Encoder front stages
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Stage
+     - Function
+   * - Job register
+     - Registers the job on accept.
+   * - Parity
+     - Aligns the message, forms the CRC parity bits and applies the RNTI mask.
+   * - c vector
+     - Places the parity bits after the payload.
+   * - Admit
+     - Looks the configuration up in the cache, starts a construction on a
+       miss and pushes the job into a two-entry queue.
+   * - Row read
+     - Reads one cache row of 64 leaves per cycle for the job at the head of
+       the queue.
+   * - Leaf select
+     - Maps each leaf to its bit of c.
+   * - PC
+     - Fills the parity-check leaves.
+   * - G_64
+     - Transforms the row.
+   * - Accumulate
+     - Applies the stages across words into one of two transform buffers.
+   * - Output
+     - Emits the buffer's words, one register stage with the cw handshake.
+
+The CRC is a fixed GF(2) matrix applied to an aligned message. The payload is
+reversed and shifted right by 192 - A, so that a_(A-1-i) sits at message
+position i, and for DCI 24 ones sit at positions A to A + 23. Parity bit p_k
+is the XOR of the positions i whose D^(i+L) mod g(D) has a one at D^(L-1-k).
+A constant function evaluates these columns at elaboration for CRC6, CRC11
+and CRC24C. The RNTI is XORed onto p_8 to p_23, its most significant bit on
+p_8, and c is the payload with p_0 to p_(L-1) placed from bit A on. The whole
+payload of up to 192 bits is handled in one cycle.
+
+The cache has four slots, each keyed by mode, A and E. A slot holds the leaf
+map of one code as 16 rows of 64 leaves in nine 64 x 64 register files, so a
+whole row is read in one cycle. A leaf is kept in 9 bits: an information flag
+and ``cidx``, with ``cidx`` 1 for a PC leaf and 0 for a frozen one. The
+input interleaver is already in the leaf map, since ``cidx`` names the bit of
+c that an information leaf carries. fsl_construct writes eight leaves per
+cycle, so seven of its words wait in a staging register and the row is
+written with the eighth, or with the fourth for N = 32.
+
+A job that matches a slot's key at the admit stage is a hit, even when that
+slot is still being built. On a miss the job takes a slot that no queued job
+uses (an empty one first, then in round-robin order) and starts
+fsl_construct, which can start when it is idle or on its done cycle. A slot
+is ready when the last leaf-map word of its code is written. That is before
+the construction is done, because the encoder does not use the node schedule.
+Each slot counts the jobs that use it from admit to their last row read, and
+only a slot with no user is replaced. The admit stage waits when the job
+misses and fsl_construct is busy or every slot is in use.
+
+A PC leaf at u index t takes the XOR of the information bits at the earlier
+indices congruent to t modulo 5. This is the five-bit cyclic register of
+38.212 5.3.1.2 unrolled over a row. Within the row each PC leaf takes a fixed
+XOR of the earlier leaves of its class, and across rows a carry of five
+parities, cleared on a job's first row, is rotated by 64 mod 5 = 4 positions
+per row. Leaves 32 to 63 of an N = 32 code are zeroed before the PC stage.
+
+After G_64 within each word, word w of x is the XOR of the words w' of y
+whose index has every bit of w set. Each transform buffer holds 16 words and
+accumulates this as the rows arrive in order. Row w' loads word w' and is
+XORed into every word whose index is a proper subset of w'. After a job's
+last row the buffer holds x. Jobs alternate between the two buffers, and the
+output emits them in job order. A job may fill a buffer whose previous job is
+still being emitted. Its row w' is read only after word w' of the previous
+job has been emitted, and its last row only after the previous job has been
+emitted entirely. A row writes no word above its own index, so no word is
+overwritten before it is emitted. Back-pressure on ``cw_ready`` therefore
+stops only the output, and the rows behind it stop when they reach a word that
+has not been emitted.
+
+The cycle figures below take the accept cycle as cycle 0, with M = max(1,
+N/64), a front that holds no other job and ``cw_ready`` held high. T_cons is
+the construction time of the decode latency table, 151 + N/8 + L_sch. They
+are measured by ``make test-enc-front``.
+
+.. list-table:: Encoder front cycle figures
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Cycles
+   * - First word, cache hit
+     - M + 9
+   * - First word, cache miss
+     - M + N/8 + 156
+   * - Accept-to-accept, one configuration back to back (hit)
+     - M when M >= 5. Otherwise M and 5 alternately, so that accepts j and
+       j + 2 are max(2M, M + 5) apart.
+   * - Accept-to-accept, every job a new configuration (miss)
+     - T_cons of the job ahead
+
+Words leave back to back while jobs of one configuration follow each other
+and M >= 5. A miss holds the jobs behind it until its slot is ready, whatever
+their configuration.
 
 
 Reference model
