@@ -5,3 +5,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/fsl_ram_1r1w.v" -match "*row_rdat
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dec/fsl_dec.v" -match "*'res_valid'*" // read only by the bound checker fsl_dec_chk, which asserts it equals done
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dec/fsl_dec.v" -match "*'res_check_error'*" // read only by the bound checker fsl_dec_chk, which asserts it never rises
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dec/fsl_dec_seq.v" -match "*'head'[31:29]*" // schedule word bits 31:29 are reserved and always zero
+lint_off -rule UNUSEDSIGNAL -file "*rtl/enc/fsl_enc_cache.v" -match "*'cons_*" // the encoder uses the leaf map and N only; the latency figures, status and crc length of fsl_construct serve the decoder
+lint_off -rule UNUSEDSIGNAL -file "*rtl/enc/fsl_enc_cache.v" -match "*'sch_wr_*" // the encoder does not use the node schedule that fsl_construct writes for the decoder
+lint_off -rule UNUSEDSIGNAL -file "*rtl/enc/fsl_enc_front.v" -match "*'queue_count'*" // the job queue's room is read from s_ready, its count only by the bound checker
+lint_off -rule VARHIDDEN -file "*rtl/dec/fsl_construct.v" -match "*'job_mode'*" // the argument of crc_length is reported against the job_mode port of fsl_enc_front, a different module that instantiates it
