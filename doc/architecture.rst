@@ -202,6 +202,14 @@ Memories
      - fsl_ratercv
      - N x 8 bits
      - 16 LLRs per cycle.
+   * - Leaf-map cache
+     - fsl_enc_front
+     - 4 slots x 16 rows x 576 bits, nine 64 x 64 register files
+     - One row written per eight construction words, one row read per cycle.
+   * - Transform buffers
+     - fsl_enc_front
+     - 2 x 16 x 64 bits
+     - Registers, every word of a buffer updated in one cycle.
    * - Coded-bit deinterleaving store
      - fsl_ratercv
      - 8,192 x 6 bits (gNB, not built)
@@ -760,8 +768,12 @@ overwritten before it is emitted. Back-pressure on ``cw_ready`` therefore
 stops only the output, and the rows behind it stop when they reach a word that
 has not been emitted.
 
+A reset drops every job in the front and empties the cache. ``job_ready`` is
+low while ``rst`` is high, and a job can be taken on the first cycle after it.
+
 The cycle figures below take the accept cycle as cycle 0, with M = max(1,
-N/64), a front that holds no other job and ``cw_ready`` held high. T_cons is
+N/64), a front that holds no other job, fsl_construct idle and ``cw_ready``
+held high. T_cons is
 the construction time of the decode latency table, 151 + N/8 + L_sch. They
 are measured by ``make test-enc-front``.
 

@@ -114,7 +114,6 @@ module tb_enc_front;
   int errors = 0;
   longint accept_cycle[$];
   longint first_word_cycle[$];
-  logic first_word_seen = 1'b0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
