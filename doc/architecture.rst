@@ -204,7 +204,7 @@ Memories
      - 16 LLRs per cycle.
    * - Leaf-map cache
      - fsl_enc_front
-     - 4 slots x 16 rows x 576 bits, nine 64 x 64 register files
+     - 8 slots x 16 rows x 576 bits, nine 128 x 64 register files
      - One row written per eight construction words, one row read per cycle.
    * - Transform buffers
      - fsl_enc_front
@@ -729,8 +729,8 @@ and CRC24C. The RNTI is XORed onto p_8 to p_23, its most significant bit on
 p_8, and c is the payload with p_0 to p_(L-1) placed from bit A on. The whole
 payload of up to 192 bits is handled in one cycle.
 
-The cache has four slots, each keyed by mode, A and E. A slot holds the leaf
-map of one code as 16 rows of 64 leaves in nine 64 x 64 register files, so a
+The cache has eight slots, each keyed by mode, A and E. A slot holds the leaf
+map of one code as 16 rows of 64 leaves in nine 128 x 64 register files, so a
 whole row is read in one cycle. A leaf is kept in 9 bits: an information flag
 and ``cidx``, with ``cidx`` 1 for a PC leaf and 0 for a frozen one. The
 input interleaver is already in the leaf map, since ``cidx`` names the bit of

@@ -17,7 +17,7 @@ module fsl_enc_front_chk (
     input logic [  3:0] cw_n_log,
     input logic [  1:0] cw_kind,
     input logic [  1:0] queue_count,
-    input logic [  3:0] hit_vector,
+    input logic [  7:0] hit_vector,
     input logic         construct_done,
     input logic         construct_legal,
     input logic         meta_valid,

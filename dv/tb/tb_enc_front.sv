@@ -6,7 +6,7 @@ module tb_enc_front;
   localparam int IDLE_CYCLES = 1000;
   localparam int HIT_STEADY = 10;
   localparam int MISS_STEADY = 4;
-  localparam int MISS_CYCLE = 5;
+  localparam int MISS_CYCLE = 9;
 
   typedef struct {
     int mode;
@@ -264,7 +264,7 @@ module tb_enc_front;
     reset_after(0, reset_jobs[1]);
     $display("tb_enc_front reset: passed through two resets");
 
-    // every job a miss: five configurations in turn over four slots
+    // every job a miss: nine configurations in turn over eight slots
     repeat (IDLE_CYCLES) @(posedge clk);
     clear_marks();
     list = sections["miss"][0];
@@ -286,7 +286,7 @@ module tb_enc_front;
             interval
             ));
     end
-    $display("tb_enc_front miss run: five accepts every %0d cycles, the sum of their T_cons",
+    $display("tb_enc_front miss run: nine accepts every %0d cycles, the sum of their T_cons",
              accept_cycle[MISS_STEADY+MISS_CYCLE] - accept_cycle[MISS_STEADY]);
 
     // back-to-back runs of one configuration

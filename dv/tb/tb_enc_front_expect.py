@@ -39,10 +39,11 @@ DIRECTED = [
 HIT_RUNS = [("UCI", 14, 30), ("DCI", 24, 108), ("DCI", 57, 216), ("UCI", 12, 60),
             ("DCI", 100, 864), ("UCI", 150, 2000)]
 HIT_RUN_JOBS = 24
-# five configurations in turn over four cache slots, so every job misses
+# nine configurations in turn over eight cache slots, so every job misses
 MISS_CYCLE = [("DCI", 41, 432), ("BCH", 32, 300), ("UCI", 17, 500), ("UCI", 77, 900),
-              ("DCI", 99, 864)]
-MISS_ROUNDS = 4
+              ("DCI", 99, 864), ("UCI", 25, 100), ("DCI", 13, 216), ("UCI", 180, 4000),
+              ("BCH", 32, 1500)]
+MISS_ROUNDS = 3
 RESET_JOBS = [("UCI", 18, 250), ("DCI", 70, 432), ("BCH", 32, 864), ("UCI", 33, 1100)]
 
 

@@ -18,8 +18,8 @@ module fsl_enc_front (
     output wire [  1:0] cw_kind
 );
 
-  localparam SLOTS = 4;
-  localparam SLOT_W = 2;
+  localparam SLOTS = 8;
+  localparam SLOT_W = 3;
   localparam QUEUE_DEPTH = 2;
   localparam USERS_W = 2;
   localparam K_MAX = `FSL_K_MAX;
