@@ -148,6 +148,7 @@ clock, before placement and without wires, so these slacks are optimistic:
 | fsl_sched, UE | 92,609 | 15,045 | 25 | 497 | `make synth-job` |
 | fsl_ratercv, UE | 41,835 | 6,125 | 0 | 618 | `make synth-job` |
 | fsl_ratercv, gNB | 20,128 | 1,906 | 2 | 588 | `make synth-job` |
+| fsl_enc_front | 92,033 | 10,159 | 9 | 776 | `make synth-enc` |
 
 ## Known issues
 
