@@ -949,3 +949,188 @@ def run(jobs, strobes, occasions, build=UE_BUILD, releases=(), stretch=(1.0, 1.0
 
 def occasion_drops(fates):
     return sum(1 for f in fates if f.first_beat is not None and not f.stored)
+
+
+# encode jobs
+
+ENC_BEAT_BITS = 64
+ENC_PAYLOAD_BYTES = 32
+ENC_PAYLOAD_ALIGN = 32
+LATEST_START_MAX = (1 << 30) - 1
+
+# Encode timing leaves the encoder's own pipeline free (the specification gives
+# no latency commitment), so the model judges every LATE rule at both ends of
+# the range below and refuses a case whose outcome depends on where in it the
+# encoder falls.  The low end is an encoder that starts a job the cycle it can
+# and streams one beat a cycle; the high end allows this many cycles of
+# pipeline around every job on top of the memory latency.
+ENC_PIPELINE_MAX = 400
+
+# closed-form interval between the starts of back-to-back encode jobs, filled
+# in from the interface specification's Encode timing once it states one
+ENC_INTERVAL = None
+
+
+def encode_interval(code):
+    """Cycles from one encode start to the next on an unstalled stream, or None."""
+    if ENC_INTERVAL is None:
+        return None
+    return ENC_INTERVAL(code)
+
+
+def enc_beats(e):
+    return -(-e // ENC_BEAT_BITS)
+
+
+def encode_descriptor_unpack(data):
+    w = bytes_to_words(data)
+    return EncodeDescriptor(opcode=w[0] & 0xFF, mode=(w[0] >> 8) & 3, tag=w[0] >> 16,
+                            a=w[1] & 0xFF, e=(w[1] >> 8) & 0x3FFF, start=w[2],
+                            latest_start=w[3] & LATEST_START_MAX,
+                            payload_address=w[4] | w[5] << 32, rnti=w[6] & 0xFFFF)
+
+
+def check_encode(desc):
+    """(BAD_DESCRIPTOR or None, code or None); N goes to 1024 in both builds."""
+    if desc.opcode != OPCODE_ENCODE or desc.mode == 3:
+        return BAD_DESCRIPTOR, None
+    if desc.payload_address % ENC_PAYLOAD_ALIGN:
+        return BAD_DESCRIPTOR, None
+    try:
+        code = nr.construct(desc.mode, desc.a, desc.e)
+    except nr.ConstructionError:
+        return BAD_DESCRIPTOR, None
+    return None, code
+
+
+def payload_bits(data, a):
+    """a_0 .. a_(A-1) of a 32-byte payload, a_j in bit j mod 8 of byte j / 8."""
+    data = bytes(data).ljust(ENC_PAYLOAD_BYTES, b"\0")
+    return [(data[j // 8] >> (j % 8)) & 1 for j in range(a)]
+
+
+def payload_bytes(bits, filler=b""):
+    """32 bytes holding the bits, with the filler's bits beyond A (ignored by the block)."""
+    data = bytearray(filler[:ENC_PAYLOAD_BYTES].ljust(ENC_PAYLOAD_BYTES, b"\0"))
+    for j, bit in enumerate(bits):
+        data[j // 8] = (data[j // 8] & ~(1 << (j % 8))) | ((int(bit) & 1) << (j % 8))
+    return bytes(data)
+
+
+def encoded_bits(desc, data):
+    """E coded bits of an encode job from its descriptor and payload bytes."""
+    status, code = check_encode(desc)
+    if status is not None:
+        raise ValueError(f"encode descriptor tag {desc.tag:#x} fails its checks")
+    rnti = desc.rnti if code.mode == nr.Mode.DCI else None
+    return encoder.encode(code, payload_bits(data, desc.a), rnti)
+
+
+def stream_beats(bits):
+    """64-bit beats of m_axis_enc: bit i of beat b is coded bit 64b + i, zero beyond E."""
+    beats = []
+    for first in range(0, len(bits), ENC_BEAT_BITS):
+        beats.append(sum((int(b) & 1) << i for i, b in enumerate(bits[first:first + ENC_BEAT_BITS])))
+    return beats
+
+
+@dataclass
+class EncodeInput:
+    desc: EncodeDescriptor
+    data: bytes = b""
+    ready: Tuple[int, int] = (0, 0)
+    read_error: bool = False
+
+
+@dataclass
+class EncodeResult:
+    index: int
+    desc: EncodeDescriptor
+    record: Record
+    beats: List[int] = field(default_factory=list)
+    start: Optional[Tuple[int, int]] = None
+    produced: Optional[Tuple[int, int]] = None
+
+
+def encode_run(jobs, strobes, read_latency=(4, 4), stall=(), ready_percent=100):
+    """Records and streams of encode jobs in encode-ring order.
+
+    jobs: EncodeInput in ring order, ready the earliest and latest cycle at
+    which the job can reach the head of the encode queue.  stall: (from, to)
+    cycles during which the modulator holds the stream.  Every outcome is
+    worked out at the fast and the slow end of the encoder's freedom and of the
+    stream's back-pressure, and a job whose status, or whose refusal's
+    DONE_SLOT, differs between the two ends raises ValueError.
+    START_OFFSET, OBSERVED and DONE_SLOT of DONE and BUS_ERROR records depend
+    on when the stream and memory answer, so they are left zero here and the
+    bench takes them from what it observes at the ports.
+    """
+    timer = Timer(strobes)
+    stretch = (1.0, 3.0 * 100.0 / ready_percent + 0.5)
+    ends = []
+    for slow in (0, 1):
+        # a job reaches the head when the one ahead starts or is refused, and the
+        # encoder can take it when the last job that started has streamed
+        queue_free = 0
+        encoder_free = 0
+        outcome = []
+        for k, item in enumerate(jobs):
+            desc = item.desc
+            head = max(item.ready[slow], queue_free)
+            status, code = check_encode(desc)
+            if status is not None:
+                outcome.append((BAD_DESCRIPTOR, head, head))
+                queue_free = head + 1
+                continue
+            latest = timer.latest(head)
+            if latest is not None and serial_before(desc.start, latest[1], SLOT_BITS):
+                outcome.append((LATE, head, head))
+                queue_free = head + 1
+                continue
+            strobe = latest
+            if latest is None or serial_before(latest[1], desc.start, SLOT_BITS):
+                strobe = timer.first_reaching(desc.start, head)
+            if strobe is None or strobe[1] != desc.start:
+                raise ValueError(f"encode job {k}: START {desc.start} is never strobed")
+            tick = strobe[0]
+            start = max(tick, head, encoder_free)
+            if start > tick + desc.latest_start:
+                produced = max(head, tick + desc.latest_start + 1)
+                outcome.append((LATE, produced, produced))
+                queue_free = produced + 1
+                continue
+            queue_free = start + 1
+            pipeline = slow * ENC_PIPELINE_MAX
+            data_at = start + read_latency[slow] + 2
+            if item.read_error:
+                outcome.append((BUS_ERROR, start, data_at + pipeline))
+                encoder_free = data_at + pipeline
+                continue
+            end = data_at + pipeline + int(enc_beats(desc.e) * stretch[slow] + 0.999999)
+            for first, last in stall:
+                if first <= end and last >= start:
+                    end = max(end, last + 1) + slow * (last + 1 - max(first, start))
+            outcome.append((DONE, start, end))
+            encoder_free = end + 1
+        ends.append(outcome)
+
+    results = []
+    for k, item in enumerate(jobs):
+        desc = item.desc
+        low, high = ends[0][k], ends[1][k]
+        if low[0] != high[0]:
+            raise ValueError(f"encode job {k} (tag {desc.tag:#x}) is {STATUS_NAMES[low[0]]} at "
+                             f"the fast end and {STATUS_NAMES[high[0]]} at the slow end")
+        status = low[0]
+        record = Record(status=status, tag=desc.tag, kind=1, tick_slot=desc.start)
+        result = EncodeResult(k, desc, record, start=(low[1], high[1]), produced=(low[2], high[2]))
+        if status in (LATE, BAD_DESCRIPTOR):
+            slots = {timer.slot_at(low[2] - 1), timer.slot_at(low[2]), timer.slot_at(high[2])}
+            if len(slots) != 1:
+                raise ValueError(f"encode job {k} (tag {desc.tag:#x}): a strobe falls in the "
+                                 f"window where its {STATUS_NAMES[status]} record is produced")
+            record.done_slot = slots.pop()
+        if status == DONE:
+            result.beats = stream_beats(encoded_bits(desc, item.data))
+        results.append(result)
+    return results

@@ -352,3 +352,134 @@ def test_rate_recovery_duration():
                            (interleaved, 64 + 24 + 32 + 10)):
         code = nr.construct(desc.mode, desc.a, desc.e)
         assert job.t_rr(code, desc) == expected
+
+
+# encode jobs
+
+def enc(mode=0, a=40, e=216, start=5, latest=1000, tag=0x10, address=0x4_0000, **fields):
+    return job.EncodeDescriptor(mode=mode, a=a, e=e, start=start, latest_start=latest,
+                                payload_address=address, rnti=0x4601, tag=tag, **fields)
+
+
+def test_encode_descriptor_words():
+    desc = enc(mode=2, a=189, e=8192, start=0xDEADBEEF, latest=(1 << 30) - 1, tag=0xBEEF,
+               address=0x1234_5678_9ABC_DE00)
+    words = desc.words()
+    assert words[0] == 0xBEEF0202
+    assert words[1] == 189 | 8192 << 8
+    assert words[3] == (1 << 30) - 1
+    assert words[4] == 0x9ABCDE00 and words[5] == 0x12345678
+    assert words[6] == 0x4601 and words[7:] == [0] * 9
+    assert job.encode_descriptor_unpack(desc.pack()) == desc
+
+
+@pytest.mark.parametrize("fields", [
+    dict(opcode=0x01), dict(mode=3), dict(a=11), dict(a=141, e=432), dict(e=60),
+    dict(mode=1, a=31, e=864), dict(mode=2, a=12, e=20), dict(mode=2, a=190, e=1000),
+    dict(mode=2, a=100, e=8193), dict(address=0x4_0010), dict(address=0x4_0001)])
+def test_encode_checks_refuse(fields):
+    assert job.check_encode(enc(**fields))[0] == job.BAD_DESCRIPTOR
+
+
+@pytest.mark.parametrize("fields", [
+    dict(), dict(mode=1, a=32, e=864), dict(mode=2, a=12, e=21), dict(mode=2, a=189, e=8192),
+    dict(mode=2, a=150, e=1025), dict(address=0x4_0020)])
+def test_encode_checks_pass_with_n_up_to_1024(fields):
+    status, code = job.check_encode(enc(**fields))
+    assert status is None and code.N <= 1024
+
+
+def test_payload_bit_order_and_filler():
+    bits = [1, 0, 0, 0, 0, 0, 0, 0, 0, 1] + [0] * 30
+    data = job.payload_bytes(bits, b"\xff" * 32)
+    assert data[0] == 0x01 and data[1] == 0x02 and data[5:] == b"\xff" * 27
+    assert job.payload_bits(data, 40) == bits
+
+
+def test_stream_beats_zero_beyond_e():
+    desc = enc(a=12, e=108)
+    data = job.payload_bytes([1] * 12, b"\xff" * 32)
+    bits = job.encoded_bits(desc, data)
+    code = nr.construct(0, 12, 108)
+    assert bits == encoder.encode(code, [1] * 12, 0x4601)
+    beats = job.stream_beats(bits)
+    assert len(beats) == 2 == job.enc_beats(108)
+    assert beats[1] >> 44 == 0
+    assert all((beats[j // 64] >> (j % 64)) & 1 == bits[j] for j in range(108))
+
+
+def encode_outcomes(items, strobes, **kwargs):
+    return [(job.STATUS_NAMES[r.record.status], r.produced) for r in
+            job.encode_run(items, strobes, **kwargs)]
+
+
+def test_encode_on_time_streams_and_records():
+    items = [job.EncodeInput(enc(), job.payload_bytes([0] * 40), (100, 200))]
+    (result,) = job.encode_run(items, [(1000, 5)])
+    assert result.record.status == job.DONE and result.record.kind == 1
+    assert result.record.tick_slot == 5 and result.record.tag == 0x10
+    assert result.start == (1000, 1000) and len(result.beats) == 4
+
+
+def test_encode_late_when_encoder_busy_past_latest_start():
+    long_job = job.EncodeInput(enc(mode=2, a=189, e=8192, latest=10 ** 6, tag=1), b"", (100, 200))
+    short = job.EncodeInput(enc(latest=50, tag=2), b"", (100, 200))
+    outcome = encode_outcomes([long_job, short], [(1000, 5)], stall=((900, 5000),))
+    assert outcome[0][0] == "DONE"
+    # refused on the cycle after tick + LATEST_START, while the first job still streams
+    assert outcome[1] == ("LATE", (1051, 1051))
+
+
+def test_encode_start_exactly_at_latest_start_streams():
+    at_tick = job.EncodeInput(enc(latest=0), b"", (100, 1000))
+    assert encode_outcomes([at_tick], [(1000, 5)])[0][0] == "DONE"
+    after = job.EncodeInput(enc(latest=0), b"", (1001, 1001))
+    assert encode_outcomes([after], [(1000, 5)]) == [("LATE", (1001, 1001))]
+
+
+def test_encode_start_behind_latest_strobe_is_late_at_head():
+    items = [job.EncodeInput(enc(start=5, tag=3), b"", (3000, 3100))]
+    assert encode_outcomes(items, [(1000, 5), (2000, 6)]) == [("LATE", (3000, 3100))]
+    with pytest.raises(ValueError):
+        job.encode_run(items, [(1000, 5), (2000, 6), (3050, 7)])
+
+
+def test_bad_encode_refused_at_head_without_waiting_for_the_encoder():
+    busy = job.EncodeInput(enc(mode=2, a=189, e=8192, latest=10 ** 6, tag=1), b"", (100, 100))
+    bad = job.EncodeInput(enc(mode=3, tag=2), b"", (100, 100))
+    outcome = encode_outcomes([busy, bad], [(1000, 5)], stall=((900, 5000),))
+    assert outcome[1] == ("BAD_DESCRIPTOR", (1001, 1001))
+
+
+def test_encode_outcome_depending_on_the_encoder_is_refused():
+    busy = job.EncodeInput(enc(mode=2, a=189, e=8192, latest=10 ** 6, tag=1), b"", (100, 100))
+    tight = job.EncodeInput(enc(tag=2, latest=300), b"", (100, 100))
+    with pytest.raises(ValueError):
+        job.encode_run([busy, tight], [(1000, 5)])
+
+
+def test_encode_cases_are_consistent(tmp_path):
+    import importlib.util
+    import os
+    path = os.path.join(os.path.dirname(__file__), "..", "..", "..", "scripts", "gen_top_cases.py")
+    spec = importlib.util.spec_from_file_location("gen_top_cases", path)
+    gen = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(gen)
+    builders = [b for b in gen.CASES if b.__name__.startswith("enc_")]
+    assert len(builders) >= 9
+    for builder in builders:
+        case = builder().solve()
+        directory = case.write_files(str(tmp_path))
+        tags = set()
+        for phase in case.enc_phases:
+            for result in phase.results:
+                assert result.record.kind == 1 and result.desc.tag not in tags
+                tags.add(result.desc.tag)
+                if result.record.status == job.DONE:
+                    e = result.desc.e
+                    assert len(result.beats) == job.enc_beats(e)
+                    assert result.beats[-1] >> (e - 64 * (len(result.beats) - 1)) == 0
+                else:
+                    assert result.beats == []
+        with open(os.path.join(directory, "cfg.txt")) as cfg:
+            assert "encode 1\n" in cfg.read()

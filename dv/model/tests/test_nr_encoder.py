@@ -175,3 +175,173 @@ def test_py3gpp_sc_decoder_recovers_noiseless_codeword(case):
     decoded = nrPolarDecode(llr, code.K, E, 8, nmax=n_max, iil=code.interleave_input,
                             CRClen=code.crc_len)
     assert decoded.tolist() == steps["c"]
+
+
+# repetition at N below 2^n_max: py3gpp encodes any N through its nmax argument
+BELOW_NMAX_CASES = [("DCI", 12, 128), ("DCI", 12, 129), ("DCI", 40, 256), ("DCI", 64, 288),
+                    ("BCH", 32, 256), ("UCI", 20, 257), ("UCI", 40, 129), ("UCI", 100, 513),
+                    ("UCI", 30, 64)]
+
+
+@pytest.mark.parametrize("case", BELOW_NMAX_CASES)
+def test_encode_below_n_max_matches_py3gpp(case):
+    from fslmodel.ratematch import coded_interleave
+    mode, A, E = case
+    code = construct(mode, A, E)
+    assert code.N < 1 << nr.N_MAX_BY_MODE[code.mode]
+    assert code.rate == nr.RATE_REPETITION and code.n_pc == 0
+    rng = random.Random(f"below-{mode}-{A}-{E}")
+    for _ in range(3):
+        a = [rng.randint(0, 1) for _ in range(A)]
+        rnti = rng.randrange(1 << 16) if mode == "DCI" else None
+        steps = encode_steps(code, a, rnti)
+        x_ref = nrPolarEncode(np.array(steps["c"]), E, nmax=code.n, iil=code.interleave_input)
+        assert steps["x"] == x_ref.tolist()
+        e_ref = nrRateMatchPolar(x_ref, code.K, E).tolist()
+        if code.interleave_coded:
+            assert steps["bits"] == coded_interleave(e_ref)
+        else:
+            assert steps["bits"] == e_ref
+
+
+# the chain once more, as 38.212 writes it, for what py3gpp does not cover
+
+def text_n(K, E, n_max):
+    log_e = int(np.ceil(np.log2(E)))
+    n1 = log_e - 1 if E <= (9 / 8) * 2 ** (log_e - 1) and K / E < 9 / 16 else log_e
+    n2 = int(np.ceil(np.log2(8 * K)))
+    return max(min(n1, n2, n_max), 5)
+
+
+def text_coded_interleave(e):
+    E = len(e)
+    T = 0
+    while T * (T + 1) / 2 < E:
+        T += 1
+    v = [[None] * T for _ in range(T)]
+    k = 0
+    for i in range(T):
+        for j in range(T - i):
+            if k < E:
+                v[i][j] = e[k]
+            k += 1
+    f = []
+    for j in range(T):
+        for i in range(T - j):
+            if v[i][j] is not None:
+                f.append(v[i][j])
+    return f
+
+
+def text_chain(mode, A, E, a, rnti):
+    from py3gpp import nrCRCEncode
+    from py3gpp.helper import frozen_pos_table, polar_precode_interleave
+    from py3gpp.nrRateMatchPolar import subblock_interleaving
+    if mode == "DCI":
+        full = nrCRCEncode(np.array([1] * 24 + a), "24C", rnti)[:, 0].tolist()[24:]
+        L, n_pc, n_max = 24, 0, 9
+    elif mode == "BCH":
+        full = nrCRCEncode(np.array(a), "24C")[:, 0].tolist()
+        L, n_pc, n_max = 24, 0, 9
+    else:
+        L = 6 if A <= 19 else 11
+        n_pc = 3 if A <= 19 else 0
+        full = nrCRCEncode(np.array(a), str(L))[:, 0].tolist()
+        n_max = 10
+    K = A + L
+    assert len(full) == K
+    N = 1 << text_n(K, E, n_max)
+    J = subblock_interleaving(np.arange(N)).tolist()
+    frozen_tmp = set()
+    if E < N:
+        if 16 * K <= 7 * E:
+            frozen_tmp.update(J[:N - E])
+            bound = int(np.ceil(3 * N / 4 - E / 2)) if E >= 3 * N / 4 else int(np.ceil(9 * N / 16 - E / 4))
+            frozen_tmp.update(range(bound))
+        else:
+            frozen_tmp.update(J[E:])
+    order = [int(q) for q in frozen_pos_table if q < N and q not in frozen_tmp]
+    info = order[-(K + n_pc):]
+    pc = []
+    if n_pc:
+        n_wm = 1 if E - K + 3 > 192 else 0
+        pc = info[:n_pc - n_wm]
+        if n_wm:
+            best = info[n_pc:]
+            weight = {i: bin(i).count("1") for i in best}
+            lightest = min(weight.values())
+            pc.append([i for i in best if weight[i] == lightest][-1])
+    c_prime = [full[p] for p in polar_precode_interleave(K)] if mode != "UCI" else full
+    info_set, pc_set = set(info), set(pc)
+    u = [0] * N
+    k = 0
+    if n_pc:
+        y = [0] * 5
+        for n in range(N):
+            y = y[1:] + y[:1]
+            if n in info_set:
+                if n in pc_set:
+                    u[n] = y[0]
+                else:
+                    u[n] = c_prime[k]
+                    k += 1
+                    y[0] ^= u[n]
+    else:
+        for n in range(N):
+            if n in info_set:
+                u[n] = c_prime[k]
+                k += 1
+    x = (np.array(u) @ generator(N)) % 2
+    y = x[J].tolist()
+    if E >= N:
+        e = [y[k % N] for k in range(E)]
+    elif 16 * K <= 7 * E:
+        e = [y[k + N - E] for k in range(E)]
+    else:
+        e = y[:E]
+    return text_coded_interleave(e) if mode == "UCI" else e
+
+
+TEXT_CASES = [
+    ("UCI", 12, 31), ("UCI", 12, 32), ("UCI", 12, 33), ("UCI", 12, 63), ("UCI", 15, 65),
+    ("UCI", 19, 255), ("UCI", 19, 256), ("UCI", 12, 300), ("UCI", 17, 1000), ("UCI", 12, 21),
+    ("UCI", 20, 31), ("UCI", 20, 40), ("UCI", 40, 63), ("UCI", 110, 255), ("UCI", 110, 257),
+    ("UCI", 40, 300), ("UCI", 189, 1023), ("UCI", 189, 1025), ("UCI", 100, 8127),
+    ("UCI", 100, 8128), ("UCI", 100, 8129), ("UCI", 150, 200),
+    ("DCI", 12, 36), ("DCI", 40, 108), ("DCI", 99, 140), ("DCI", 140, 200), ("DCI", 64, 255),
+    ("DCI", 64, 256), ("DCI", 64, 257), ("DCI", 110, 255), ("DCI", 12, 1728), ("BCH", 32, 100),
+    ("BCH", 32, 500),
+]
+
+
+@pytest.mark.parametrize("case", TEXT_CASES)
+def test_encode_matches_38212_text(case):
+    mode, A, E = case
+    code = construct(mode, A, E)
+    rng = random.Random(f"text-{mode}-{A}-{E}")
+    for _ in range(2):
+        a = [rng.randint(0, 1) for _ in range(A)]
+        rnti = rng.randrange(1 << 16) if mode == "DCI" else None
+        assert encode(code, a, rnti) == text_chain(mode, A, E, a, rnti or 0)
+
+
+def test_text_cases_cover_every_kind():
+    kinds = set()
+    for mode, A, E in TEXT_CASES:
+        code = construct(mode, A, E)
+        kinds.add((mode, code.rate, code.n_pc, code.n_pc_wm, abs(E - code.N) <= 1))
+    for wanted in [("UCI", nr.RATE_SHORTENING, 3, 0, True), ("UCI", nr.RATE_PUNCTURING, 3, 1, True),
+                   ("UCI", nr.RATE_REPETITION, 3, 1, True), ("UCI", nr.RATE_SHORTENING, 0, 0, True),
+                   ("UCI", nr.RATE_PUNCTURING, 0, 0, True), ("UCI", nr.RATE_REPETITION, 0, 0, True),
+                   ("UCI", nr.RATE_PUNCTURING, 0, 0, False), ("UCI", nr.RATE_SHORTENING, 0, 0, False),
+                   ("UCI", nr.RATE_REPETITION, 3, 1, False), ("DCI", nr.RATE_SHORTENING, 0, 0, False),
+                   ("DCI", nr.RATE_PUNCTURING, 0, 0, True), ("DCI", nr.RATE_SHORTENING, 0, 0, True),
+                   ("BCH", nr.RATE_PUNCTURING, 0, 0, False)]:
+        assert wanted in kinds, wanted
+
+
+@pytest.mark.parametrize("E", list(range(1, 80)) + [8127, 8128, 8129, 8192])
+def test_coded_interleaver_matches_38212_text(E):
+    from fslmodel.ratematch import coded_interleave
+    e = list(range(E))
+    assert coded_interleave(e) == text_coded_interleave(e)
