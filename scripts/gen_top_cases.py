@@ -478,6 +478,267 @@ CASES = [single_dci, bch_decode, blind_search, deadline_boundary, refuse_then_ad
          bus_errors, interleaved_coreset]
 
 
+# encode cases
+
+from fslmodel import nr as nrmod
+from fslmodel.topcase import EncodeTopCase, REG_ENC_CONS
+
+FAR_START = 1_000_000
+
+
+def encode_case(name, seed, dec_size_log=6, **settings):
+    case = EncodeTopCase(name, seed, encode=1, **settings)
+    case.program(dec_size_log=dec_size_log)
+    case.program_encode()
+    return case
+
+
+def plain(case, mode, a, e, start, tag, rnti=0, latest=FAR_START, **fields):
+    return (case.enc_desc(mode, a, e, start, latest, tag, rnti, **fields), None, False)
+
+
+def enc_dci_levels():
+    case = encode_case("top_enc_dci_levels", 40, enc_ready_percent=60, arready_percent=50,
+                       rvalid_percent=60, read_latency_min=2, read_latency_max=30)
+    case.strobe(5000, 3)
+    items = []
+    rntis = (UE_RNTI, CS_RNTI, 0xFFFF, 0x0001, OTHER_RNTI, 0x8000)
+    for number, (al_log2, a) in enumerate(((0, 12), (0, 57), (1, 40), (2, 64), (3, 99),
+                                           (4, 140), (2, 12), (4, 36))):
+        items.append(plain(case, 0, a, 108 << al_log2, 3, 0xE100 + number,
+                           rnti=rntis[number % len(rntis)]))
+    items.append(plain(case, 1, 32, 864, 3, 0xE1B0))
+    case.submit_encode(items, 300)
+    case.consume_encode(len(items))
+    case.finish_encode()
+    case.finish()
+    return case
+
+
+UCI_STRADDLE = [
+    (12, 31), (12, 32), (12, 33), (12, 63), (12, 64), (12, 65), (19, 255), (19, 256), (19, 257),
+    (110, 255), (110, 256), (110, 257), (189, 1023), (189, 1024), (189, 1025), (40, 511),
+    (12, 300), (12, 1000), (20, 40), (40, 300), (189, 8192), (100, 8127), (100, 8128),
+    (100, 8129),
+]
+
+
+def enc_uci_straddle():
+    case = encode_case("top_enc_uci_straddle", 41, enc_ready_percent=70)
+    # one strobe only: a job that reached the head after a later strobe would be LATE
+    case.strobe(5000, 3)
+    kinds = set()
+    items = []
+    for number, (a, e) in enumerate(UCI_STRADDLE):
+        code = nrmod.construct("UCI", a, e)
+        kinds.add((code.crc_len, code.rate, code.n_pc_wm))
+        items.append(plain(case, 2, a, e, 3, 0xE200 + number))
+    assert {(6, nrmod.RATE_SHORTENING, 0), (6, nrmod.RATE_PUNCTURING, 1),
+            (11, nrmod.RATE_SHORTENING, 0), (11, nrmod.RATE_PUNCTURING, 0),
+            (11, nrmod.RATE_REPETITION, 0), (6, nrmod.RATE_REPETITION, 0)} <= kinds
+    case.submit_encode(items, 300)
+    case.consume_encode(len(items))
+    case.finish_encode()
+    case.finish()
+    return case
+
+
+def enc_rate_32():
+    case = encode_case("top_enc_rate_32", 42)
+    case.strobe(5000, 3)
+    items = [plain(case, 0, 40, 216, 3, 0xE300 + k, rnti=(UE_RNTI, CS_RNTI)[k % 2])
+             for k in range(36)]
+    case.submit_encode(items, 300)
+    case.consume_encode(len(items))
+    # the first four fill the pipeline, the 32 after them run back to back
+    interval = job.encode_interval(nrmod.construct("DCI", 40, 216))
+    case.measure_encode(0xE304, 32, interval or 0)
+    case.finish_encode()
+    case.finish()
+    return case
+
+
+def enc_stall_blind_search():
+    case = encode_case("top_enc_stall_blind_search", 43)
+    coreset = 64
+    llrs = case.noise(coreset * 108)
+    descs = []
+    for a in (64, 136):
+        for al_log2, step in ((2, 4), (3, 8), (4, 16)):
+            limit = 48 if al_log2 == 2 else coreset
+            for first in range(0, limit, step):
+                descs.append(dci(a, al_log2, first, coreset, start=20, budget=72000, occasion=1,
+                                 tag=len(descs)))
+    mark_last(descs)
+    wanted = [d for d in descs if d.a == 64 and d.al_log2 == 3 and d.first_cce == 8][0]
+    case.transmit(llrs, wanted, rnti=UE_RNTI, es_n0_db=2.0)
+    case.occasion(1, llrs, present=100)
+    case.strobes_every(5000, 7000, 14, 19)
+    # the modulator stalls before the first encode can stream and lets go after the search
+    case.hold(200, True)
+    encodes = [plain(case, 0, 40, 432, 20, 0xE400, rnti=UE_RNTI),
+               plain(case, 2, 150, 2000, 27, 0xE401)]
+    case.submit_encode(encodes, 250)
+    case.submit(descs, 300)
+    case.solve()
+    release = max(r.decision.produced for r in case.records(0)) + 2000
+    case.consume(48)
+    case.measure(72000)
+    case.expect_reg(REG_ENC_CONS, 2)
+    case.hold(release, False)
+    case.consume_encode(2)
+    case.finish_encode()
+    case.finish()
+    return case
+
+
+def enc_full_decode_queue():
+    case = encode_case("top_enc_full_decode_queue", 44, dec_size_log=7)
+    coreset = 16
+    llrs = case.noise(coreset * 108)
+    descs = []
+    for a in (12, 20, 28, 36, 44):
+        for first in range(coreset if a != 44 else 8):
+            descs.append(dci(a, 0, first, coreset, start=5, budget=BIG_BUDGET, occasion=1,
+                             tag=0x4400 + len(descs)))
+    mark_last(descs)
+    case.transmit(llrs, descs[5], rnti=UE_RNTI, es_n0_db=6.0)
+    case.occasion(1, llrs, present=100)
+    case.strobes_every(5000, 6000, 12, 5)
+    case.submit(descs, 300)
+    # decode queue full with eight more descriptors waiting: the encode must still start near its tick
+    case.poll(REG_CREDITS, 0, 0xFF)
+    case.submit_encode([plain(case, 0, 64, 432, 6, 0xE500, rnti=CS_RNTI, latest=600)], 3000,
+                       ready=(3000, 6000))
+    case.consume_encode(1)
+    case.consume(72)
+    case.finish_encode()
+    case.finish()
+    return case
+
+
+def enc_late():
+    case = encode_case("top_enc_late", 45)
+    case.strobes_every(5000, 10000, 6, 5)
+    case.hold(4000, True)
+    # the first job holds the encoder, the second cannot start by its latest start
+    items = [plain(case, 2, 189, 8192, 5, 0xE600),
+             plain(case, 0, 40, 216, 5, 0xE601, rnti=UE_RNTI, latest=2000),
+             plain(case, 1, 32, 864, 5, 0xE602, latest=40000)]
+    case.submit_encode(items, 300)
+    case.hold(12000, False)
+    case.consume_encode(3)
+    # slot 6 strobed at 15000: a job for slot 5 at the head now is LATE there, one for slot 6
+    # within its latest start still streams
+    case.submit_encode([plain(case, 0, 12, 108, 5, 0xE603, rnti=UE_RNTI),
+                        plain(case, 0, 12, 108, 6, 0xE604, rnti=UE_RNTI, latest=20000)], 16000,
+                       ready=(16000, 19000))
+    case.consume_encode(5)
+    case.finish_encode()
+    case.finish()
+    return case
+
+
+def enc_bad_and_bus_error():
+    case = encode_case("top_enc_bad_and_bus_error", 46, read_latency_min=5, read_latency_max=25)
+    case.strobes_every(5000, 6000, 4, 3)
+    bad = [
+        dict(mode=0, a=40, e=216, opcode=0x01),
+        dict(mode=3, a=40, e=216),
+        dict(mode=0, a=11, e=216),
+        dict(mode=0, a=141, e=432),
+        dict(mode=0, a=40, e=60),
+        dict(mode=1, a=31, e=864),
+        dict(mode=2, a=12, e=20),
+        dict(mode=2, a=190, e=1000),
+        dict(mode=2, a=100, e=8193),
+        dict(mode=0, a=40, e=216, address=PAYLOAD_SLOT_MISALIGNED),
+    ]
+    items = []
+    for number, fields in enumerate(bad):
+        mode, a, e = fields.pop("mode"), fields.pop("a"), fields.pop("e")
+        desc = case.enc_desc(mode, a, e, 3, FAR_START, 0xE700 + number, UE_RNTI, **fields)
+        assert job.check_encode(desc)[0] == job.BAD_DESCRIPTOR
+        items.append((desc, None, False))
+    failing = case.enc_desc(0, 40, 216, 3, FAR_START, 0xE70A, UE_RNTI)
+    items.append((failing, None, True))
+    items.append(plain(case, 0, 40, 216, 3, 0xE70B, rnti=UE_RNTI))
+    items.append(plain(case, 2, 19, 300, 3, 0xE70C))
+    case.submit_encode(items, 300)
+    case.consume_encode(len(items))
+    case.finish_encode()
+    case.finish()
+    return case
+
+
+PAYLOAD_SLOT_MISALIGNED = 0x0004_F010
+
+
+def enc_reset_mid_stream():
+    case = encode_case("top_enc_reset_mid_stream", 47, enc_ready_percent=50, reset_in_stream=1)
+    case.strobes_every(3000, 6000, 3, 3)
+    case.submit_encode([plain(case, 2, 189, 8192, 3, 0xE800),
+                        plain(case, 0, 40, 216, 3, 0xE801, rnti=UE_RNTI)], 300)
+    case.fw.append("V 40 60000")
+    case.reset(5)
+
+    # first cycle after reset: a register read, an LLR beat and a ready modulator
+    case.expect_reg(REG_ID, ID_VALUE)
+    for address, value in ((REG_CTRL, 0), (REG_ENC_CONS, 0), (REG_CPL_PROD, 0), (REG_ERROR, 0),
+                           (REG_CREDITS, CREDITS_RESET)):
+        case.expect_reg(address, value)
+    llrs = case.noise(8 * 108)
+    desc = dci(40, 1, 2, 8, start=2, budget=BIG_BUDGET, occasion=5, tag=0x7800, last=True)
+    case.transmit(llrs, desc, rnti=UE_RNTI, es_n0_db=4.0)
+    case.occasion(5, llrs, present=0)
+    case.program()
+    case.program_encode()
+    case.strobes_every(5000, 6000, 3, 1)
+    case.submit([desc], 400)
+    case.submit_encode([plain(case, 2, 189, 8192, 1, 0xE810),
+                        plain(case, 0, 40, 216, 2, 0xE811, rnti=CS_RNTI)], 500)
+    case.consume(1)
+    case.consume_encode(2)
+    case.finish_encode()
+    case.finish()
+    return case
+
+
+def enc_loopback():
+    case = encode_case("top_enc_loopback", 48)
+    case.strobes_every(3000, 10000, 4, 3)
+    dci_payload = case.random_bits(40)
+    bch_payload = case.random_bits(32)
+    sent_dci = case.enc_desc(0, 40, 432, 3, FAR_START, 0xE900, CS_RNTI)
+    sent_bch = case.enc_desc(1, 32, 864, 3, FAR_START, 0xE901)
+    case.submit_encode([(sent_dci, case.payload(dci_payload), False),
+                        (sent_bch, case.payload(bch_payload), False)], 300)
+    # the bench turns each job's coded bits into noiseless LLRs and streams them back
+    case.loopback(3, 0xE900, sent_dci, magnitude=20, offset=0)
+    case.loopback(4, 0xE901, sent_bch, magnitude=31, offset=37, length=37 + 864 + 11)
+    back_dci = job.DecodeDescriptor(mode=0, a=40, e=432, start=5, budget=BIG_BUDGET, occasion=3,
+                                    tag=0x7900, last_of_occasion=True, rnti_count=2,
+                                    rntis=(UE_RNTI, CS_RNTI, 0, 0))
+    back_bch = bch(start=5, budget=BIG_BUDGET, occasion=4, tag=0x7901, offset=37, last=True)
+    case.submit([back_dci, back_bch], 300)
+    case.consume_encode(2)
+    case.consume(2)
+    case.finish_encode()
+    case.finish()
+    case.solve()
+    expected = {r.desc.tag: r.record for r in case.records(0)}
+    assert expected[0x7900].status == job.FOUND and expected[0x7900].rnti_index == 1
+    assert expected[0x7900].payload == sum(b << j for j, b in enumerate(dci_payload))
+    assert expected[0x7901].status == job.FOUND
+    assert expected[0x7901].payload == sum(b << j for j, b in enumerate(bch_payload))
+    return case
+
+
+CASES += [enc_dci_levels, enc_uci_straddle, enc_rate_32, enc_stall_blind_search,
+          enc_full_decode_queue, enc_late, enc_bad_and_bus_error, enc_reset_mid_stream,
+          enc_loopback]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="dv/tests/cases")

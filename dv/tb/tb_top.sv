@@ -335,7 +335,7 @@ module tb_top;
       if (!stream_pending) begin
         s_axis_llr_tvalid = 1'b0;
         if (occasion_index < occasion_seq.size() && occasion_phase[occasion_index] == phase &&
-            cyc >= occasion_present[occasion_index]) begin
+            cyc >= occasion_present[occasion_index] && loop_open(occasion_index)) begin
           if ((occasion_present[occasion_index] == 0 && occasion_beat == 0 && cyc == 0) ||
               rng_stream.chance(llr_percent)) begin
             s_axis_llr_tvalid = 1'b1;
@@ -552,8 +552,8 @@ module tb_top;
     if (!rst && started && irq === 1'bx) fail("irq unknown");
   end
 
-  // modulator
-  always @(negedge clk) m_axis_enc_tready = !rst && rng_stream.chance(llr_percent);
+  // the former modulator's draw, kept so that the LLR stream's random sequence is unchanged
+  always @(negedge clk) if (!rst) void'(rng_stream.chance(llr_percent));
 
   // register master
   task automatic axil_idle();
@@ -736,9 +736,14 @@ module tb_top;
     reg_read(REG_CPL_PROD, producer);
     while (16'(cpl_consumer) != producer[15:0]) begin
       longint unsigned address = cpl_base + 64 * (cpl_consumer % (1 << cpl_size_log));
+      bit [511:0] block = mem.read_block(address);
       if (!consumed.exists(phase)) consumed[phase] = 0;
-      check_record(consumed[phase], mem.read_block(address));
-      consumed[phase]++;
+      if (block[4]) begin
+        check_encode_record(block);
+      end else begin
+        check_record(consumed[phase], mem.read_block(address));
+        consumed[phase]++;
+      end
       cpl_consumer = (cpl_consumer + 1) % 65536;
     end
     reg_write(REG_CPL_CONS, 32'(cpl_consumer));
@@ -913,7 +918,26 @@ module tb_top;
             if (last_done - first_tick > count) fail("blind search over its cycle target");
           end
         end
+        "H": begin
+          void'($fscanf(fd, "%d", count));
+          enc_hold = count != 0;
+        end
+        "E": begin
+          void'($fscanf(fd, "%d %d", count, timeout));
+          consume_encode(int'(count), timeout);
+        end
+        "G": begin
+          void'($fscanf(fd, "%h %d %d", address, count, timeout));
+          measure_encode(int'(address), int'(count), timeout);
+        end
+        "V": begin
+          void'($fscanf(fd, "%d %d", count, timeout));
+          timeout += cyc;
+          while (enc_beat < count && cyc < timeout) @(posedge clk);
+          if (enc_beat < count) fail($sformatf("no encode job reached beat %0d", count));
+        end
         "Q": begin
+          finish_encode();
           if (consumed.exists(phase) ? consumed[phase] != expected_count(phase) :
               expected_count(phase) != 0)
             fail($sformatf("%0d records consumed, %0d expected",
@@ -924,6 +948,354 @@ module tb_top;
       endcase
     end
     fail("fw.txt ended without Q");
+  endtask
+
+  // encoder stream: expected beats, modulator, payload reads and encode records
+  int enc_job_phase[$];
+  int enc_job_tag[$];
+  int enc_job_beats[$];
+  int enc_job_first[$];
+  bit [63:0] enc_beats[$];
+  int enc_job_index;
+  int enc_beat;
+  bit enc_cases;
+  int enc_ready_percent;
+  bit enc_hold;
+  TbRandom rng_enc;
+  bit enc_stalled;
+  bit [80:0] enc_stalled_beat;
+  bit enc_request_open;
+  bit enc_reset_seen;
+  longint unsigned enc_read_order[$];
+  longint enc_last_cycle[int];
+  longint enc_request_cycle[longint unsigned];
+  longint enc_response_cycle[longint unsigned];
+  bit [63:0] enc_captured[int][$];
+
+  bit [511:0] enc_expect_record[$];
+  int enc_expect_phase[$];
+  longint unsigned enc_expect_address[$];
+  longint enc_expect_latest[$];
+  int enc_consumed[int];
+
+  int loop_phase[$];
+  int loop_seq[$];
+  int loop_tag[$];
+  int loop_magnitude[$];
+  int loop_offset[$];
+  int loop_length[$];
+  bit loop_filled[$];
+
+  task automatic load_encode_case();
+    int fd;
+    int phase_value;
+    int tag;
+    int beats;
+    int values[4];
+    longint unsigned address;
+    longint latest;
+    string letter;
+    bit [63:0] beat;
+    bit [31:0] words[16];
+    bit [511:0] record;
+    enc_cases = cfg.get("encode", 0) != 0;
+    enc_ready_percent = int'(cfg.get("enc_ready_percent", 100));
+    rng_enc = new(int'(cfg.get("seed", 1)) * 5 + 5);
+    enc_reset_seen = 1'b1;
+    fd = $fopen({case_dir, "/enc_stream.txt"}, "r");
+    if (fd == 0 && enc_cases) $fatal(1, "tb_top: no enc_stream.txt in %s", case_dir);
+    if (fd != 0) begin
+      while ($fscanf(fd, "%s %d %h %d", letter, phase_value, tag, beats) == 4) begin
+        enc_job_phase.push_back(phase_value);
+        enc_job_tag.push_back(tag);
+        enc_job_beats.push_back(beats);
+        enc_job_first.push_back(enc_beats.size());
+        for (int i = 0; i < beats; i++) begin
+          if ($fscanf(fd, "%h", beat) != 1) $fatal(1, "tb_top: enc_stream.txt ends inside a job");
+          enc_beats.push_back(beat);
+        end
+      end
+      $fclose(fd);
+    end
+    fd = $fopen({case_dir, "/enc_expect.txt"}, "r");
+    if (fd == 0 && enc_cases) $fatal(1, "tb_top: no enc_expect.txt in %s", case_dir);
+    if (fd != 0) begin
+      while ($fscanf(fd, "%d %h %d", phase_value, address, latest) == 3) begin
+        for (int w = 0; w < 16; w++)
+        if ($fscanf(fd, "%h", words[w]) != 1) $fatal(1, "tb_top: short line in enc_expect.txt");
+        for (int w = 0; w < 16; w++) record[32*w+:32] = words[w];
+        enc_expect_phase.push_back(phase_value);
+        enc_expect_address.push_back(address);
+        enc_expect_latest.push_back(latest);
+        enc_expect_record.push_back(record);
+      end
+      $fclose(fd);
+    end
+    fd = $fopen({case_dir, "/loop.txt"}, "r");
+    if (fd == 0 && enc_cases) $fatal(1, "tb_top: no loop.txt in %s", case_dir);
+    if (fd != 0) begin
+      while ($fscanf(fd, "%d %d %h %d %d %d", phase_value, values[0], tag, values[1], values[2],
+                     values[3]) == 6) begin
+        loop_phase.push_back(phase_value);
+        loop_seq.push_back(values[0]);
+        loop_tag.push_back(tag);
+        loop_magnitude.push_back(values[1]);
+        loop_offset.push_back(values[2]);
+        loop_length.push_back(values[3]);
+        loop_filled.push_back(1'b0);
+      end
+      $fclose(fd);
+    end
+  endtask
+
+  // a loopback occasion waits until its encode job has streamed
+  function automatic bit loop_open(int index);
+    foreach (loop_seq[i])
+    if (loop_phase[i] == occasion_phase[index] && loop_seq[i] == occasion_seq[index] &&
+        !loop_filled[i])
+      return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic fill_loopback(int tag);
+    foreach (loop_tag[i])
+    if (loop_phase[i] == phase && loop_tag[i] == tag && !loop_filled[i]) begin
+      int target = -1;
+      for (int o = occasion_index; o < occasion_seq.size(); o++)
+      if (occasion_phase[o] == phase && occasion_seq[o] == loop_seq[i]) begin
+        target = o;
+        break;
+      end
+      if (target < 0) begin
+        fail($sformatf("no occasion %0d left for the loopback of tag %h", loop_seq[i], tag));
+        continue;
+      end
+      for (int j = 0; j < loop_length[i]; j++) begin
+        int position = loop_offset[i] + j;
+        bit coded = enc_captured[tag][j/64][j%64];
+        bit [5:0] llr = coded ? 6'(-loop_magnitude[i]) : 6'(loop_magnitude[i]);
+        stream_beats[occasion_first[target]+position/16][6*(position%16)+:6] = llr;
+      end
+      loop_filled[i] = 1'b1;
+    end
+  endtask
+
+  task automatic check_encode_beat();
+    int tag;
+    bit [63:0] expected;
+    bit last;
+    while (enc_job_index < enc_job_tag.size() && enc_job_phase[enc_job_index] < phase) begin
+      enc_job_index++;
+      enc_beat = 0;
+    end
+    if (enc_job_index >= enc_job_tag.size() || enc_job_phase[enc_job_index] != phase) begin
+      fail($sformatf("unexpected m_axis_enc beat, tag %h data %h", m_axis_enc_tuser,
+                     m_axis_enc_tdata));
+      return;
+    end
+    tag = enc_job_tag[enc_job_index];
+    expected = enc_beats[enc_job_first[enc_job_index]+enc_beat];
+    last = enc_beat == enc_job_beats[enc_job_index] - 1;
+    if (m_axis_enc_tuser != 16'(tag))
+      fail($sformatf("m_axis_enc beat %0d of job %h carries tag %h", enc_beat, tag,
+                     m_axis_enc_tuser));
+    if (m_axis_enc_tdata != expected)
+      fail($sformatf("m_axis_enc job %h beat %0d: got %h expected %h (differing bits %h)", tag,
+                     enc_beat, m_axis_enc_tdata, expected, m_axis_enc_tdata ^ expected));
+    if (m_axis_enc_tlast != last)
+      fail($sformatf("m_axis_enc job %h beat %0d of %0d has tlast %0d", tag, enc_beat,
+                     enc_job_beats[enc_job_index], m_axis_enc_tlast));
+    enc_captured[tag].push_back(m_axis_enc_tdata);
+    enc_beat++;
+    if (last) begin
+      enc_last_cycle[tag] = cyc;
+      fill_loopback(tag);
+      enc_job_index++;
+      enc_beat = 0;
+    end
+  endtask
+
+  // modulator
+  always @(negedge clk) begin
+    if (!started || rst) m_axis_enc_tready = 1'b0;
+    else m_axis_enc_tready = !enc_hold && (cyc == 0 || rng_enc.chance(enc_ready_percent));
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      if (started && !enc_reset_seen && cfg.get("reset_in_stream", 0) != 0 && enc_beat == 0)
+        fail("reset did not hit an encode job in mid-stream");
+      enc_reset_seen = 1'b1;
+      enc_stalled = 1'b0;
+      enc_request_open = 1'b0;
+      enc_read_order.delete();
+      enc_request_cycle.delete();
+      enc_response_cycle.delete();
+      enc_last_cycle.delete();
+      enc_captured.delete();
+    end else if (started) begin
+      enc_reset_seen = 1'b0;
+      if (m_axi_arvalid && m_axi_arlen == 8'd1 && !enc_request_open) begin
+        if (!enc_request_cycle.exists(m_axi_araddr)) enc_request_cycle[m_axi_araddr] = cyc;
+        enc_request_open = 1'b1;
+      end
+      if (m_axi_arvalid && m_axi_arready) begin
+        enc_request_open = 1'b0;
+        enc_read_order.push_back(m_axi_arlen == 8'd1 ? m_axi_araddr : '1);
+      end
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast && enc_read_order.size() != 0) begin
+        longint unsigned address = enc_read_order.pop_front();
+        if (address != '1 && !enc_response_cycle.exists(address))
+          enc_response_cycle[address] = cyc;
+      end
+      if (enc_stalled) begin
+        if (!m_axis_enc_tvalid) fail("m_axis_enc_tvalid fell before its beat was accepted");
+        else if ({m_axis_enc_tlast, m_axis_enc_tuser, m_axis_enc_tdata} != enc_stalled_beat)
+          fail("m_axis_enc beat changed while it waited for tready");
+      end
+      enc_stalled = m_axis_enc_tvalid && !m_axis_enc_tready;
+      enc_stalled_beat = {m_axis_enc_tlast, m_axis_enc_tuser, m_axis_enc_tdata};
+      if (m_axis_enc_tvalid && m_axis_enc_tready) check_encode_beat();
+    end
+  end
+
+  function automatic bit [31:0] slot_seen(int in_phase, longint cycle, bit [31:0] seen);
+    bit [31:0] earlier = 0;
+    bit [31:0] latest = 0;
+    foreach (timer_cycle[i])
+    if (timer_phase[i] == in_phase) begin
+      if (timer_cycle[i] < cycle) earlier = timer_slot[i][31:0];
+      if (timer_cycle[i] <= cycle) latest = timer_slot[i][31:0];
+    end
+    // a strobe on the production cycle itself may or may not be the latest one
+    return seen == earlier ? earlier : latest;
+  endfunction
+
+  function automatic int encode_expected_at(int in_phase, int index);
+    int seen = 0;
+    foreach (enc_expect_phase[i])
+    if (enc_expect_phase[i] == in_phase) begin
+      if (seen == index) return i;
+      seen++;
+    end
+    return -1;
+  endfunction
+
+  // DONE and BUS_ERROR times are checked against what the bench saw at the ports
+  task automatic check_encode_record(bit [511:0] record);
+    int index;
+    int slot;
+    int tag;
+    bit [511:0] expected;
+    longint tick;
+    longint produced = -1;
+    longint unsigned address;
+    if (!enc_consumed.exists(phase)) enc_consumed[phase] = 0;
+    if (!consumed.exists(phase)) consumed[phase] = 0;
+    index = enc_consumed[phase];
+    enc_consumed[phase]++;
+    slot = encode_expected_at(phase, index);
+    if (slot < 0) begin
+      fail($sformatf("unexpected encode record %0d: %s", index, record_text(record)));
+      return;
+    end
+    expected = enc_expect_record[slot];
+    address = enc_expect_address[slot];
+    tag = int'(expected[31:16]);
+    tick = tick_cycle(phase, expected[95:64]);
+    if (expected[3:0] == 4'd8 || expected[3:0] == 4'd9) begin
+      if (!enc_request_cycle.exists(address)) begin
+        fail($sformatf("encode job %h has no payload read at %h", tag, address));
+      end else begin
+        longint start = enc_request_cycle[address] - tick;
+        expected[223:192] = 32'(start);
+        if (start < 0 || start > enc_expect_latest[slot])
+          fail($sformatf("encode job %h started %0d cycles from its tick, latest start %0d", tag,
+                         start, enc_expect_latest[slot]));
+      end
+      if (expected[3:0] == 4'd8 && enc_last_cycle.exists(tag)) produced = enc_last_cycle[tag];
+      if (expected[3:0] == 4'd9 && enc_response_cycle.exists(address))
+        produced = enc_response_cycle[address];
+      if (produced < 0) fail($sformatf("encode record of job %h before its last beat or read", tag));
+      else begin
+        if (expected[3:0] == 4'd8) expected[159:128] = 32'(produced - tick);
+        expected[191:160] = slot_seen(phase, produced, record[191:160]);
+      end
+    end else if (enc_request_cycle.exists(address)) begin
+      fail($sformatf("refused encode job %h read its payload", tag));
+    end
+    if (record != expected) begin
+      for (int w = 0; w < 16; w++)
+      if (record[32*w+:32] != expected[32*w+:32]) begin
+        fail($sformatf("encode record %0d word %0d got %h expected %h", index, w, record[32*w+:32],
+                       expected[32*w+:32]));
+        break;
+      end
+      $display("  got      %s start %0d", record_text(record), record[223:192]);
+      $display("  expected %s start %0d", record_text(expected), expected[223:192]);
+    end
+    // keep the record write cycles of the decode records in step
+    if (consumed[phase] < record_write_cycle.size()) begin
+      if (produced >= 0 && record_write_cycle[consumed[phase]] < produced)
+        fail($sformatf("encode record of job %h written on cycle %0d before its production %0d",
+                       tag, record_write_cycle[consumed[phase]], produced));
+      record_write_cycle.delete(consumed[phase]);
+    end
+  endtask
+
+  task automatic consume_encode(int count, longint timeout);
+    longint limit = cyc + timeout;
+    if (!enc_consumed.exists(phase)) enc_consumed[phase] = 0;
+    while (enc_consumed[phase] < count) begin
+      while (!irq && cyc < limit) @(posedge clk);
+      if (cyc >= limit) begin
+        fail($sformatf("%0d of %0d encode records after %0d cycles", enc_consumed[phase], count,
+                       timeout));
+        return;
+      end
+      service();
+    end
+  endtask
+
+  task automatic measure_encode(int first_tag, int count, longint target);
+    int first = -1;
+    longint longest = 0;
+    longint previous = -1;
+    foreach (enc_job_tag[i])
+    if (enc_job_phase[i] == phase && enc_job_tag[i] == first_tag) first = i;
+    if (first < 0 || first + count > enc_job_tag.size()) begin
+      fail($sformatf("encode measure: no run of %0d jobs from tag %h", count, first_tag));
+      return;
+    end
+    for (int i = first; i < first + count; i++) begin
+      if (!enc_last_cycle.exists(enc_job_tag[i])) begin
+        fail($sformatf("encode measure: job %h never streamed its last beat", enc_job_tag[i]));
+        return;
+      end
+      if (previous >= 0 && enc_last_cycle[enc_job_tag[i]] - previous > longest)
+        longest = enc_last_cycle[enc_job_tag[i]] - previous;
+      previous = enc_last_cycle[enc_job_tag[i]];
+    end
+    $display("tb_top measure: encode interval over %0d jobs: mean %0.2f, longest %0d cycles (closed form %0d)",
+             count, real'(previous - enc_last_cycle[enc_job_tag[first]]) / real'(count - 1),
+             longest, target);
+    if (target <= 0) fail("encode measure: no closed-form encode interval to check against");
+    else if (longest > target) fail("encode interval over its closed form");
+  endtask
+
+  task automatic finish_encode();
+    int expected_records = 0;
+    foreach (enc_expect_phase[i]) if (enc_expect_phase[i] == phase) expected_records++;
+    if ((enc_consumed.exists(phase) ? enc_consumed[phase] : 0) != expected_records)
+      fail($sformatf("%0d encode records consumed, %0d expected",
+                     enc_consumed.exists(phase) ? enc_consumed[phase] : 0, expected_records));
+    for (int i = enc_job_index; i < enc_job_tag.size(); i++)
+    if (enc_job_phase[i] == phase)
+      fail($sformatf("encode job %h streamed %0d of %0d beats", enc_job_tag[i],
+                     i == enc_job_index ? enc_beat : 0, enc_job_beats[i]));
+    foreach (loop_filled[i])
+    if (loop_phase[i] == phase && !loop_filled[i])
+      fail($sformatf("loopback occasion %0d never filled", loop_seq[i]));
   endtask
 
   // run
@@ -942,6 +1314,7 @@ module tb_top;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "tb_top: +case=<directory> missing");
     trace = $test$plusargs("trace");
     load_case();
+    load_encode_case();
     seed = int'(cfg.get("seed", 1));
     rng_axil = new(seed * 5 + 1);
     rng_read = new(seed * 5 + 2);

@@ -266,3 +266,178 @@ class TopCase:
                 drops = job.occasion_drops(phase.fates)
                 out.write(f"phase {number} occasions dropped {drops}\n")
         return directory
+
+
+# encode ring
+
+REG_ENC_BASE_LO = 0x060
+REG_ENC_BASE_HI = 0x064
+REG_ENC_SIZE = 0x068
+REG_ENC_PROD = 0x06C
+REG_ENC_CONS = 0x070
+CTRL_ENC_EN = 2
+
+ENC_BASE = 0x0003_0000
+PAYLOAD_BASE = 0x0004_0000
+SLVERR = 2
+
+
+@dataclass
+class Loopback:
+    seq: int
+    tag: int
+    magnitude: int
+    offset: int
+    e: int
+    occasion: job.Occasion
+
+
+@dataclass
+class EncodePhase:
+    jobs: List[job.EncodeInput] = field(default_factory=list)
+    stall: List[Tuple[int, int]] = field(default_factory=list)
+    loops: List[Loopback] = field(default_factory=list)
+    results: list = field(default_factory=list)
+
+
+class EncodeTopCase(TopCase):
+    """A top-level case that also drives the encode ring and checks m_axis_enc."""
+
+    def __init__(self, name, seed, build=job.UE_BUILD, **settings):
+        super().__init__(name, seed, build, **settings)
+        self.enc_phases = [EncodePhase()]
+        self.enc_size_log = 6
+        self.enc_producer = 0
+        self.payload_slot = 0
+        self.hold_from = None
+
+    @property
+    def enc_phase(self):
+        return self.enc_phases[-1]
+
+    def reset(self, cycles=5):
+        super().reset(cycles)
+        self.enc_phases.append(EncodePhase())
+        self.enc_producer = 0
+        self.payload_slot = 0
+
+    def program_encode(self, enc_size_log=6):
+        self.enc_size_log = enc_size_log
+        self.enc_producer = 0
+        self.write(REG_ENC_BASE_LO, ENC_BASE)
+        self.write(REG_ENC_BASE_HI, 0)
+        self.write(REG_ENC_SIZE, enc_size_log)
+        self.write(REG_CTRL, CTRL_CPL_EN | CTRL_DEC_EN | CTRL_ENC_EN)
+
+    def payload(self, bits):
+        """Payload bytes of the given bits, random beyond A."""
+        filler = bytes(int(v) for v in self.rng.integers(0, 256, job.ENC_PAYLOAD_BYTES))
+        return job.payload_bytes(bits, filler)
+
+    def random_bits(self, count):
+        return [int(b) for b in self.rng.integers(0, 2, count)]
+
+    def enc_desc(self, mode, a, e, start, latest_start, tag, rnti=0, address=None, **fields):
+        if address is None:
+            address = PAYLOAD_BASE + 64 * self.payload_slot
+            self.payload_slot += 1
+        return job.EncodeDescriptor(mode=mode, a=a, e=e, start=start, latest_start=latest_start,
+                                    payload_address=address, rnti=rnti, tag=tag, **fields)
+
+    def submit_encode(self, items, cycle, ready=None):
+        """items: (descriptor, payload bytes or None, read error) in ring order."""
+        self.wait(cycle)
+        for desc, data, read_error in items:
+            if data is None:
+                data = self.payload(self.random_bits(max(desc.a, 1)))
+            slot = self.enc_producer % (1 << self.enc_size_log)
+            words = " ".join(f"{w:x}" for w in desc.words())
+            self.fw.append(f"M {ENC_BASE + 64 * slot:x} {words}")
+            block = data.ljust(64, b"\0")
+            payload_words = [int.from_bytes(block[4 * i:4 * i + 4], "little") for i in range(16)]
+            if desc.payload_address % job.ENC_PAYLOAD_ALIGN == 0:
+                self.fw.append(f"M {desc.payload_address:x} "
+                               + " ".join(f"{w:x}" for w in payload_words))
+            if read_error:
+                self.fw.append(f"J r {desc.payload_address:x} {SLVERR}")
+            self.enc_producer = (self.enc_producer + 1) % (1 << 16)
+            window = ready if ready is not None else (cycle, cycle + READY_MARGIN)
+            self.enc_phase.jobs.append(job.EncodeInput(desc, bytes(data), window, read_error))
+        self.write(REG_ENC_PROD, self.enc_producer)
+
+    def hold(self, cycle, held):
+        """The modulator holds m_axis_enc_tready low from cycle on, or lets it go."""
+        self.wait(cycle)
+        self.fw.append(f"H {int(held)}")
+        if held:
+            self.hold_from = cycle
+        else:
+            self.enc_phase.stall.append((self.hold_from, cycle))
+            self.hold_from = None
+
+    def consume_encode(self, count, timeout=400000):
+        self.fw.append(f"E {count} {timeout}")
+
+    def measure_encode(self, first_tag, count, target):
+        """Intervals between the last beats of count jobs from first_tag on, each at most target."""
+        self.fw.append(f"G {first_tag:x} {count} {target}")
+
+    def loopback(self, seq, tag, desc, magnitude=20, offset=0, length=None):
+        """An occasion built by the bench from the coded bits of encode job tag."""
+        length = offset + desc.e if length is None else length
+        occasion = job.Occasion(seq, [0] * length, 0, None)
+        self.phase.occasions.append(occasion)
+        self.enc_phase.loops.append(Loopback(seq, tag, magnitude, offset, desc.e, occasion))
+
+    def finish_encode(self):
+        self.expect_reg(REG_ENC_CONS, self.enc_producer)
+
+    def solve(self):
+        read_latency = (self.cfg.get("read_latency_min", 4), self.cfg.get("read_latency_max", 4))
+        percent = self.cfg.get("enc_ready_percent", 100)
+        for number, phase in enumerate(self.enc_phases):
+            stall = list(phase.stall)
+            if self.hold_from is not None and number == len(self.enc_phases) - 1:
+                stall.append((self.hold_from, self.cfg["timeout"]))
+            phase.results = job.encode_run(phase.jobs, self.phases[number].strobes, read_latency,
+                                           stall, percent)
+            by_tag = {r.desc.tag: r for r in phase.results}
+            for loop in phase.loops:
+                source = by_tag[loop.tag]
+                if source.record.status != job.DONE:
+                    raise ValueError(f"{self.name}: loopback source {loop.tag:#x} does not stream")
+                bits = job.encoded_bits(source.desc, phase.jobs[source.index].data)
+                for i, bit in enumerate(bits):
+                    loop.occasion.llrs[loop.offset + i] = -loop.magnitude if bit else loop.magnitude
+                # the bench holds the occasion until the job has streamed
+                loop.occasion.present = source.produced[1] + 100
+        return super().solve()
+
+    def write_files(self, root):
+        directory = super().write_files(root)
+        with open(os.path.join(directory, "enc_stream.txt"), "w") as out:
+            for number, phase in enumerate(self.enc_phases):
+                for result in phase.results:
+                    if result.record.status != job.DONE:
+                        continue
+                    out.write(f"J {number} {result.desc.tag:x} {len(result.beats)}\n")
+                    for beat in result.beats:
+                        out.write(f"{beat:016x}\n")
+        with open(os.path.join(directory, "enc_expect.txt"), "w") as out:
+            for number, phase in enumerate(self.enc_phases):
+                for result in phase.results:
+                    desc = result.desc
+                    out.write(f"{number} {desc.payload_address:x} {desc.latest_start} "
+                              + " ".join(f"{w:08x}" for w in result.record.words()) + "\n")
+        with open(os.path.join(directory, "loop.txt"), "w") as out:
+            for number, phase in enumerate(self.enc_phases):
+                for loop in phase.loops:
+                    out.write(f"{number} {loop.seq} {loop.tag:x} {loop.magnitude} {loop.offset} "
+                              f"{loop.e}\n")
+        with open(os.path.join(directory, "summary.txt"), "a") as out:
+            for number, phase in enumerate(self.enc_phases):
+                for result in phase.results:
+                    out.write(f"phase {number} encode {result.index} tag {result.desc.tag:#06x} "
+                              f"{job.STATUS_NAMES[result.record.status]:<14} start {result.start} "
+                              f"produced {result.produced} beats {len(result.beats)}\n")
+        return directory
