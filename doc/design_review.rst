@@ -71,7 +71,8 @@ case, or says why there is none.
      - high
      - Each ring has its own queue and credits, and decodes never wait on
        the encoder. Its test stalls ``m_axis_enc`` during a blind search.
-     - Not yet written, encoder not built.
+     - ``top_enc_stall_blind_search`` in ``make test-top``, a known failure
+       until the encoder is built.
    * - Occasion 21 overflows, so all its jobs end ``INPUT_ERROR``, the one
        flagged last included. Its buffer is never released, the next occasion
        is missed as well, and the LLR stream stays back-pressured until
@@ -106,8 +107,9 @@ case, or says why there is none.
      - A descriptor read is issued only after a job-queue entry is reserved
        for it, and read data is never stalled. Its test fills the decode
        queue during an encode job.
-     - Not yet written, encoder not built. ``top_64_one_tick`` fills the
-       decode queue under the reservation rule, without an encode job.
+     - ``top_enc_full_decode_queue`` in ``make test-top``, a known failure
+       until the encoder is built. ``top_64_one_tick`` fills the decode
+       queue under the reservation rule, without an encode job.
    * - The modulator stalls for 80 us. A UCI encode job for symbol 3 then
        starts two symbols late and reports ``DONE``, so its bits land in the
        wrong symbol and firmware cannot tell.
@@ -116,7 +118,9 @@ case, or says why there is none.
        then is refused ``LATE`` without streaming, and records carry the
        observed start. Its test stalls the stream across a job's latest
        start.
-     - Not yet written, encoder not built.
+     - ``top_enc_late`` in ``make test-top``, a known failure until the
+       encoder is built, and the encode timing tests of ``test_job.py`` in
+       ``make test-model``.
    * - At E = 8,192 (a triangle of 128 rows) either natural bank skew lets
        beats that straddle a row or column of the coded-bit interleaver hit
        one bank twice, about 128 times per walk. The stall count then depends
@@ -126,7 +130,11 @@ case, or says why there is none.
        (r + c) mod 16 at word r x 8 + c / 16, a rotate repacks the output,
        and the walk's closed-form cycle count is to be added to T_rr. Its
        test needs E at triangle sizes T(T+1)/2 and one either side.
-     - Not yet written, uplink coded-bit deinterleaving not built.
+     - Deinterleaving side not yet written, uplink coded-bit deinterleaving
+       not built. The encoder's interleaver is covered at E = 8127, 8128 and
+       8129 by ``top_enc_uci_straddle`` in ``make test-top`` (a known failure
+       until the encoder is built) and by the interleaver tests of
+       ``test_nr_encoder.py`` in ``make test-model``.
    * - A 64-leaf rate-1 node at any payload ordinal needs 64 CRC rows folded
        at its end. Done at once that is about 110,000 multiplexers per
        engine, and done serially it is up to 64 cycles that T_core does not

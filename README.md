@@ -158,10 +158,12 @@ clock, before placement and without wires, so these slacks are optimistic:
   sequential equivalence proof can settle. Four more were proved equivalent
   with eqy, and two are waived with their reasons in the table.
 
-- The encoder `fsl_enc` is not built. `m_axis_enc` is held idle, the encode
-  ring issues no descriptor reads, and the design-review cases on encoder
-  back-pressure, late encode starts and coded-bit interleaver banking have no
-  test yet.
+- The encoder `fsl_enc` is not built. `m_axis_enc` is held idle and the
+  encode ring issues no descriptor reads, so the nine `top_enc_*` cases of
+  `make test-top` fail. They are listed in `dv/tests/known_failures.txt`,
+  which `make test-top` reports without failing. The specification states no
+  closed-form encode interval yet, so `top_enc_rate_32` has nothing to check
+  its measurement against.
 - Uplink coded-bit deinterleaving is not built, so UCI jobs are refused
   `UNSUPPORTED` by the scheduler in both builds. The engine decodes UCI codes
   with CRC6, parity-check bits and CRC11 at N = 1024 in `make test-dec`, but the
