@@ -597,10 +597,11 @@ def enc_full_decode_queue():
     coreset = 16
     llrs = case.noise(coreset * 108)
     descs = []
-    for a in (12, 20, 28, 36, 44):
-        for first in range(coreset if a != 44 else 8):
-            descs.append(dci(a, 0, first, coreset, start=5, budget=BIG_BUDGET, occasion=1,
-                             tag=0x4400 + len(descs)))
+    # the eight behind a full queue wait for result credits, so they start on the next tick
+    for number, a in enumerate((12, 20, 28, 36, 12)):
+        for first in range(coreset if number < 4 else 8):
+            descs.append(dci(a, 0, first, coreset, start=5 if number < 4 else 6,
+                             budget=BIG_BUDGET, occasion=1, tag=0x4400 + len(descs)))
     mark_last(descs)
     case.transmit(llrs, descs[5], rnti=UE_RNTI, es_n0_db=6.0)
     case.occasion(1, llrs, present=100)
