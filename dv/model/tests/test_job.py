@@ -458,6 +458,23 @@ def test_encode_outcome_depending_on_the_encoder_is_refused():
         job.encode_run([busy, tight], [(1000, 5)])
 
 
+def py3gpp_stream(desc, data):
+    """Coded bits by py3gpp alone where it applies (no PC, no pre-freezing, no coded-bit
+    interleaving), else None."""
+    import numpy as np
+    from py3gpp import nrCRCEncode, nrPolarEncode, nrRateMatchPolar
+    code = nr.construct(desc.mode, desc.a, desc.e)
+    if code.rate != nr.RATE_REPETITION or code.n_pc or code.interleave_coded:
+        return None
+    a = job.payload_bits(data, desc.a)
+    if code.mode == nr.Mode.DCI:
+        c = nrCRCEncode(np.array([1] * 24 + a), "24C", desc.rnti)[:, 0].tolist()[24:]
+    else:
+        c = nrCRCEncode(np.array(a), "24C")[:, 0].tolist()
+    x = nrPolarEncode(np.array(c), desc.e, nmax=code.n, iil=True)
+    return nrRateMatchPolar(x, code.K, desc.e).tolist()
+
+
 def test_encode_cases_are_consistent(tmp_path):
     import importlib.util
     import os
@@ -467,6 +484,7 @@ def test_encode_cases_are_consistent(tmp_path):
     spec.loader.exec_module(gen)
     builders = [b for b in gen.CASES if b.__name__.startswith("enc_")]
     assert len(builders) >= 9
+    against_py3gpp = 0
     for builder in builders:
         case = builder().solve()
         directory = case.write_files(str(tmp_path))
@@ -479,7 +497,12 @@ def test_encode_cases_are_consistent(tmp_path):
                     e = result.desc.e
                     assert len(result.beats) == job.enc_beats(e)
                     assert result.beats[-1] >> (e - 64 * (len(result.beats) - 1)) == 0
+                    reference = py3gpp_stream(result.desc, phase.jobs[result.index].data)
+                    if reference is not None:
+                        assert result.beats == job.stream_beats(reference)
+                        against_py3gpp += 1
                 else:
                     assert result.beats == []
         with open(os.path.join(directory, "cfg.txt")) as cfg:
             assert "encode 1\n" in cfg.read()
+    assert against_py3gpp >= 5
