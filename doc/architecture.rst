@@ -347,7 +347,10 @@ parity-check bits of 38.212 5.3.1.2, and applies the input interleaver of
 38.212 5.3.1.1 for DCI and BCH. The result is a leaf map of N entries, one per
 u index. Its ``legal`` output refuses exactly the configurations outside the
 interface specification's legal codes, and those whose N exceeds
-``DEC_N_MAX``.
+``DEC_N_MAX``. The scheduler's instance is sized by the build's ``DEC_N_MAX``
+like the engines' but reports every legal code of up to 1,024 bits as legal.
+A code longer than ``DEC_N_MAX`` is not built there: it is done after 9
+cycles with its N and K, and the scheduler refuses it ``UNSUPPORTED``.
 
 Of the three parity-check bits, two take the least reliable of the K + 3
 unfrozen positions. The third does too, unless E - K + 3 exceeds 192. It then

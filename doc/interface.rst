@@ -1342,10 +1342,11 @@ configurations keyed by mode, A and E. A descriptor enters the decode job
 queue two cycles after the fourth beat of its read is accepted. The
 scheduler then computes the figures of the queued jobs in order, in 4 cycles
 for a cache hit or a descriptor that fails its checks and in T_cons + 5 cycles
-for a miss. An interleaved PDCCH candidate takes up to about 60 cycles more,
-because its LLR extent depends on its highest bundle index. A job is at the
-head of the queue with its figure 3 cycles after the later of its own figure
-and the previous job's decision.
+for a miss, or 14 cycles for a miss whose N exceeds ``DEC_N_MAX``. An
+interleaved PDCCH candidate takes up to about 60 cycles more, because its LLR
+extent depends on its highest bundle index. A job is at the head of the queue
+with its figure 3 cycles after the later of its own figure and the previous
+job's decision.
 
 Latency
 -------

@@ -89,13 +89,15 @@ module fsl_construct_chk #(
   a_lm_order :
   assert property (@(posedge clk) disable iff (rst) lm_wr_en |-> (int'(lm_wr_addr) == lm_count));
 
-  // a refused job writes nothing, a legal one fills both stores and ends with END
+  // a refused job or a legal one past DEC_N_MAX writes nothing, any other legal one fills
+  // both stores and ends with END
   a_refused_silent :
   assert property (@(posedge clk) disable iff (rst)
-      (done && !legal) |-> (sch_count == 0 && lm_count == 0));
+      (done && (!legal || int'(length_reg) > DEC_N_MAX)) |-> (sch_count == 0 && lm_count == 0));
   a_legal_complete :
   assert property (@(posedge clk) disable iff (rst)
-      (done && legal) |-> (lm_complete && sch_count >= 2 && last_op == `FSL_OP_END));
+      (done && legal && int'(length_reg) <= DEC_N_MAX)
+      |-> (lm_complete && sch_count >= 2 && last_op == `FSL_OP_END));
 
   // the run time is the closed form reported on t_cons
   a_run_time :

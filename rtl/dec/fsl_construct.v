@@ -2,6 +2,9 @@
 
 module fsl_construct #(
     parameter DEC_N_MAX = 512,
+    // A legal code longer than DEC_N_MAX, up to LEGAL_N_MAX, is reported legal with its
+    // figures but is refused after setup like an illegal one, with nothing written.
+    parameter LEGAL_N_MAX = DEC_N_MAX,
     // the longest schedule of any legal job is 370 words (DCI, E = 353, N = 512)
     parameter SCH_DEPTH = 384
 ) (
@@ -35,13 +38,15 @@ module fsl_construct #(
   localparam WIDE_W = 18;
   localparam [31:0] N_LIMIT_FULL = DEC_N_MAX;
   localparam [WIDE_W-1:0] N_LIMIT = N_LIMIT_FULL[WIDE_W-1:0];
+  localparam [31:0] LEGAL_LIMIT_FULL = LEGAL_N_MAX;
+  localparam [WIDE_W-1:0] LEGAL_LIMIT = LEGAL_LIMIT_FULL[WIDE_W-1:0];
 
   // run time in cycles, start cycle to done cycle
   //   start and setup         9
   //   reliability walk        133, of which 128 words
   //   leaf pass               N/8 + 6
   //   node schedule           L_sch + 3, L_sch words including END
-  //   total                   151 + N/8 + L_sch, or 9 for a refused job
+  //   total                   151 + N/8 + L_sch, or 9 for a job not built
   localparam SETUP_CYCLES = 8;
   localparam [3:0] SETUP_LAST = SETUP_CYCLES - 1;
   localparam WALK_WORDS = 128;
@@ -163,6 +168,7 @@ module fsl_construct #(
   reg               puncture_reg;
   reg               shorten_reg;
   reg               legal_reg;
+  reg               build_reg;
   reg  [       2:0] shift_reg;
   reg  [       4:0] mask_reg;
 
@@ -175,8 +181,13 @@ module fsl_construct #(
   end
 
   always @(posedge clk) begin
-    if (rst) legal_reg <= 1'b0;
-    else legal_reg <= config_ok_reg & (n_power <= N_LIMIT);
+    if (rst) begin
+      legal_reg <= 1'b0;
+      build_reg <= 1'b0;
+    end else begin
+      legal_reg <= config_ok_reg & (n_power <= LEGAL_LIMIT);
+      build_reg <= config_ok_reg & (n_power <= N_LIMIT);
+    end
   end
 
   // setup 6: pattern length and the extra puncturing range
@@ -242,7 +253,7 @@ module fsl_construct #(
       leaf_go     <= 1'b0;
       dfs_go      <= 1'b0;
     end else begin
-      walk_go <= setup_last & legal_reg;
+      walk_go <= setup_last & build_reg;
       leaf_go <= (state_reg == STATE_WALK) & walk_finish;
       dfs_go  <= (state_reg == STATE_LEAF) & leaf_finish;
       case (state_reg)
@@ -252,7 +263,7 @@ module fsl_construct #(
         end
         STATE_SETUP: begin
           setup_count <= setup_count + 4'd1;
-          if (setup_last) state_reg <= legal_reg ? STATE_WALK : STATE_DONE;
+          if (setup_last) state_reg <= build_reg ? STATE_WALK : STATE_DONE;
         end
         STATE_WALK: if (walk_finish) state_reg <= STATE_LEAF;
         STATE_LEAF: if (leaf_finish) state_reg <= STATE_DFS;
@@ -437,7 +448,7 @@ module fsl_construct #(
       t_cons <= 16'd0;
     end else if (dfs_finish) begin
       t_cons <= CONS_FIXED + {{(16 - 8) {1'b0}}, length_reg[10:3]} + {{(16 - SCH_AW - 1) {1'b0}}, sch_length};
-    end else if (setup_last & ~legal_reg) begin
+    end else if (setup_last & ~build_reg) begin
       t_cons <= CONS_REFUSED;
     end
   end
@@ -446,7 +457,7 @@ module fsl_construct #(
   assign n_log = n_reg;
   assign k = k_reg[`FSL_K_W-1:0];
   assign crc_len = crc_len_reg;
-  assign t_core = legal_reg ? dfs_t_core : 16'd0;
+  assign t_core = build_reg ? dfs_t_core : 16'd0;
   assign t_out = t_out_reg;
 
   function automatic [4:0] crc_length;

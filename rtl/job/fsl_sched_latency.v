@@ -129,11 +129,13 @@ module fsl_sched_latency #(
   wire [8:0] cons_sch_wr_addr_unused;
   wire [`FSL_INSTR_W-1:0] cons_sch_wr_data_unused;
   wire cons_lm_wr_en_unused;
-  wire [6:0] cons_lm_wr_addr_unused;
+  wire [$clog2(DEC_N_MAX/8)-1:0] cons_lm_wr_addr_unused;
   wire [8*`FSL_LMAP_W-1:0] cons_lm_wr_data_unused;
 
+  // a UCI code of N = 1024 in a build of DEC_N_MAX 512 is legal but not built here
   fsl_construct #(
-      .DEC_N_MAX(1024),
+      .DEC_N_MAX(DEC_N_MAX),
+      .LEGAL_N_MAX(1024),
       .SCH_DEPTH(384)
   ) u_construct (
       .clk(clk),
