@@ -14,25 +14,26 @@ SYNTH_CELL_LIBS   = $(addprefix $(ASAP7_LIB_DIR)/, \
 SYNTH_MACRO_LIBS  = $(sort $(wildcard $(ASAP7_LIB_DIR)/fakeram*.lib $(ASAP7_LIB_DIR)/fakeregfile*.lib))
 
 # one run per unit build: file list, top module, parameters
-SYNTH_RUN_construct_n512  := fsl_construct fsl_construct DEC_N_MAX=512
-SYNTH_RUN_construct_n1024 := fsl_construct fsl_construct DEC_N_MAX=1024
+SYNTH_RUN_construct_n512  := fsl_construct fsl_construct DEC_N_MAX=512 SCH_DEPTH=384
+SYNTH_RUN_construct_n1024 := fsl_construct fsl_construct DEC_N_MAX=1024 SCH_DEPTH=384
 SYNTH_RUN_path_l8         := fsl_dec fsl_path LIST_SIZE=8
 SYNTH_RUN_crc_l8_down     := fsl_dec fsl_crc LIST_SIZE=8 DEC_UPLINK=0
 SYNTH_RUN_crc_l8_up       := fsl_dec fsl_crc LIST_SIZE=8 DEC_UPLINK=1
-SYNTH_RUN_dec_n512_l8     := fsl_dec fsl_dec DEC_N_MAX=512 LIST_SIZE=8 DEC_UPLINK=0
-SYNTH_RUN_dec_n1024_l8_up := fsl_dec fsl_dec DEC_N_MAX=1024 LIST_SIZE=8 DEC_UPLINK=1
+SYNTH_RUN_dec_n512_l8     := fsl_dec fsl_dec DEC_N_MAX=512 LIST_SIZE=8 DEC_UPLINK=0 SCH_DEPTH=384
+SYNTH_RUN_dec_n1024_l8_up := fsl_dec fsl_dec DEC_N_MAX=1024 LIST_SIZE=8 DEC_UPLINK=1 SCH_DEPTH=384
 SYNTH_RUN_regs            := fsl_ue fsl_regs ENGINES=2 DEC_N_MAX=512
 SYNTH_RUN_dma             := fsl_ue fsl_dma ENCODER=0
 SYNTH_RUN_llr_buf         := fsl_ue fsl_llr_buf
-SYNTH_RUN_sched           := fsl_ue fsl_sched ENGINES=2 DEC_N_MAX=512
-SYNTH_RUN_ratercv_n512    := fsl_ue fsl_ratercv ENGINES=2 DEC_N_MAX=512
-SYNTH_RUN_ratercv_n1024   := fsl_ue fsl_ratercv ENGINES=1 DEC_N_MAX=1024
+SYNTH_RUN_sched           := fsl_ue fsl_sched ENGINES=2 DEC_N_MAX=512 ENGINE_W=1 CYCLE_W=32
+SYNTH_RUN_sched_gnb       := fsl_gnb fsl_sched ENGINES=1 DEC_N_MAX=1024 ENGINE_W=1 CYCLE_W=32
+SYNTH_RUN_ratercv_n512    := fsl_ue fsl_ratercv ENGINES=2 DEC_N_MAX=512 ENGINE_W=1 CH_AW=5
+SYNTH_RUN_ratercv_n1024   := fsl_ue fsl_ratercv ENGINES=1 DEC_N_MAX=1024 ENGINE_W=1 CH_AW=6
 
 SYNTH_UNIT_construct := construct_n512 construct_n1024
 SYNTH_UNIT_path      := path_l8
 SYNTH_UNIT_crc       := crc_l8_down crc_l8_up
 SYNTH_UNIT_dec       := dec_n512_l8 dec_n1024_l8_up
-SYNTH_UNIT_job       := regs dma llr_buf sched ratercv_n512 ratercv_n1024
+SYNTH_UNIT_job       := regs dma llr_buf sched sched_gnb ratercv_n512 ratercv_n1024
 
 # the whole block: one run per "// top:" line of each build's file list
 SYNTH_TOP_LINES := $(shell for build in ue gnb; do \
@@ -41,6 +42,20 @@ SYNTH_TOP_LINES := $(shell for build in ue gnb; do \
 $(foreach line,$(SYNTH_TOP_LINES),$(eval \
   SYNTH_RUN_$(firstword $(subst :, ,$(line))) := $(wordlist 2,99,$(subst :, ,$(line)))))
 SYNTH_UNIT_top := $(foreach line,$(SYNTH_TOP_LINES),$(firstword $(subst :, ,$(line))))
+
+# Each top is built bottom-up: the engine (mapped with its hierarchy kept), the scheduler,
+# rate recovery and the engines' construction units come as parts from their own runs. In
+# yosys they are black boxes, checked against each part run's parameters, and sta links and
+# times the whole block.
+SYNTH_HIER_RUNS   := dec_n512_l8 dec_n1024_l8_up
+SYNTH_PART_ue     := fsl_dec:dec_n512_l8 fsl_sched:sched fsl_ratercv:ratercv_n512 \
+                     fsl_construct:construct_n512
+SYNTH_PART_gnb    := fsl_dec:dec_n1024_l8_up fsl_sched:sched_gnb fsl_ratercv:ratercv_n1024 \
+                     fsl_construct:construct_n1024
+$(foreach line,$(SYNTH_TOP_LINES),$(eval \
+  SYNTH_PARTS_$(firstword $(subst :, ,$(line))) := $(SYNTH_PART_$(patsubst fsl_%,%,$(word 2,$(subst :, ,$(line)))))))
+$(foreach run,$(SYNTH_UNIT_top),$(eval \
+  $(SYNTH_BUILD)/$(run)/netlist.v: $(foreach part,$(SYNTH_PARTS_$(run)),$(SYNTH_BUILD)/$(lastword $(subst :, ,$(part)))/netlist.v)))
 
 SYNTH_UNITS := construct path crc job dec top
 SYNTH_EMPTY :=
@@ -53,7 +68,12 @@ SYNTH_TABLE  = $(foreach unit,$(SYNTH_UNITS),$(unit)=$(subst $(SYNTH_SPACE),$(SY
 # netlists stay for the flow and for inspection
 .PRECIOUS: $(SYNTH_BUILD)/%/netlist.v
 
-# yosys maps the unit, then sta times the netlist against syn/fsl.sdc
+# yosys maps the unit, then sta times the netlist against syn/fsl.sdc; each step's wall
+# time in seconds goes into the summary
+synth_parts = $(foreach part,$(SYNTH_PARTS_$1),$(firstword $(subst :, ,$(part))) \
+  $(SYNTH_BUILD)/$(lastword $(subst :, ,$(part))) {$(wordlist 3,99,$(SYNTH_RUN_$(lastword $(subst :, ,$(part)))))})
+synth_part_netlists = $(foreach part,$(SYNTH_PARTS_$1),$(SYNTH_BUILD)/$(lastword $(subst :, ,$(part)))/netlist.v)
+
 $(SYNTH_BUILD)/%/netlist.v: $(SYNTH_RTL) syn/synth.tcl syn/fsl.sdc
 	@test -n "$(FLOW_HOME)" || { echo "FAIL synth $*: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(SYNTH_RUN_$*)" || { echo "FAIL synth $*: no such run"; exit 1; }
@@ -61,18 +81,24 @@ $(SYNTH_BUILD)/%/netlist.v: $(SYNTH_RTL) syn/synth.tcl syn/fsl.sdc
 	@set -- $(SYNTH_RUN_$*); list=rtl/$$1.f; top=$$2; shift 2; \
 	echo "synth $*: $$top $$* from $$list"; \
 	export SYNTH_FILELIST=$$list SYNTH_TOP=$$top SYNTH_PARAMS="$$*" SYNTH_DIR=$(@D) \
+	  SYNTH_HIER=$(if $(filter $*,$(SYNTH_HIER_RUNS)),1,0) SYNTH_PARTS="$(call synth_parts,$*)" \
 	  SYNTH_CELL_LIBS="$(SYNTH_CELL_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)"; \
+	begin=$$(date +%s); \
 	$(YOSYS) -q -l $(@D)/synth.log -c syn/synth.tcl </dev/null >$(@D)/yosys.out 2>&1 \
-	  || { tail -n 20 $(@D)/synth.log; rm -f $@; echo "FAIL synth $*: yosys"; exit 1; }
+	  || { tail -n 20 $(@D)/synth.log; rm -f $@; echo "FAIL synth $*: yosys"; exit 1; }; \
+	echo "yosys_seconds = $$(($$(date +%s) - begin))" >$(@D)/wall.txt
 
 $(SYNTH_BUILD)/%/summary.txt: $(SYNTH_BUILD)/%/netlist.v syn/sta.tcl syn/fsl.sdc
-	@set -- $(SYNTH_RUN_$*); rm -f $@; \
+	@set -- $(SYNTH_RUN_$*); rm -f $@; begin=$$(date +%s); \
 	SYNTH_TOP=$$2 SYNTH_DIR=$(@D) SYNTH_CELL_LIBS="$(SYNTH_CELL_LIBS)" \
+	  SYNTH_PART_NETLISTS="$(call synth_part_netlists,$*)" \
 	  SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" $(STA) -no_init -exit syn/sta.tcl </dev/null >$(@D)/sta.log 2>&1; \
 	grep -q '^worst_depth = ' $@ 2>/dev/null \
 	  || { grep -v 'Warning' $(@D)/sta.log | tail -n 20; rm -f $@; echo "FAIL synth $*: sta"; exit 1; }; \
 	sed -n 's/^Found and reported \([0-9]*\) problems.*/check_problems = \1/p' $(@D)/check.txt >>$@; \
-	grep -q '^check_problems = ' $@ || { rm -f $@; echo "FAIL synth $*: no check report"; exit 1; }
+	grep -q '^check_problems = ' $@ || { rm -f $@; echo "FAIL synth $*: no check report"; exit 1; }; \
+	test "$$(grep -c ' -> ' $(@D)/paths.txt)" -ge 1 || { rm -f $@; echo "FAIL synth $*: no path list"; exit 1; }; \
+	cat $(@D)/wall.txt >>$@; echo "sta_seconds = $$(($$(date +%s) - begin))" >>$@
 
 # a unit fails when a run does not build, misses the clock or has a check problem
 $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
@@ -98,7 +124,8 @@ synth:
 synth-report:
 	@mkdir -p $(SYNTH_BUILD); \
 	{ echo "ASAP7 RVT slow corner, clock 2083 ps, syn/fsl.sdc, no parasitics (before placement)"; \
-	  echo "worst slack in ps; depth = cells on the worst setup path"; echo; \
+	  echo "worst slack in ps; depth = cells on the worst setup path"; \
+	  echo "dec runs keep the hierarchy; each top links the netlists of its parts (see SYNTH_PART_*)"; echo; \
 	  for entry in $(SYNTH_TABLE); do \
 	    unit=$${entry%%=*}; runs=$$(echo $${entry#*=} | tr , ' '); \
 	    test -n "$$runs" || echo "synth-$$unit: no run (for top: no '// top:' line yet)"; \
@@ -112,7 +139,11 @@ synth-report:
 	          printf "  worst path (slack %.1f, depth %d): %s -> %s\n", v["setup_slack_ps"], \
 	            v["worst_depth"], v["worst_start"], v["worst_end"]; \
 	          if ("reg_slack_ps" in v) printf "  worst flop to flop (slack %.1f, depth %d): %s -> %s\n", \
-	            v["reg_slack_ps"], v["reg_depth"], v["reg_start"], v["reg_end"] }' $$file; \
+	            v["reg_slack_ps"], v["reg_depth"], v["reg_start"], v["reg_end"]; \
+	          printf "  wall time: yosys %s s, sta %s s\n", v["yosys_seconds"], v["sta_seconds"] }' $$file; \
+	        if [ $$unit = top ] || [ $$unit = dec ]; then \
+	          echo "  ten worst endpoints (slack, start -> end):"; sed 's/^/    /' $(SYNTH_BUILD)/$$run/paths.txt; \
+	        fi; \
 	      elif [ -d $(SYNTH_BUILD)/$$run ]; then \
 	        echo "$$run  synth-$$unit  no summary: failed or still running, see $(SYNTH_BUILD)/$$run"; \
 	      else echo "$$run  synth-$$unit  not run"; fi; \

@@ -4,6 +4,12 @@ set out $::env(SYNTH_DIR)
 foreach lib [concat $::env(SYNTH_CELL_LIBS) $::env(SYNTH_MACRO_LIBS)] {
   read_liberty $lib
 }
+# a mapped part is read from its own run, and linking flattens the hierarchy
+if {[info exists ::env(SYNTH_PART_NETLISTS)]} {
+  foreach netlist $::env(SYNTH_PART_NETLISTS) {
+    read_verilog $netlist
+  }
+}
 read_verilog $out/netlist.v
 link_design $top
 read_sdc syn/fsl.sdc
@@ -49,14 +55,31 @@ if {$worst eq {}} {
 }
 set internal [worst_path -from [all_registers] -to [all_registers]]
 
-# counts
+# ten worst endpoints
+set worst_ends {}
+foreach path_end [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1] {
+  lappend worst_ends [list [expr {[$path_end slack] * 1e12}] \
+                        [endpoint_name [get_property $path_end startpoint]] \
+                        [endpoint_name [get_property $path_end endpoint]]]
+}
+set paths [open $out/paths.txt w]
+foreach entry [lrange [lsort -real -index 0 $worst_ends] 0 9] {
+  puts $paths [format "%.1f %s -> %s" {*}$entry]
+}
+close $paths
+
+# counts of leaf cells
 set macros 0
-foreach cell [get_cells *] {
+set cells 0
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
+  incr cells
   if {[string match fake* [get_property $cell ref_name]]} {
     incr macros
   }
 }
-set cells [llength [get_cells *]]
 set flops [expr {[llength [all_registers -cells]] - $macros}]
 
 set summary [open $out/summary.txt w]

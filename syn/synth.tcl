@@ -5,6 +5,14 @@ set macro_libs $::env(SYNTH_MACRO_LIBS)
 set platform $::env(FLOW_HOME)/platforms
 set memory_max_bits 4096
 
+# SYNTH_HIER keeps the hierarchy, and abc maps each module on its own. SYNTH_PARTS names
+# units already mapped by their own runs: module, run folder and that run's parameters.
+set hier [expr {[info exists ::env(SYNTH_HIER)] && $::env(SYNTH_HIER) ne "0"}]
+set parts {}
+if {[info exists ::env(SYNTH_PARTS)]} {
+  set parts $::env(SYNTH_PARTS)
+}
+
 set sdc [open syn/fsl.sdc]
 if {![regexp {set clock_period\s+([0-9.]+)} [read $sdc] -> clock_period]} {
   error "syn/fsl.sdc sets no clock_period"
@@ -22,17 +30,59 @@ foreach lib $cell_libs {
 }
 set seq_lib [lsearch -inline $cell_libs *SEQ*]
 
-# cells and macros as black boxes
+# cells, macros and mapped parts as black boxes
 foreach lib [concat $cell_libs $macro_libs] {
   yosys read_liberty -overwrite -setattr liberty_cell -lib $lib
+}
+foreach {part dir params} $parts {
+  yosys read_verilog -lib $dir/ports.v
 }
 
 set overrides {}
 foreach setting $::env(SYNTH_PARAMS) {
   lappend overrides -G $setting
 }
+set frontend_args {}
+if {$hier} {
+  lappend frontend_args --keep-hierarchy
+}
+foreach {part dir params} $parts {
+  lappend frontend_args --blackboxed-module $part
+}
 yosys read_slang -D SYNTHESIS -D FSL_ASAP7_MACROS -f $::env(SYNTH_FILELIST) --top $top \
-  {*}$overrides
+  {*}$frontend_args {*}$overrides
+
+# Every instance of a part must have the parameter values that its run was mapped with.
+# The frontend lists every parameter on the instance, and all are then dropped, so that the
+# instance binds to the part's black box.
+foreach {part dir params} $parts {
+  set instances 0
+  set names {}
+  foreach line [split [yosys tee -q -s result.string dump t:$part] \n] {
+    if {[regexp {^\s*cell \S+ (\S+)$} $line -> instance]} {
+      incr instances
+      set given($instance) {}
+    } elseif {[regexp {^\s*parameter (?:signed )?\\(\S+) (\S+)$} $line -> name value]} {
+      lappend given($instance) $name $value
+      lappend names $name
+    }
+  }
+  if {$instances == 0} {
+    error "no instance of $part in $top"
+  }
+  foreach instance [array names given] {
+    foreach setting $params {
+      lassign [split $setting =] name value
+      if {![dict exists $given($instance) $name] || [dict get $given($instance) $name] ne $value} {
+        error "$instance has parameters {$given($instance)}, $dir was mapped with {$params}"
+      }
+    }
+  }
+  array unset given
+  foreach name [lsort -unique $names] {
+    yosys setparam -unset $name t:$part
+  }
+}
 yosys hierarchy -check -top $top
 
 # A net with two drivers or none at this point makes the mapped netlist differ from the
@@ -40,13 +90,18 @@ yosys hierarchy -check -top $top
 # first opt removes the unread locals of functions and loops that the frontend gives
 # several drivers.
 yosys proc
-yosys flatten
+if {!$hier} {
+  yosys flatten
+}
 yosys opt
 yosys tee -q -o $out/check.txt check
 yosys select -assert-none {t:$dlatch} {t:$adlatch} {t:$dlatchsr} {t:$sr}
 
 set synth_args [list -top $top -noabc -extra-map $platform/common/lcu_kogge_stone.v]
-yosys synth -flatten -run :fine {*}$synth_args
+if {!$hier} {
+  lappend synth_args -flatten
+}
+yosys synth -run :fine {*}$synth_args
 
 # The flow refuses a writable memory over this size, so the RAM wrappers must have taken
 # every one. A constant table has no write port and becomes logic.
@@ -70,6 +125,7 @@ yosys dfflibmap -liberty $seq_lib {*}$dont_use
 yosys opt
 yosys setundef -zero
 
+# abc maps each module on its own
 set constr [open $out/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
@@ -85,3 +141,6 @@ yosys insbuf -buf BUFx2_ASAP7_75t_R A Y
 yosys check -assert -mapped
 yosys tee -o $out/stat.txt stat {*}$lib_args
 yosys write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
+
+# the ports, for a run that takes this unit as a mapped part
+yosys tee -q -o $out/ports.v portlist -m $top
