@@ -133,21 +133,26 @@ RNTI mask, so it cannot serve as the reference for these codes.
 | longest schedule over every legal configuration | 370 words (store 384) | | `make test-construct` |
 
 Synthesis and static timing on ASAP7 at the slow corner (RVT), 2,083 ps
-clock, before placement and without wires, so these slacks are optimistic:
+clock, before placement and without wires, so these slacks are optimistic.
+`make synth` maps the engine with its hierarchy kept and builds each top from
+the netlists of its engine, scheduler, rate recovery and construction units,
+which sta links and times as one design. Wall time is yosys plus sta on the
+shared build machine, given for the runs made with the current flow:
 
-| unit | cells | flops | macros | worst setup slack (ps) | measured by |
-|---|---|---|---|---|---|
-| fsl_construct, DEC_N_MAX 512 | 30,738 | 4,308 | 0 | 1,149 | `make synth-construct` |
-| fsl_construct, DEC_N_MAX 1024 | 37,890 | 5,696 | 0 | 1,167 | `make synth-construct` |
-| fsl_path, L = 8 | 15,228 | 659 | 0 | 643 | `make synth-path` |
-| fsl_crc, L = 8, downlink | 153,343 | 10,793 | 0 | 885 | `make synth-crc` |
-| fsl_crc, L = 8, uplink | 156,262 | 10,838 | 0 | 640 | `make synth-crc` |
-| fsl_regs | 4,558 | 438 | 0 | 889 | `make synth-job` |
-| fsl_dma | 11,285 | 2,466 | 7 | 1,014 | `make synth-job` |
-| fsl_llr_buf | 4,243 | 221 | 24 | 726 | `make synth-job` |
-| fsl_sched, UE | 92,609 | 15,045 | 25 | 497 | `make synth-job` |
-| fsl_ratercv, UE | 41,835 | 6,125 | 0 | 618 | `make synth-job` |
-| fsl_ratercv, gNB | 20,128 | 1,906 | 2 | 588 | `make synth-job` |
+| unit | cells | flops | macros | worst setup slack (ps) | wall time | measured by |
+|---|---|---|---|---|---|---|
+| fsl_construct, DEC_N_MAX 512 | 30,738 | 4,308 | 0 | 1,149 | | `make synth-construct` |
+| fsl_construct, DEC_N_MAX 1024 | 37,890 | 5,696 | 0 | 1,167 | | `make synth-construct` |
+| fsl_path, L = 8 | 15,228 | 659 | 0 | 643 | | `make synth-path` |
+| fsl_crc, L = 8, downlink | 153,343 | 10,793 | 0 | 885 | | `make synth-crc` |
+| fsl_crc, L = 8, uplink | 156,262 | 10,838 | 0 | 640 | | `make synth-crc` |
+| fsl_regs | 4,558 | 438 | 0 | 889 | | `make synth-job` |
+| fsl_dma | 11,285 | 2,466 | 7 | 1,014 | | `make synth-job` |
+| fsl_llr_buf | 4,243 | 221 | 24 | 726 | | `make synth-job` |
+| fsl_sched, UE | 84,523 | 13,658 | 25 | 510 | 7 min | `make synth-job` |
+| fsl_ratercv, UE | 41,835 | 6,125 | 0 | 618 | | `make synth-job` |
+| fsl_ratercv, gNB | 20,128 | 1,906 | 2 | 588 | | `make synth-job` |
+| fsl_dec, N 512, L = 8, downlink | 867,368 | 85,674 | 32 | -1,044 | 98 min | `make synth-dec` |
 
 ## Known issues
 
@@ -170,24 +175,38 @@ clock, before placement and without wires, so these slacks are optimistic:
 - The FER target (within 0.25 dB of the floating-point list decoder at FER
   1e-2) has not been measured at 20,000 frames a point. Only short smoke runs
   of `make fer` have been made.
-- The scheduler's own `fsl_construct` is built for N = 1024 in both builds, so
-  the UE build carries a larger construction unit than it needs.
-- Coverage and the formal target are not yet part of CI. Synthesis of the engine `fsl_dec` and of the whole top level
-  has not completed (`make synth-dec`, `make synth-top`), so the datapath of
-  the engine, the paths it is most likely to miss (the node-load cycle with
-  its stage mux, crossbar and sums, and the one-cycle combine) and the full
-  block are untimed. The unit figures above have no wires.
-- `fsl_crc` is large (about 154,000 cells at L = 8), mostly the eight random
-  row reads of each fold beat and the c-register writes. `fsl_sched` carries a
-  full construction unit. Both need a smaller design before layout.
-- `fsl_dma` shows a small negative hold slack (an input port straight into a
-  register-file macro) before clock tree synthesis, which hold repair in
-  layout is expected to fix.
+- Coverage and the formal target are not yet part of CI.
+- The engine misses the clock (`make synth-dec`, DEC_N_MAX 512, worst setup
+  slack -1,044 ps). Every failing path is in `fsl_pe`, and each one is a
+  single-cycle step whose length the specification fixes through the
+  instruction costs: the node load from the channel buffer (-1,044 ps) or
+  from the stage banks selected by the sequencer's stage register (-945 ps)
+  through the crossbar into the magnitudes, sums, parities and
+  eight-element minimum of the reduction registers, the F and G operand load
+  through the crossbar (-790 ps), the pointer-row update (-730 ps), the stage
+  registers (-525 ps), and the metric update from the reductions (-595 ps).
+  Closing them needs another cycle in the node load and the operand load,
+  which changes the instruction costs, T_core, the model, the sweep and every
+  committed vector together. The rest of the engine (`fsl_crc`, `fsl_psum`
+  with its one-cycle combine, `fsl_path` and the sequencer) closes with at
+  least 300 ps.
+- The engine is 867,368 cells at N = 512: `fsl_pe` 431,195 with its eight
+  stage-bank wrappers of 15,622 cells each, `fsl_crc` about 155,000 (mostly
+  the eight random row reads of each fold beat and the c-register writes)
+  and `fsl_psum` 88,752. It is far past the flow's size for a whole-unit
+  layout, and its synthesis takes 98 minutes, 48 of them in abc on
+  `fsl_pe`. It needs a smaller design before layout.
+- The gNB engine run (`dec_n1024_l8_up`) and the two top runs (`make
+  synth-top`) have not been made, so the gNB datapath and the paths between
+  units are untimed. `fsl_sched` still holds 13,658 flops in the UE build.
+- `fsl_dma` and `fsl_dec` show a small negative hold slack (an input port
+  straight into a register-file or RAM macro, -2.2 ps in `fsl_dec`) before
+  clock tree synthesis, which hold repair in layout is expected to fix.
 - Only `fsl_path` at list size 4 has been taken through layout, with the
   OpenROAD flow on `syn/config.mk` and `syn/fsl.sdc`. There is no `make pnr`
   target yet, and every other unit is past the flow's size for a whole-unit
-  layout or has not been tried. `make synth` fails until the engine and top
-  runs finish.
+  layout or has not been tried. `make synth` fails while the engine misses
+  the clock.
 - Some properties proved in `make formal` have no concurrent twin in the
   Verilator checkers yet: metric values after a selection (saturation), the
   ascending free-slot order, schedule fetch order, and any check of the
