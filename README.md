@@ -141,7 +141,7 @@ shared build machine, given for the runs made with the current flow:
 
 | unit | cells | flops | macros | worst setup slack (ps) | wall time | measured by |
 |---|---|---|---|---|---|---|
-| fsl_construct, DEC_N_MAX 512 | 30,738 | 4,308 | 0 | 1,149 | | `make synth-construct` |
+| fsl_construct, DEC_N_MAX 512 | 30,733 | 4,308 | 0 | 1,170 | 2 min | `make synth-construct` |
 | fsl_construct, DEC_N_MAX 1024 | 37,890 | 5,696 | 0 | 1,167 | | `make synth-construct` |
 | fsl_path, L = 8 | 15,228 | 659 | 0 | 643 | | `make synth-path` |
 | fsl_crc, L = 8, downlink | 153,343 | 10,793 | 0 | 885 | | `make synth-crc` |
@@ -150,9 +150,10 @@ shared build machine, given for the runs made with the current flow:
 | fsl_dma | 11,285 | 2,466 | 7 | 1,014 | | `make synth-job` |
 | fsl_llr_buf | 4,243 | 221 | 24 | 726 | | `make synth-job` |
 | fsl_sched, UE | 84,523 | 13,658 | 25 | 510 | 7 min | `make synth-job` |
-| fsl_ratercv, UE | 41,835 | 6,125 | 0 | 618 | | `make synth-job` |
+| fsl_ratercv, UE | 41,835 | 6,125 | 0 | 618 | 3 min | `make synth-job` |
 | fsl_ratercv, gNB | 20,128 | 1,906 | 2 | 588 | | `make synth-job` |
 | fsl_dec, N 512, L = 8, downlink | 867,368 | 85,674 | 32 | -1,044 | 98 min | `make synth-dec` |
+| fsl_top, UE, two engines | 1,942,567 | 202,872 | 120 | -1,044 | 12 min after its parts | `make synth-top` |
 
 ## Known issues
 
@@ -196,9 +197,12 @@ shared build machine, given for the runs made with the current flow:
   and `fsl_psum` 88,752. It is far past the flow's size for a whole-unit
   layout, and its synthesis takes 98 minutes, 48 of them in abc on
   `fsl_pe`. It needs a smaller design before layout.
-- The gNB engine run (`dec_n1024_l8_up`) and the two top runs (`make
-  synth-top`) have not been made, so the gNB datapath and the paths between
-  units are untimed. `fsl_sched` still holds 13,658 flops in the UE build.
+- The UE top misses the clock only inside the engines' `fsl_pe`, on the
+  paths and with the slack of the engine run (`make synth-top`). Every other
+  path of the block, between units included, closes with at least 300 ps.
+  The gNB runs (`dec_n1024_l8_up`,
+  `sched_gnb`, `top_gnb1`) have not been made, so the gNB engine and block are
+  untimed. `fsl_sched` still holds 13,658 flops in the UE build.
 - `fsl_dma` and `fsl_dec` show a small negative hold slack (an input port
   straight into a register-file or RAM macro, -2.2 ps in `fsl_dec`) before
   clock tree synthesis, which hold repair in layout is expected to fix.
