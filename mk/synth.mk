@@ -1,7 +1,7 @@
 STA          ?= sta
 SYNTH_BUILD  := $(BUILD)/synth
 SYNTH_REPORT := $(SYNTH_BUILD)/report.txt
-SYNTH_RTL     = $(wildcard rtl/*.f rtl/*.v rtl/*/*.v) rtl/fsl_defs.vh
+SYNTH_RTL     = $(wildcard rtl/*.f rtl/*.v rtl/*/*.v rtl/*.vh)
 
 # slow corner, regular threshold voltage, and the fakeram macros behind the RAM wrappers
 ASAP7_LIB_DIR     = $(FLOW_HOME)/platforms/asap7/lib/NLDM

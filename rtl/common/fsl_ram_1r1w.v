@@ -13,57 +13,11 @@ module fsl_ram_1r1w #(
 );
 
 `ifdef FSL_ASAP7_MACROS
-  localparam MACRO_COUNT = 3;
   localparam MAPPED = (WIDTH * DEPTH > 4096);
 
-  function integer macro_depth;
-    input integer index;
-    begin
-      case (index)
-        0: macro_depth = 32;
-        1: macro_depth = 64;
-        default: macro_depth = 128;
-      endcase
-    end
-  endfunction
+  `include "fsl_ram_macros.vh"
 
-  function integer macro_width;
-    input integer index;
-    begin
-      case (index)
-        0: macro_width = 46;
-        default: macro_width = 64;
-      endcase
-    end
-  endfunction
-
-  // fewest macro bits, then fewest macros
-  function integer pick_macro;
-    input integer depth;
-    input integer width;
-    integer index;
-    integer tiles;
-    integer bits;
-    integer best_tiles;
-    integer best_bits;
-    begin
-      pick_macro = 0;
-      best_tiles = 0;
-      best_bits  = 0;
-      for (index = 0; index < MACRO_COUNT; index = index + 1) begin
-        tiles = ((depth + macro_depth(index) - 1) / macro_depth(index)) *
-            ((width + macro_width(index) - 1) / macro_width(index));
-        bits = tiles * macro_depth(index) * macro_width(index);
-        if (index == 0 || bits < best_bits || (bits == best_bits && tiles < best_tiles)) begin
-          pick_macro = index;
-          best_tiles = tiles;
-          best_bits  = bits;
-        end
-      end
-    end
-  endfunction
-
-  localparam MACRO = pick_macro(DEPTH, WIDTH);
+  localparam MACRO = pick_macro(REGFILE_FIRST, REGFILE_LAST, DEPTH, WIDTH);
   localparam MACRO_DEPTH = macro_depth(MACRO);
   localparam MACRO_WIDTH = macro_width(MACRO);
   localparam MACRO_ADDR_W = $clog2(MACRO_DEPTH);
@@ -147,7 +101,7 @@ module fsl_ram_1r1w #(
           assign wide_rdata[row_index*WIDE_W+column*MACRO_WIDTH+:MACRO_WIDTH] = tile_rdata;
 
           case (MACRO)
-            0: begin : g_32x46
+            15: begin : g_32x46
               fakeregfile_32x46 u_macro (
                   .rclk(clk),
                   .ren_in(tile_re),
@@ -160,7 +114,7 @@ module fsl_ram_1r1w #(
                   .wmask_in({MACRO_WIDTH{1'b1}})
               );
             end
-            1: begin : g_64x64
+            16: begin : g_64x64
               fakeregfile_64x64 u_macro (
                   .rclk(clk),
                   .ren_in(tile_re),

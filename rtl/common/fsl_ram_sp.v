@@ -12,71 +12,11 @@ module fsl_ram_sp #(
 );
 
 `ifdef FSL_ASAP7_MACROS
-  localparam MACRO_COUNT = 15;
   localparam MAPPED = (WIDTH * DEPTH > 4096);
 
-  function integer macro_depth;
-    input integer index;
-    begin
-      case (index)
-        0, 1, 2, 3, 10, 11: macro_depth = 64;
-        4: macro_depth = 128;
-        5, 6, 7, 12, 13: macro_depth = 256;
-        8: macro_depth = 2048;
-        9: macro_depth = 32;
-        default: macro_depth = 512;
-      endcase
-    end
-  endfunction
+  `include "fsl_ram_macros.vh"
 
-  function integer macro_width;
-    input integer index;
-    begin
-      case (index)
-        0: macro_width = 21;
-        1: macro_width = 25;
-        2: macro_width = 28;
-        3, 7: macro_width = 256;
-        4, 12: macro_width = 64;
-        5: macro_width = 32;
-        6: macro_width = 34;
-        8: macro_width = 39;
-        9: macro_width = 46;
-        10: macro_width = 20;
-        11: macro_width = 22;
-        13: macro_width = 128;
-        default: macro_width = 8;
-      endcase
-    end
-  endfunction
-
-  // fewest macro bits, then fewest macros
-  function integer pick_macro;
-    input integer depth;
-    input integer width;
-    integer index;
-    integer tiles;
-    integer bits;
-    integer best_tiles;
-    integer best_bits;
-    begin
-      pick_macro = 0;
-      best_tiles = 0;
-      best_bits  = 0;
-      for (index = 0; index < MACRO_COUNT; index = index + 1) begin
-        tiles = ((depth + macro_depth(index) - 1) / macro_depth(index)) *
-            ((width + macro_width(index) - 1) / macro_width(index));
-        bits = tiles * macro_depth(index) * macro_width(index);
-        if (index == 0 || bits < best_bits || (bits == best_bits && tiles < best_tiles)) begin
-          pick_macro = index;
-          best_tiles = tiles;
-          best_bits  = bits;
-        end
-      end
-    end
-  endfunction
-
-  localparam MACRO = pick_macro(DEPTH, WIDTH);
+  localparam MACRO = pick_macro(SRAM_FIRST, SRAM_LAST, DEPTH, WIDTH);
   localparam MACRO_DEPTH = macro_depth(MACRO);
   localparam MACRO_WIDTH = macro_width(MACRO);
   localparam MACRO_ADDR_W = $clog2(MACRO_DEPTH);

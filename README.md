@@ -62,7 +62,7 @@ builds. The gNB build lints and elaborates.
 
 | folder | contents |
 |---|---|
-| `rtl/` | RTL, the include file `fsl_defs.vh`, one `.f` file list per build (`fsl_ue.f`, `fsl_gnb.f`) and per unit group |
+| `rtl/` | RTL, the include files `fsl_defs.vh` and `fsl_ram_macros.vh` (the RAM macro table), one `.f` file list per build (`fsl_ue.f`, `fsl_gnb.f`) and per unit group |
 | `dv/model/` | reference model and its tests |
 | `dv/tb/`, `dv/sva/` | testbenches and bound SystemVerilog checkers |
 | `dv/tests/cases/` | generated test vectors (`dec_*` engine cases, `top_*` top-level cases) |
