@@ -3,6 +3,26 @@ VERILATOR ?= verilator
 BUILD     ?= build
 export PYTHONPATH := $(CURDIR)/dv/model
 
+# simulations and compile jobs at a time
+ifndef JOBS
+JOBS := $(shell nproc)
+endif
+
+# Benches are verilated, then compiled by a sub-make of this one, so that the compile jobs
+# of every bench built at the same time share the JOBS slots. They are compiled at -O1,
+# which takes about half the compile time of Verilator's default -Os and simulates the
+# engine cases as fast.
+BENCH_VFLAGS  := --cc --exe --main --timing
+BENCH_CXX_OPT ?= -O1
+BENCH_COMPILE  = $(MAKE) --no-print-directory -C $(1) -f $(2).mk OPT_FAST=$(BENCH_CXX_OPT) \
+                 OPT_GLOBAL=$(BENCH_CXX_OPT)
+
+# $(call build_parallel,TARGETS): make TARGETS, JOBS compile jobs at a time
+build_parallel = $(MAKE) --no-print-directory -k -j$(JOBS) $(1)
+
+# $(call run_parallel,WORDS,COMMAND): COMMAND once per word, JOBS at a time, the word in $$0
+run_parallel = printf '%s\n' $(1) | xargs -P $(JOBS) -n 1 sh -c '$(2)'
+
 TEST_TARGETS :=
 LINT_TARGETS :=
 ELAB_TARGETS :=
@@ -24,9 +44,10 @@ clean:
 ci:
 	@passed=0; failed=0; \
 	for target in $(LINT_TARGETS) $(TEST_TARGETS) $(ELAB_TARGETS); do \
-	  echo "== make $$target"; \
+	  echo "== make $$target"; start=$$(date +%s); \
 	  if $(MAKE) --no-print-directory $$target; then passed=$$((passed + 1)); \
 	  else echo "make $$target FAILED"; failed=$$((failed + 1)); fi; \
+	  echo "== make $$target: $$(( $$(date +%s) - start )) s, $(JOBS) jobs, load $$(cut -d ' ' -f 1-3 /proc/loadavg)"; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]

@@ -10,9 +10,11 @@ CONSTRUCT_SEEDS := 1 2
 # every flop starts from a random value, seeded per run
 $(CONSTRUCT_DIR)/n%/Vtb_construct: $(CONSTRUCT_RTL) $(CONSTRUCT_TB) $(CONSTRUCT_F)
 	@mkdir -p $(@D)
-	$(VERILATOR) --binary --quiet-build -j 4 --assert --x-assign unique --x-initial unique \
+	@rm -f $@
+	$(VERILATOR) $(BENCH_VFLAGS) --assert --x-assign unique --x-initial unique \
 	  -Wall -Wno-fatal --top-module tb_construct -GDEC_N_MAX=$* -Mdir $(@D) \
 	  -f $(CONSTRUCT_F) $(CONSTRUCT_TB) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+	+@$(call BENCH_COMPILE,$(@D),Vtb_construct) >>$(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 # expected results come from the reference model
 $(CONSTRUCT_DIR)/cases_1024.txt: $(CONSTRUCT_MODEL)
@@ -23,18 +25,20 @@ $(CONSTRUCT_DIR)/cases_512.txt: $(CONSTRUCT_MODEL)
 	@mkdir -p $(@D)
 	$(PYTHON) dv/tb/tb_construct_expect.py --n-max 512 --uci 150 --seed 512 --out $@
 
-test-construct: $(CONSTRUCT_DIR)/n1024/Vtb_construct $(CONSTRUCT_DIR)/n512/Vtb_construct \
-                $(CONSTRUCT_DIR)/cases_1024.txt $(CONSTRUCT_DIR)/cases_512.txt
-	@for build in 1024 512; do \
-	  for seed in $(CONSTRUCT_SEEDS); do \
-	    log=$(CONSTRUCT_DIR)/n$$build-seed$$seed.log; \
-	    $(CONSTRUCT_DIR)/n$$build/Vtb_construct +cases=$(CONSTRUCT_DIR)/cases_$$build.txt \
-	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 </dev/null >$$log 2>&1; \
-	    status=$$?; grep -E '^(tb_construct|PASS|FAIL)' $$log; \
-	    if [ $$status -ne 0 ] || ! grep -q '^PASS tb_construct' $$log; then \
-	      echo "test-construct DEC_N_MAX=$$build seed $$seed FAIL"; exit 1; \
-	    fi; \
-	  done; \
+# both builds at the same time, then every build and seed as its own run
+CONSTRUCT_RUNS := $(foreach build,1024 512,$(foreach seed,$(CONSTRUCT_SEEDS),n$(build)-seed$(seed)))
+
+test-construct:
+	@$(call build_parallel,$(CONSTRUCT_DIR)/n1024/Vtb_construct $(CONSTRUCT_DIR)/n512/Vtb_construct \
+	  $(CONSTRUCT_DIR)/cases_1024.txt $(CONSTRUCT_DIR)/cases_512.txt) || { echo "FAIL test-construct: build"; exit 1; }
+	@$(call run_parallel,$(CONSTRUCT_RUNS),build=$${0%%-*}; seed=$${0##*seed}; log=$(CONSTRUCT_DIR)/$$0.log; rm -f $$log.status; \
+	  $(CONSTRUCT_DIR)/$$build/Vtb_construct +cases=$(CONSTRUCT_DIR)/cases_$${build#n}.txt \
+	    +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 </dev/null >$$log 2>&1; echo $$? >$$log.status)
+	@for run in $(CONSTRUCT_RUNS); do \
+	  log=$(CONSTRUCT_DIR)/$$run.log; grep -E '^(tb_construct|PASS|FAIL)' $$log; \
+	  if [ "$$(cat $$log.status)" != 0 ] || ! grep -q '^PASS tb_construct' $$log; then \
+	    echo "test-construct $$run FAIL"; exit 1; \
+	  fi; \
 	done; echo "test-construct PASS"
 
 TEST_TARGETS += test-construct

@@ -45,17 +45,21 @@ TB_COMMON_SRCS  := dv/tb/tb_common.sv dv/sva/fsl_fifo_chk.sv dv/sva/fsl_ram_chk.
 
 $(TB_COMMON_DIR)/Vtb_common: rtl/fsl_common.f $(TB_COMMON_SRCS)
 	@mkdir -p $(TB_COMMON_DIR)
-	$(VERILATOR) --binary --quiet-build --assert --timing --timescale 1ns/1ps -j 4 \
+	@rm -f $@
+	$(VERILATOR) $(BENCH_VFLAGS) --assert --timescale 1ns/1ps \
 	  --x-assign unique --x-initial unique -Mdir $(TB_COMMON_DIR) --top-module tb_common \
 	  -f rtl/fsl_common.f \
 	  dv/sva/fsl_fifo_chk.sv dv/sva/fsl_ram_chk.sv dv/tb/tb_common.sv
+	+@$(call BENCH_COMPILE,$(@D),Vtb_common) >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-test-common: $(TB_COMMON_DIR)/Vtb_common
+# the seeds run at the same time
+test-common:
+	@$(call build_parallel,$(TB_COMMON_DIR)/Vtb_common) || { echo "test-common FAIL: bench build"; exit 1; }
+	@$(call run_parallel,$(TB_COMMON_SEEDS),log=$(TB_COMMON_DIR)/seed$$0.log; rm -f $$log.status; \
+	  $(TB_COMMON_DIR)/Vtb_common +seed=$$0 +verilator+seed+$$0 +verilator+rand+reset+2 </dev/null >$$log 2>&1; echo $$? >$$log.status)
 	@for seed in $(TB_COMMON_SEEDS); do \
-	  log=$(TB_COMMON_DIR)/seed$$seed.log; \
-	  $< +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 </dev/null >$$log 2>&1; \
-	  status=$$?; cat $$log; \
-	  if [ $$status -ne 0 ] || ! grep -q '^tb_common PASS' $$log; then \
+	  log=$(TB_COMMON_DIR)/seed$$seed.log; cat $$log; \
+	  if [ "$$(cat $$log.status)" != 0 ] || ! grep -q '^tb_common PASS' $$log; then \
 	    echo "test-common seed $$seed FAIL"; exit 1; \
 	  fi; \
 	done; echo "test-common PASS"

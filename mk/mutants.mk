@@ -1,5 +1,5 @@
 MUTANT_TABLE   := dv/mutants.tsv
-MUTANT_JOBS    ?= 4
+MUTANT_JOBS    ?= $(JOBS)
 MUTANT_TIMEOUT ?= 2400
 
 # the cheapest bench for each unit: one build of each unit test, every case of that build
@@ -7,18 +7,22 @@ MUTANT_DEC_UE   = $(shell grep -l '^list_size = 8' $(addsuffix /cfg.txt,$(DEC_CA
                     xargs grep -L -e '^mode = 2' -e '^n_log = 10' | xargs -n 1 dirname)
 MUTANT_DEC_GNB  = $(shell grep -l '^list_size = 8' $(addsuffix /cfg.txt,$(DEC_CASES)) | \
                     xargs grep -l -e '^mode = 2' -e '^n_log = 10' | xargs -n 1 dirname)
-MUTANT_TOP_CASES = $(shell grep -l '^cycle_w 32' $(addsuffix /cfg.txt,$(TOP_CASES)) | xargs -n 1 dirname)
+MUTANT_TOP_CASES = $(shell grep -l '^cycle_w 32' $(addsuffix /cfg.txt,$(TOP_CASES)) | \
+                     xargs grep -L '^build gnb' | xargs -n 1 dirname)
 
 .PHONY: mutants mutant-construct mutant-path mutant-dec-ue mutant-dec-gnb mutant-ratercv mutant-top
 
-# every row that was killed must still be killed; the killed rows take about 19 minutes
-# three at a time on eight shared cores
+# every row that was killed must still be killed; the rows run MUTANT_JOBS at a time, each
+# on its share of the cores, the top-level rows first because their bench takes longest
 mutants:
-	@ids=$$(awk -F '\t' '$$8 == "killed" { print $$1 }' $(MUTANT_TABLE)); \
+	@ids=$$(awk -F '\t' '$$8 == "killed" { print ($$7 ~ /top/ ? 0 : $$7 ~ /dec/ ? 1 : 2), $$1 }' \
+	  $(MUTANT_TABLE) | sort -n | cut -d ' ' -f 2); \
 	test -n "$$ids" || { echo "FAIL mutants: no killed row in $(MUTANT_TABLE)"; exit 1; }; \
 	$(PYTHON) scripts/mutants.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --expect killed --run $$ids
 
-mutant-construct: $(CONSTRUCT_DIR)/n1024/Vtb_construct $(CONSTRUCT_DIR)/cases_1024.txt
+mutant-construct:
+	@$(call build_parallel,$(CONSTRUCT_DIR)/n1024/Vtb_construct $(CONSTRUCT_DIR)/cases_1024.txt) \
+	  || { echo "FAIL mutant-construct: bench build"; exit 1; }
 	@log=$(CONSTRUCT_DIR)/n1024-seed1.log; \
 	$(CONSTRUCT_DIR)/n1024/Vtb_construct +cases=$(CONSTRUCT_DIR)/cases_1024.txt \
 	  +seed=1 +verilator+seed+1 +verilator+rand+reset+2 </dev/null >$$log 2>&1; \
@@ -27,7 +31,7 @@ mutant-construct: $(CONSTRUCT_DIR)/n1024/Vtb_construct $(CONSTRUCT_DIR)/cases_10
 
 # path.mk is read after this file, so its bench is made from the recipe
 mutant-path:
-	@$(MAKE) --no-print-directory $(PATH_BUILD)/path_l8/Vtb_path || { echo "FAIL mutant-path: bench build"; exit 1; }
+	@$(call build_parallel,$(PATH_BUILD)/path_l8/Vtb_path) || { echo "FAIL mutant-path: bench build"; exit 1; }
 	@for s in $(PATH_SEEDS); do \
 	  log=$(PATH_BUILD)/path_l8/seed$$s.log; \
 	  $(PATH_BUILD)/path_l8/Vtb_path +verilator+seed+$$s +verilator+rand+reset+2 +seed=$$s </dev/null >$$log 2>&1 \
@@ -45,10 +49,10 @@ mutant-ratercv:
 
 # stops at the first failing case; a wall-clock time-out is reported as such and is no kill
 mutant-top:
-	@$(MAKE) --no-print-directory $(TOP_DIR)/w32/Vtb_top || { echo "FAIL mutant-top: bench build"; exit 1; }
+	@$(call build_parallel,$(TOP_DIR)/ue_w32/Vtb_top) || { echo "FAIL mutant-top: bench build"; exit 1; }
 	@for case in $(MUTANT_TOP_CASES); do \
 	  log=$(TOP_DIR)/$$(basename $$case).log; \
-	  timeout 1200 $(TOP_DIR)/w32/Vtb_top +case=$$case </dev/null >$$log 2>&1; status=$$?; \
+	  timeout 1200 $(TOP_DIR)/ue_w32/Vtb_top +case=$$case </dev/null >$$log 2>&1; status=$$?; \
 	  if [ $$status -eq 124 ]; then echo "FAIL $$case: wall-clock time-out"; exit 1; fi; \
 	  if [ $$status -ne 0 ] || ! grep -q '^tb_top PASS' $$log; then \
 	    grep -E '^tb_top (ERROR|FAIL)' $$log | head -n 5; echo "FAIL $$case (exit $$status)"; exit 1; \

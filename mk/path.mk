@@ -5,24 +5,34 @@ PATH_RTL   := rtl/dec/fsl_path_sel.v rtl/dec/fsl_path.v
 PATH_DV    := dv/sva/fsl_path_chk.sv dv/tb/tb_path.sv
 # the bench and checker index arrays with int, so their unused upper bits are waived
 # here; the RTL alone is linted without waivers by lint-path
-PATH_VFLAGS := --binary --timing --assert -j 4 --x-assign unique --x-initial unique -Irtl -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL
+PATH_VFLAGS := $(BENCH_VFLAGS) --assert --x-assign unique --x-initial unique -Irtl -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL
 
 # one binary per list size, every seed run from it and from its own random flop state
 $(PATH_BUILD)/path_l%/Vtb_path: $(PATH_RTL) $(PATH_DV) rtl/fsl_defs.vh
 	@mkdir -p $(PATH_BUILD)
+	@rm -f $@
 	$(VERILATOR) $(PATH_VFLAGS) --top-module tb_path -GLIST_SIZE=$* \
 	  --Mdir $(PATH_BUILD)/path_l$* $(PATH_RTL) $(PATH_DV) > $(PATH_BUILD)/path_l$*.build.log 2>&1 \
 	  || { cat $(PATH_BUILD)/path_l$*.build.log; exit 1; }
+	+@$(call BENCH_COMPILE,$(@D),Vtb_path) >>$(PATH_BUILD)/path_l$*.build.log 2>&1 \
+	  || { tail -n 40 $(PATH_BUILD)/path_l$*.build.log; exit 1; }
+
+# every list size builds at the same time, then every list size and seed is its own run
+PATH_RUNS := $(foreach l,$(PATH_LISTS),$(foreach s,$(PATH_SEEDS),path_l$(l)/seed$(s)))
 
 .PHONY: test-path
-test-path: $(foreach l,$(PATH_LISTS),$(PATH_BUILD)/path_l$(l)/Vtb_path)
-	@set -e; for l in $(PATH_LISTS); do for s in $(PATH_SEEDS); do \
-	  $(PATH_BUILD)/path_l$$l/Vtb_path +verilator+seed+$$s +verilator+rand+reset+2 +seed=$$s > $(PATH_BUILD)/path_l$$l/seed$$s.log 2>&1 \
-	    || { tail -n 30 $(PATH_BUILD)/path_l$$l/seed$$s.log; echo "FAIL test-path L=$$l seed=$$s"; exit 1; }; \
-	  grep -q "^PASS tb_path" $(PATH_BUILD)/path_l$$l/seed$$s.log \
-	    || { tail -n 30 $(PATH_BUILD)/path_l$$l/seed$$s.log; echo "FAIL test-path L=$$l seed=$$s: no PASS line"; exit 1; }; \
-	  grep "^tb_path" $(PATH_BUILD)/path_l$$l/seed$$s.log; \
-	done; done; echo "PASS test-path"
+test-path:
+	@$(call build_parallel,$(foreach l,$(PATH_LISTS),$(PATH_BUILD)/path_l$(l)/Vtb_path)) \
+	  || { echo "FAIL test-path: bench build"; exit 1; }
+	@$(call run_parallel,$(PATH_RUNS),seed=$${0##*seed}; log=$(PATH_BUILD)/$$0.log; rm -f $$log.status; \
+	  $(PATH_BUILD)/$$(dirname $$0)/Vtb_path +verilator+seed+$$seed +verilator+rand+reset+2 +seed=$$seed \
+	    </dev/null >$$log 2>&1; echo $$? >$$log.status)
+	@for run in $(PATH_RUNS); do \
+	  log=$(PATH_BUILD)/$$run.log; \
+	  [ "$$(cat $$log.status)" = 0 ] || { tail -n 30 $$log; echo "FAIL test-path $$run"; exit 1; }; \
+	  grep -q "^PASS tb_path" $$log || { tail -n 30 $$log; echo "FAIL test-path $$run: no PASS line"; exit 1; }; \
+	  grep "^tb_path" $$log; \
+	done; echo "PASS test-path"
 
 TEST_TARGETS += test-path
 

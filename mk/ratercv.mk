@@ -13,12 +13,14 @@ RATERCV_RUNS  := ue:512:2:2026 gnb:1024:1:1024
 # every flop starts from a random value, seeded per run
 $(RATERCV_DIR)/%/Vtb_ratercv: $(RATERCV_RTL) $(RATERCV_TB)
 	@mkdir -p $(@D)
-	$(VERILATOR) --binary --quiet-build -j 2 --assert --x-assign unique --x-initial unique \
+	@rm -f $@
+	$(VERILATOR) $(BENCH_VFLAGS) --assert --x-assign unique --x-initial unique \
 	  -Wall -Wno-fatal --top-module tb_ratercv -Mdir $(@D) \
 	  -GDEC_N_MAX=$(word 2,$(subst :, ,$(filter $*:%,$(RATERCV_RUNS)))) \
 	  -GENGINES=$(word 3,$(subst :, ,$(filter $*:%,$(RATERCV_RUNS)))) \
 	  +incdir+rtl $(filter %.v,$(RATERCV_RTL)) $(RATERCV_TB) > $(@D)/build.log 2>&1 \
 	  || (cat $(@D)/build.log; exit 1)
+	+@$(call BENCH_COMPILE,$(@D),Vtb_ratercv) >>$(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 # expected channel buffers come from the reference model
 $(RATERCV_DIR)/%/cases.txt: $(RATERCV_MODEL)
@@ -28,14 +30,18 @@ $(RATERCV_DIR)/%/cases.txt: $(RATERCV_MODEL)
 	  --engines $(word 3,$(subst :, ,$(filter $*:%,$(RATERCV_RUNS)))) \
 	  --seed $(word 4,$(subst :, ,$(filter $*:%,$(RATERCV_RUNS))))
 
-test-ratercv: $(foreach run,$(RATERCV_RUNS),$(RATERCV_DIR)/$(firstword $(subst :, ,$(run)))/Vtb_ratercv \
-              $(RATERCV_DIR)/$(firstword $(subst :, ,$(run)))/cases.txt)
-	@for build in $(foreach run,$(RATERCV_RUNS),$(firstword $(subst :, ,$(run)))); do \
-	  log=$(RATERCV_DIR)/$$build/run.log; \
-	  $(RATERCV_DIR)/$$build/Vtb_ratercv +cases=$(RATERCV_DIR)/$$build/cases.txt +seed=1 \
-	    +verilator+seed+1 +verilator+rand+reset+2 </dev/null >$$log 2>&1; \
-	  status=$$?; grep -E '^(PASS|FAIL)' $$log | head -20; \
-	  if [ $$status -ne 0 ] || ! grep -q '^PASS tb_ratercv' $$log; then \
+# both builds and their vectors are made at the same time, then both run at the same time
+RATERCV_BUILDS = $(foreach run,$(RATERCV_RUNS),$(firstword $(subst :, ,$(run))))
+
+test-ratercv:
+	@$(call build_parallel,$(foreach build,$(RATERCV_BUILDS),$(RATERCV_DIR)/$(build)/Vtb_ratercv \
+	  $(RATERCV_DIR)/$(build)/cases.txt)) || { echo "test-ratercv FAIL: build"; exit 1; }
+	@$(call run_parallel,$(RATERCV_BUILDS),log=$(RATERCV_DIR)/$$0/run.log; rm -f $$log.status; \
+	  $(RATERCV_DIR)/$$0/Vtb_ratercv +cases=$(RATERCV_DIR)/$$0/cases.txt +seed=1 \
+	    +verilator+seed+1 +verilator+rand+reset+2 </dev/null >$$log 2>&1; echo $$? >$$log.status)
+	@for build in $(RATERCV_BUILDS); do \
+	  log=$(RATERCV_DIR)/$$build/run.log; grep -E '^(PASS|FAIL)' $$log | head -20; \
+	  if [ "$$(cat $$log.status)" != 0 ] || ! grep -q '^PASS tb_ratercv' $$log; then \
 	    echo "test-ratercv $$build FAIL"; exit 1; \
 	  fi; \
 	done; echo "test-ratercv PASS"

@@ -6,33 +6,48 @@ TOP_SVA     = $(sort $(wildcard dv/sva/*_chk.sv))
 TOP_TB     := dv/tb/tb_top.sv
 
 # lint of the RTL belongs to the lint target, so the bench build keeps going on warnings
-TOP_VFLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique \
+TOP_VFLAGS := $(BENCH_VFLAGS) --assert --x-assign unique --x-initial unique \
               -Wno-fatal -Wno-lint -Wno-style --top-module tb_top
+
+# the bench a case needs, <build>_w<counter width>, from its cfg.txt: "build ue" or "build gnb"
+# (ue when absent) and "cycle_w", 32 for the shipped block
+TOP_BENCH_OF = build=$$(sed -n "s/^build //p" $$case/cfg.txt); \
+  width=$$(sed -n "s/^cycle_w //p" $$case/cfg.txt); bench=$${build:-ue}_w$$width
 
 .PHONY: test-top top-cases
 
-# one bench per counter width: 32 is the shipped block, 16 the narrowed counter of the idle-gap case
-$(TOP_DIR)/w%/Vtb_top: $(TOP_F) $(TOP_RTL) $(TOP_SVA) $(TOP_TB)
+# one bench per build and counter width; the gnb bench is the gNB file list with TB_BUILD_GNB
+$(TOP_DIR)/%/Vtb_top: rtl/fsl_ue.f rtl/fsl_gnb.f $(TOP_RTL) $(TOP_SVA) $(TOP_TB)
 	@mkdir -p $(@D)
-	@echo "verilate tb_top w$*"
-	@$(VERILATOR) $(TOP_VFLAGS) $(if $(filter 32,$*),,+define+TB_CYCLE_W=$*) -Mdir $(@D) -o Vtb_top \
-	  -f $(TOP_F) $(TOP_SVA) $(TOP_TB) </dev/null >$(@D)/build.log 2>&1 \
+	@rm -f $@
+	@echo "verilate tb_top $*"
+	@build=$(firstword $(subst _w, ,$*)); width=$(lastword $(subst _w, ,$*)); \
+	case "$$width" in [0-9]*) ;; *) echo "$*: no counter width"; exit 1;; esac; \
+	defines=; [ $$build = ue ] || defines=+define+TB_BUILD_$$(echo $$build | tr a-z A-Z); \
+	[ $$width = 32 ] || defines="$$defines +define+TB_CYCLE_W=$$width"; \
+	$(VERILATOR) $(TOP_VFLAGS) $$defines -Mdir $(@D) -o Vtb_top \
+	  -f rtl/fsl_$$build.f $(TOP_SVA) $(TOP_TB) </dev/null >$(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
+	+@$(call BENCH_COMPILE,$(@D),Vtb_top) </dev/null >>$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-# a case whose bench does not build or whose run does not print PASS fails
+# the benches build at the same time, then the cases run JOBS at a time; a case whose bench
+# does not build or whose run does not print PASS fails
 test-top:
 	@test -f $(TOP_F) || { echo "FAIL test-top: $(TOP_F) missing"; exit 1; }
 	@test -n "$(TOP_CASES)" || { echo "FAIL test-top: no dv/tests/cases/top_* case"; exit 1; }
+	@benches=$$(for case in $(TOP_CASES); do $(TOP_BENCH_OF); echo $(TOP_DIR)/$$bench/Vtb_top; done | sort -u); \
+	$(call build_parallel,$$benches) || echo "test-top: a bench does not build"
+	@$(call run_parallel,$(TOP_CASES),case=$$0; $(TOP_BENCH_OF); log=$(TOP_DIR)/$$(basename $$case).log; \
+	  rm -f $$log.status; test -x $(TOP_DIR)/$$bench/Vtb_top || exit 0; \
+	  timeout 1800 $(TOP_DIR)/$$bench/Vtb_top +case=$$case </dev/null >$$log 2>&1; echo $$? >$$log.status)
 	@passed=0; failed=0; \
 	for case in $(TOP_CASES); do \
-	  width=$$(sed -n 's/^cycle_w //p' $$case/cfg.txt); \
-	  name=$$(basename $$case); log=$(TOP_DIR)/$$name.log; \
-	  if ! $(MAKE) --no-print-directory $(TOP_DIR)/w$$width/Vtb_top; then \
-	    echo "FAIL $$name: bench w$$width does not build"; failed=$$((failed + 1)); continue; \
+	  $(TOP_BENCH_OF); name=$$(basename $$case); log=$(TOP_DIR)/$$name.log; \
+	  if [ ! -f $$log.status ]; then \
+	    echo "FAIL $$name: bench $$bench does not build"; failed=$$((failed + 1)); continue; \
 	  fi; \
-	  timeout 1800 $(TOP_DIR)/w$$width/Vtb_top +case=$$case </dev/null >$$log 2>&1; \
-	  status=$$?; grep -E '^tb_top (ERROR|measure|PASS|FAIL)' $$log | head -n 12; \
-	  if [ $$status -eq 0 ] && grep -q '^tb_top PASS' $$log; then passed=$$((passed + 1)); \
+	  status=$$(cat $$log.status); grep -E '^tb_top (ERROR|measure|PASS|FAIL)' $$log | head -n 12; \
+	  if [ "$$status" = 0 ] && grep -q '^tb_top PASS' $$log; then passed=$$((passed + 1)); \
 	  else echo "FAIL $$name (exit $$status, log $$log)"; failed=$$((failed + 1)); fi; \
 	done; \
 	echo "test-top: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]

@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Run decoder engine cases on dv/tb/tb_dec.sv.
 
-Cases are grouped by the engine build they need and each group runs back to
-back in one simulation.  A case that fails there is run again alone, with and
+Cases are grouped by the engine build they need.  Each group is split into
+chunks of about equal simulated cycles, and each chunk runs back to back in one
+simulation, --jobs simulations at a time.  The first chunk of each group also
+runs the bench's reset tests.  A case that fails is run again alone, with and
 without fsl_construct, to show where the fault sits.  Prints one PASS or FAIL
 line per case and per bench test, then 'N passed, N failed'.
 """
@@ -40,6 +42,36 @@ def variant_of(folder):
     return "v512_l%d_u0" % list_size, mode
 
 
+def cost_of(folder):
+    """Simulated work of a case: its decode cycles times the list size."""
+    cfg = read_cfg(folder)
+    return (int(cfg["t_core"]) + int(cfg["t_out"])) * int(cfg["list_size"])
+
+
+def split(groups, jobs):
+    """Chunks (variant, index, folders), heaviest first, about two per job in all.
+
+    A chunk keeps at least two cases where its group has them, so that cases still
+    run back to back.
+    """
+    costs = {f: cost_of(f) for folders in groups.values() for f in folders}
+    total = sum(costs.values()) or 1
+    chunks = []
+    for variant, folders in sorted(groups.items()):
+        share = sum(costs[f] for f in folders)
+        count = max(1, min(len(folders) // 2, round(2 * jobs * share / total)))
+        loads = [0] * count
+        members = [[] for _ in range(count)]
+        for folder in sorted(folders, key=lambda f: -costs[f]):
+            index = loads.index(min(loads))
+            members[index].append(folder)
+            loads[index] += costs[folder]
+        for index in range(count):
+            chunks.append((loads[index], variant, index, sorted(members[index])))
+    chunks.sort(key=lambda chunk: (-chunk[0], chunk[1], chunk[2]))
+    return [chunk[1:] for chunk in chunks]
+
+
 def simulate(binary, args, log, timeout):
     with open(log, "w") as handle:
         try:
@@ -57,29 +89,32 @@ def simulate(binary, args, log, timeout):
     return code, results
 
 
-def run_group(variant, folders, args):
+def run_chunk(variant, index, folders, args):
     directory = os.path.join(args.build, variant)
     binary = os.path.join(directory, "Vtb_dec")
     rows = []
     if not os.path.isfile(binary):
         return [(os.path.basename(f), "FAIL", "no bench binary %s" % binary) for f in folders]
-    listing = os.path.join(directory, "%s.list" % args.tag)
+    label = variant if index == 0 else "%s.%d" % (variant, index)
+    listing = os.path.join(directory, "%s.%d.list" % (args.tag, index))
     with open(listing, "w") as handle:
         handle.write("".join(os.path.abspath(f) + "\n" for f in folders))
     seed = ["+seed=%d" % args.seed, "+verilator+seed+%d" % args.seed, "+verilator+rand+reset+2"]
-    log = os.path.join(directory, "%s.log" % args.tag)
-    code, results = simulate(binary, ["+caselist=" + listing] + seed, log, args.timeout)
+    log = os.path.join(directory, "%s.%d.log" % (args.tag, index))
+    code, results = simulate(binary, ["+caselist=" + listing, "+reset_test=%d" % (index == 0)]
+                             + seed, log, args.timeout)
 
     for folder in folders:
         name = os.path.basename(folder)
         verdict, reason = results.pop(name, ("FAIL", "no result (exit %s, log %s)" % (code, log)))
         rows.append((name, verdict, reason))
-    for name in BENCH_TESTS:
-        results.setdefault(name, ("FAIL", "no result (exit %s, log %s)" % (code, log)))
+    if index == 0:
+        for name in BENCH_TESTS:
+            results.setdefault(name, ("FAIL", "no result (exit %s, log %s)" % (code, log)))
     for name, (verdict, reason) in sorted(results.items()):
-        rows.append(("%s[%s]" % (name, variant), verdict, reason))
+        rows.append(("%s[%s]" % (name, label), verdict, reason))
     if code != 0 and all(verdict == "PASS" for _, verdict, _ in rows):
-        rows.append(("simulation[%s]" % variant, "FAIL", "exit %s, log %s" % (code, log)))
+        rows.append(("simulation[%s]" % label, "FAIL", "exit %s, log %s" % (code, log)))
 
     # a failure seen back to back is run alone, then alone without fsl_construct
     reruns = 0
@@ -109,7 +144,8 @@ def main():
     parser.add_argument("--binaries", action="store_true", help="print the bench binaries needed")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--tag", default="cases", help="name of the run's list and log files")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="simulations at a time (default: the usable cores)")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per simulation")
     args = parser.parse_args()
 
@@ -118,6 +154,7 @@ def main():
     for folder in args.cases:
         try:
             variant, _ = variant_of(folder)
+            cost_of(folder)
         except (OSError, KeyError, ValueError) as error:
             rows.append((os.path.basename(folder), "FAIL", "unreadable cfg.txt: %s" % error))
             continue
@@ -131,9 +168,11 @@ def main():
         print("FAIL no case given")
         print("0 passed, 1 failed")
         return 1
+    chunks = split(groups, args.jobs)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for group_rows in pool.map(lambda v: run_group(v, groups[v], args), sorted(groups)):
-            rows += group_rows
+        results = pool.map(lambda chunk: (chunk[:2], run_chunk(*chunk, args)), chunks)
+        for _, chunk_rows in sorted(results):
+            rows += chunk_rows
 
     for name, verdict, reason in rows:
         print("%s %s%s" % (verdict, name, ": " + reason if verdict == "FAIL" else ""))

@@ -278,15 +278,16 @@ def plant(row, suffix=""):
     return copy
 
 
-def run_one(row, timeout):
-    """Verdict and seconds for one row, run in its own copy of the tree."""
+def run_one(row, timeout, cores):
+    """Verdict and seconds for one row, run in its own copy of the tree on its share of cores."""
     copy = plant(row)
     if copy is None:
         return "line-gone", 0
     log = os.path.join(copy, "mutant.log")
     began = time.time()
     with open(log, "w") as handle:
-        proc = subprocess.Popen(["make", "-C", copy] + row["test"].split(), stdout=handle,
+        proc = subprocess.Popen(["make", "-C", copy, "JOBS=%d" % cores] + row["test"].split(),
+                                stdout=handle,
                                 stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                                 start_new_session=True)
         try:
@@ -351,9 +352,10 @@ def run(args):
         sys.exit("no mutant %s in %s" % (" ".join(missing), TABLE))
     lock = threading.Lock()
     verdicts = {}
+    cores = max(1, len(os.sched_getaffinity(0)) // args.jobs)
 
     def one(ident):
-        verdict, seconds = run_one(rows[ident], args.timeout)
+        verdict, seconds = run_one(rows[ident], args.timeout, cores)
         with lock:
             verdicts[ident] = verdict
             print("%s %s %ds" % (ident, verdict, seconds), flush=True)
@@ -385,7 +387,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per mutant run")
     parser.add_argument("--update", action="store_true", help="write run results to the table")
     parser.add_argument("--eqy", nargs="+", help="mutant ids to prove equivalent with eqy")
-    parser.add_argument("--jobs", type=int, default=3, help="mutants run at the same time")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="mutants run at the same time (default: the usable cores)")
     parser.add_argument("--expect", help="fail unless every run row ends with this verdict")
     args = parser.parse_args()
     os.chdir(ROOT)
