@@ -13,12 +13,14 @@ MUTANT_TOP_CASES = $(shell grep -l '^cycle_w 32' $(addsuffix /cfg.txt,$(TOP_CASE
 .PHONY: mutants mutant-construct mutant-path mutant-dec-ue mutant-dec-gnb mutant-ratercv mutant-top
 
 # every row that was killed must still be killed; the rows run MUTANT_JOBS at a time, each
-# on its share of the cores, the top-level rows first because their bench takes longest
+# on its share of the cores, the top-level rows first because their bench takes longest.
+# Each row runs one short case, so its benches are compiled at -O0, which halves the
+# compile time again.
 mutants:
 	@ids=$$(awk -F '\t' '$$8 == "killed" { print ($$7 ~ /top/ ? 0 : $$7 ~ /dec/ ? 1 : 2), $$1 }' \
 	  $(MUTANT_TABLE) | sort -n | cut -d ' ' -f 2); \
 	test -n "$$ids" || { echo "FAIL mutants: no killed row in $(MUTANT_TABLE)"; exit 1; }; \
-	$(PYTHON) scripts/mutants.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --expect killed --run $$ids
+	BENCH_CXX_OPT=-O0 $(PYTHON) scripts/mutants.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --expect killed --run $$ids
 
 mutant-construct:
 	@$(call build_parallel,$(CONSTRUCT_DIR)/n1024/Vtb_construct $(CONSTRUCT_DIR)/cases_1024.txt) \
