@@ -83,9 +83,48 @@ The test command is:
 make ci
 ```
 
-It runs every lint, test and elaboration target one by one and ends with a
-`N passed, N failed` line. `bash .ci/run` installs the Python packages into
-`build/ci/venv` and then runs `make ci`.
+It runs every lint, test and elaboration target one by one, prints the wall
+time of each with the job count and the load average, and ends with a
+`N passed, N failed` line. `bash .ci/run` installs the Python packages of
+`dv/model/requirements.txt` into `build/ci/venv` and then runs `make ci`.
+
+The test targets use every core (`JOBS`, which defaults to the count from
+`nproc`). Each bench is built once per configuration. The benches that a target
+needs are verilated at the same time, and their C++ is compiled by one make
+with `JOBS` jobs, at `-O1` (`BENCH_CXX_OPT`), which takes about half the
+compile time of Verilator's default `-Os` and simulates as fast. The cases and
+seeds then run `JOBS` at a time, each with its own log. `test-top` builds one
+bench per build and counter width, as named by the `build` and `cycle_w` lines
+of each case's `cfg.txt`. `test-dec` splits the cases of each engine build into
+chunks of about equal decode cycles that run back to back, and the first chunk
+of each build also runs the reset tests. `make mutants` runs `JOBS` rows at a
+time, each on its share of the cores and against the single case or seed that
+kills it. Compiling the benches takes most of the time, and every case runs in
+seconds to about two minutes.
+
+The figures below are the times that `make ci` printed in one `bash .ci/run`
+on a clean clone with eight cores (`JOBS` = 8), on a machine shared with other jobs. The load average was
+about 20 at the start and 8 at the end, so they are upper bounds and vary from
+run to run. A run restricted to two cores has not been measured yet.
+
+| target | wall time (s) | load average at the end |
+|---|---|---|
+| lint (the six `lint-*` targets) | 124 | 16 to 20 |
+| `test-construct` | 110 | 22 |
+| `test-dec` | 592 | 20 |
+| `test-common` | 33 | 17 |
+| `test-model` | 11 | 17 |
+| `mutants` | 811 | 13 |
+| `test-path` | 34 | 13 |
+| `test-ratercv` | 18 | 14 |
+| `test-scl` | 17 | 12 |
+| `test-top` | 153 | 13 |
+| elab (the six `elab-*` targets) | 431 | 8 to 13 |
+| `bash .ci/run` in all, with the package install | 2,415 | 20 at the start, 8 at the end |
+
+The longest mutant row is m024, whose top-level case ends on the bench's
+400,000-cycle watchdog and takes about 640 s at `-O0`. The elaboration
+targets run one after another and take most of their time in Yosys.
 
 | target | what it does |
 |---|---|
@@ -96,7 +135,7 @@ It runs every lint, test and elaboration target one by one and ends with a
 | `make sweep` | sweep every legal configuration through the model's schedule (schedule length, T_core, T_out) |
 | `make test-dec-frames` | the engine against the model on a batch of 2,000 random frames (outside CI) |
 | `make fer` | fixed-point model against the floating-point reference, 20,000 frames a point (outside CI, several CPU-hours) |
-| `make mutants` | re-runs every killed row of `dv/mutants.tsv` (deliberate one-line test bugs, each planted only in a copy of the tree) and fails if one now survives |
+| `make mutants` | re-runs every killed row of `dv/mutants.tsv` (deliberate one-line test bugs, each planted only in a copy of the tree) against the test named in its row and fails if one now survives |
 | `make formal` | SymbiYosys proofs at list sizes 2 and 4: the selector keeps the L smallest, lazy-copy safety at N = 32, and completion on the predicted cycle; all unbounded by k-induction (outside CI for now, about 5 minutes with `-j4`) |
 | `make synth` | synthesis and static timing on ASAP7 (outside CI) |
 
