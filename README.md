@@ -103,9 +103,9 @@ kills it. Compiling the benches takes most of the time, and every case runs in
 seconds to about two minutes.
 
 The figures below are the times that `make ci` printed in one `bash .ci/run`
-on a clean clone with eight cores (`JOBS` = 8), on a machine shared with other jobs. The load average was
-about 20 at the start and 8 at the end, so they are upper bounds and vary from
-run to run. A run restricted to two cores has not been measured yet.
+on a clean clone with eight cores (`JOBS` = 8), on a machine shared with other
+jobs. The load average was about 20 at the start and 8 at the end, so they are
+upper bounds and vary from run to run. A run restricted to two cores has not been measured yet.
 
 | target | wall time (s) | load average at the end |
 |---|---|---|
