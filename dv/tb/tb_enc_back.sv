@@ -215,7 +215,7 @@ module tb_enc_back;
     int start = 0;
     int end_row = 0;
     int end_column = 0;
-    if (jobs[index].mode != 2) return (words + 1 > beats) ? words + 1 : beats;
+    if (jobs[index].mode != 2) return (words > beats) ? words : beats;
     // coded-bit interleaver: T rows, then ceil(length / 16) segments per column
     while (side * (side + 1) / 2 < jobs[index].e) side++;
     for (int r = 0; r < side; r++) begin
@@ -231,7 +231,7 @@ module tb_enc_back;
       length = (rows < columns) ? rows : columns;
       segments += (length + 15) / 16;
     end
-    return (words + 1 > side + segments + 2) ? words + 1 : side + segments + 2;
+    return (words > side + segments + 2) ? words : side + segments + 2;
   endfunction
 
   task automatic run_to(input int last_job, input int limit);

@@ -82,7 +82,7 @@ module fsl_enc_back (
     end
   endfunction
 
-  // fill buffer
+  // fill buffer; a job whose stream stage is free goes on with its last word
   reg [N_MAX-1:0] x_reg;
   reg [3:0] fill_word_reg;
   reg fill_full_reg;
@@ -93,6 +93,9 @@ module fsl_enc_back (
   reg [15:0] fill_tag_reg;
 
   wire cw_fire = cw_valid && cw_ready;
+  wire stream_ready;
+  wire direct = cw_fire && cw_last && stream_ready;
+  wire transfer = (fill_full_reg && stream_ready) || direct;
 
   assign cw_ready = !rst && !fill_full_reg;
   assign side_pop = cw_fire && cw_last;
@@ -107,6 +110,21 @@ module fsl_enc_back (
       fill_e_reg <= side_e;
       fill_uci_reg <= side_uci;
       fill_tag_reg <= side_tag;
+    end
+  end
+
+  // the job being transferred
+  wire [`FSL_N_LOG_W-1:0] job_n_log = fill_full_reg ? fill_n_log_reg : cw_n_log;
+  wire [1:0] job_kind = fill_full_reg ? fill_kind_reg : cw_kind;
+  wire [`FSL_E_W-1:0] job_e = fill_full_reg ? fill_e_reg : side_e;
+  wire job_uci = fill_full_reg ? fill_uci_reg : side_uci;
+  wire [15:0] job_tag = fill_full_reg ? fill_tag_reg : side_tag;
+  reg [N_MAX-1:0] job_x;
+
+  always @* begin
+    job_x = x_reg;
+    if (!fill_full_reg) begin
+      job_x[64*fill_word_reg+:64] = cw_data;
     end
   end
 
@@ -125,21 +143,22 @@ module fsl_enc_back (
   assign last_beat = m_axis_enc_tvalid && m_axis_enc_tready && out_last_reg;
 
   // stream stage, free once its last beat has been loaded into the output register
-  reg  stream_busy_reg;
-  reg  stream_uci_reg;
+  reg stream_busy_reg;
+  reg stream_uci_reg;
   wire last_load;
-  wire transfer = fill_full_reg && (!stream_busy_reg || last_load);
+
+  assign stream_ready = !stream_busy_reg || last_load;
 
   always @(posedge clk) begin
     if (rst) begin
-      fill_word_reg   <= 4'd0;
-      fill_full_reg   <= 1'b0;
+      fill_word_reg <= 4'd0;
+      fill_full_reg <= 1'b0;
       stream_busy_reg <= 1'b0;
     end else begin
       if (cw_fire) begin
         fill_word_reg <= cw_last ? 4'd0 : fill_word_reg + 4'd1;
       end
-      if (side_pop) begin
+      if (side_pop && !direct) begin
         fill_full_reg <= 1'b1;
       end else if (transfer) begin
         fill_full_reg <= 1'b0;
@@ -157,38 +176,38 @@ module fsl_enc_back (
 
   always @* begin
     permuted = {N_MAX{1'b0}};
-    case (fill_n_log_reg)
+    case (job_n_log)
       4'd5: begin
         for (n = 0; n < 32; n = n + 1) begin
-          permuted[n] = x_reg[subblock_source(5, n)];
-          permuted[n+32] = x_reg[subblock_source(5, n)];
+          permuted[n] = job_x[subblock_source(5, n)];
+          permuted[n+32] = job_x[subblock_source(5, n)];
         end
       end
       4'd6: begin
-        for (n = 0; n < 64; n = n + 1) permuted[n] = x_reg[subblock_source(6, n)];
+        for (n = 0; n < 64; n = n + 1) permuted[n] = job_x[subblock_source(6, n)];
       end
       4'd7: begin
-        for (n = 0; n < 128; n = n + 1) permuted[n] = x_reg[subblock_source(7, n)];
+        for (n = 0; n < 128; n = n + 1) permuted[n] = job_x[subblock_source(7, n)];
       end
       4'd8: begin
-        for (n = 0; n < 256; n = n + 1) permuted[n] = x_reg[subblock_source(8, n)];
+        for (n = 0; n < 256; n = n + 1) permuted[n] = job_x[subblock_source(8, n)];
       end
       4'd9: begin
-        for (n = 0; n < 512; n = n + 1) permuted[n] = x_reg[subblock_source(9, n)];
+        for (n = 0; n < 512; n = n + 1) permuted[n] = job_x[subblock_source(9, n)];
       end
       default: begin
-        for (n = 0; n < 1024; n = n + 1) permuted[n] = x_reg[subblock_source(10, n)];
+        for (n = 0; n < 1024; n = n + 1) permuted[n] = job_x[subblock_source(10, n)];
       end
     endcase
   end
 
   // bit selection: e_k = y_((k + offset) mod N), offset N - E when puncturing
-  wire [IDX_W-1:0] length = {{(IDX_W - 1) {1'b0}}, 1'b1} << fill_n_log_reg;
-  wire [IDX_W-1:0] offset = (fill_kind_reg == KIND_PUNCTURE)
-      ? length - fill_e_reg[IDX_W-1:0] : {IDX_W{1'b0}};
+  wire [IDX_W-1:0] length = {{(IDX_W - 1) {1'b0}}, 1'b1} << job_n_log;
+  wire [IDX_W-1:0] offset = (job_kind == KIND_PUNCTURE)
+      ? length - job_e[IDX_W-1:0] : {IDX_W{1'b0}};
   wire [IDX_W-1:0] index_mask = length - 1'b1;
   wire [3:0] word_mask = index_mask[IDX_W-1:6];
-  wire [BEAT_W-1:0] beats_minus_one = fill_e_reg[`FSL_E_W-1:6] + {7'd0, fill_e_reg[5:0] != 6'd0}
+  wire [BEAT_W-1:0] beats_minus_one = job_e[`FSL_E_W-1:6] + {7'd0, job_e[5:0] != 6'd0}
       - 1'b1;
 
   reg [N_MAX-1:0] y_reg;
@@ -206,8 +225,8 @@ module fsl_enc_back (
   always @(posedge clk) begin
     if (transfer) begin
       y_reg <= permuted;
-      e_reg <= fill_e_reg;
-      tag_reg <= fill_tag_reg;
+      e_reg <= job_e;
+      tag_reg <= job_tag;
       offset_reg <= offset;
       index_mask_reg <= index_mask;
       word_mask_reg <= word_mask;
@@ -241,7 +260,7 @@ module fsl_enc_back (
   always @* begin
     tri_size = {{(TRI_W - 1) {1'b0}}, 1'b1};
     for (i = 1; i < ROWS; i = i + 1) begin
-      if (i * (i + 1) / 2 < fill_e_reg) tri_size = tri_size + 1'b1;
+      if (i * (i + 1) / 2 < job_e) tri_size = tri_size + 1'b1;
     end
   end
 
@@ -309,8 +328,8 @@ module fsl_enc_back (
       pack_count_reg <= 7'd0;
     end else begin
       if (transfer) begin
-        stream_uci_reg <= fill_uci_reg;
-        uci_state_reg <= fill_uci_reg ? UCI_SETUP : UCI_IDLE;
+        stream_uci_reg <= job_uci;
+        uci_state_reg <= job_uci ? UCI_SETUP : UCI_IDLE;
         segment_valid_reg <= 1'b0;
         pack_count_reg <= 7'd0;
       end else begin
