@@ -97,6 +97,7 @@ module fsl_top #(
   wire [31:0] strobe_slot;
   wire err_timing;
   wire dec_queue_pop;
+  wire enc_queue_pop;
   wire dec_enable;
   wire dec_halted;
   wire [57:0] dec_base;
@@ -205,7 +206,7 @@ module fsl_top #(
       .dec_result_return(dec_result_return),
       .enc_result_return(enc_result_return),
       .dec_queue_pop(dec_queue_pop),
-      .enc_queue_pop(1'b0),
+      .enc_queue_pop(enc_queue_pop),
       .dec_can_reserve(dec_can_reserve),
       .enc_can_reserve(enc_can_reserve),
       .fw_release_valid(fw_release_valid),
@@ -221,13 +222,19 @@ module fsl_top #(
   // memory port
   wire dec_desc_valid;
   wire [351:0] dec_desc_data;
-  wire enc_desc_valid_unused;
-  wire [223:0] enc_desc_data_unused;
+  wire enc_desc_valid;
+  wire [223:0] enc_desc_data;
   wire dec_rec_valid;
   wire [511:0] dec_rec_data;
+  wire pay_valid;
+  wire [58:0] pay_address;
+  wire pay_issue;
+  wire pay_beat;
+  wire pay_beat_error;
+  wire [127:0] pay_beat_data;
 
   fsl_dma #(
-      .ENCODER(0)
+      .ENCODER(1)
   ) u_dma (
       .clk(clk),
       .rst(rst),
@@ -299,10 +306,16 @@ module fsl_top #(
       .enc_result_return(enc_result_return),
       .dec_desc_valid(dec_desc_valid),
       .dec_desc_data(dec_desc_data),
-      .enc_desc_valid(enc_desc_valid_unused),
-      .enc_desc_data(enc_desc_data_unused),
+      .enc_desc_valid(enc_desc_valid),
+      .enc_desc_data(enc_desc_data),
       .dec_rec_valid(dec_rec_valid),
-      .dec_rec_data(dec_rec_data)
+      .dec_rec_data(dec_rec_data),
+      .pay_valid(pay_valid),
+      .pay_address(pay_address),
+      .pay_issue(pay_issue),
+      .pay_beat(pay_beat),
+      .pay_beat_error(pay_beat_error),
+      .pay_beat_data(pay_beat_data)
   );
 
   // occasion buffers
@@ -357,6 +370,47 @@ module fsl_top #(
       .llr_overflow(llr_overflow)
   );
 
+  // encoder
+  wire [2:0] enc_rec_valid;
+  wire [3*`FSL_STATUS_W-1:0] enc_rec_status;
+  wire [3*16-1:0] enc_rec_tag;
+  wire [3*32-1:0] enc_rec_tick_slot;
+  wire [3*32-1:0] enc_rec_observed;
+  wire [3*32-1:0] enc_rec_start_offset;
+
+  fsl_enc #(
+      .CYCLE_W(CYCLE_W)
+  ) u_enc (
+      .clk(clk),
+      .rst(rst),
+      .desc_valid(enc_desc_valid),
+      .desc_data(enc_desc_data),
+      .queue_pop(enc_queue_pop),
+      .cycle(cycle),
+      .slot_time(slot_time),
+      .symbol_strobe(symbol_strobe),
+      .strobe_seen(strobe_seen),
+      .strobe_cycle(strobe_cycle),
+      .strobe_slot(strobe_slot),
+      .pay_valid(pay_valid),
+      .pay_address(pay_address),
+      .pay_issue(pay_issue),
+      .pay_beat(pay_beat),
+      .pay_beat_error(pay_beat_error),
+      .pay_beat_data(pay_beat_data),
+      .rec_valid(enc_rec_valid),
+      .rec_status(enc_rec_status),
+      .rec_tag(enc_rec_tag),
+      .rec_tick_slot(enc_rec_tick_slot),
+      .rec_observed(enc_rec_observed),
+      .rec_start_offset(enc_rec_start_offset),
+      .m_axis_enc_tdata(m_axis_enc_tdata),
+      .m_axis_enc_tuser(m_axis_enc_tuser),
+      .m_axis_enc_tlast(m_axis_enc_tlast),
+      .m_axis_enc_tvalid(m_axis_enc_tvalid),
+      .m_axis_enc_tready(m_axis_enc_tready)
+  );
+
   // scheduler
   wire [ENGINES-1:0] eng_load_start;
   wire [`FSL_MODE_W-1:0] load_mode;
@@ -409,6 +463,12 @@ module fsl_top #(
       .dec_desc_data(dec_desc_data),
       .dec_rec_valid(dec_rec_valid),
       .dec_rec_data(dec_rec_data),
+      .enc_rec_valid(enc_rec_valid),
+      .enc_rec_status(enc_rec_status),
+      .enc_rec_tag(enc_rec_tag),
+      .enc_rec_tick_slot(enc_rec_tick_slot),
+      .enc_rec_observed(enc_rec_observed),
+      .enc_rec_start_offset(enc_rec_start_offset),
       .occ_query_seq(occ_query_seq),
       .occ_query_held(occ_query_held),
       .occ_query_buffer(occ_query_buffer),
@@ -580,13 +640,5 @@ module fsl_top #(
       );
     end
   endgenerate
-
-  // the encoder is not built, so its stream stays idle
-  wire enc_ready_unused = m_axis_enc_tready;
-
-  assign m_axis_enc_tdata  = 64'd0;
-  assign m_axis_enc_tuser  = 16'd0;
-  assign m_axis_enc_tlast  = 1'b0;
-  assign m_axis_enc_tvalid = 1'b0;
 
 endmodule

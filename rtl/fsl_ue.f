@@ -22,6 +22,13 @@ rtl/dec/fsl_crc.v
 rtl/dec/fsl_dec_chbuf.v
 rtl/dec/fsl_dec_seq.v
 rtl/dec/fsl_dec.v
+rtl/enc/fsl_enc_crc.v
+rtl/enc/fsl_enc_cache.v
+rtl/enc/fsl_enc_rows.v
+rtl/enc/fsl_enc_xform.v
+rtl/enc/fsl_enc_front.v
+rtl/enc/fsl_enc_back.v
+rtl/enc/fsl_enc.v
 rtl/job/fsl_regs_ring.v
 rtl/job/fsl_regs_credit.v
 rtl/job/fsl_regs_irq.v

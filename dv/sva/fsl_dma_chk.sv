@@ -28,7 +28,10 @@ module fsl_dma_chk (
     input logic enc_cons_advance,
     input logic enc_desc_valid,
     input logic dec_rec_valid,
-    input logic [511:0] dec_rec_data
+    input logic [511:0] dec_rec_data,
+    input logic pay_valid,
+    input logic pay_issue,
+    input logic pay_beat
 );
 
   localparam int READS = 8;
@@ -63,10 +66,18 @@ module fsl_dma_chk (
       m_axi_wlast
   ));
 
-  // 64-byte bursts at 64-byte aligned addresses never cross 4 KB
+  // 64-byte descriptors and 32-byte payloads at aligned addresses never cross 4 KB
   a_read_aligned :
   assert property (@(posedge clk) disable iff (rst) m_axi_arvalid
-      |-> m_axi_araddr[5:0] == 6'd0 && m_axi_arlen == 8'd3);
+      |-> (m_axi_araddr[5:0] == 6'd0 && m_axi_arlen == 8'd3)
+      || (m_axi_araddr[4:0] == 5'd0 && m_axi_arlen == 8'd1));
+
+  // a payload read goes only where the encoder asked, ahead of any descriptor read
+  a_payload_requested :
+  assert property (@(posedge clk) disable iff (rst) pay_issue |-> pay_valid);
+
+  a_payload_first :
+  assert property (@(posedge clk) disable iff (rst) pay_valid |-> !dec_reserve && !enc_reserve);
 
   a_write_aligned :
   assert property (@(posedge clk) disable iff (rst) m_axi_awvalid
@@ -90,9 +101,11 @@ module fsl_dma_chk (
   int write_beat;
   int descriptors_open;
   logic [127:0] expected_beats[$];
+  int burst_beats[$];
 
   wire read_address = m_axi_arvalid && m_axi_arready;
   wire read_data = m_axi_rvalid && m_axi_rready && reads_open != 0;
+  wire read_last = read_data && burst_beats.size() != 0 && read_beat == burst_beats[0] - 1;
   wire write_address = m_axi_awvalid && m_axi_awready;
   wire write_data = m_axi_wvalid && m_axi_wready;
   wire write_response = m_axi_bvalid && m_axi_bready && writes_open != 0;
@@ -107,9 +120,16 @@ module fsl_dma_chk (
       write_beat <= 0;
       descriptors_open <= 0;
       expected_beats.delete();
+      burst_beats.delete();
     end else begin
-      reads_open <= reads_open + int'(read_address) - int'(read_data && read_beat == 3);
-      if (read_data) read_beat <= (read_beat + 1) % 4;
+      reads_open <= reads_open + int'(read_address) - int'(read_last);
+      if (read_address) burst_beats.push_back(int'(m_axi_arlen) + 1);
+      if (read_data) read_beat <= read_last ? 0 : read_beat + 1;
+      if (read_last) void'(burst_beats.pop_front());
+      // payload beats are handed to the encoder as they arrive
+      a_payload_beat :
+      assert (pay_beat == (read_data && burst_beats.size() != 0 && burst_beats[0] == 2))
+      else $error("fsl_dma payload beat routing differs from the burst in flight");
       writes_open <= writes_open + int'(write_address) - int'(write_response);
       write_addresses <= write_addresses + int'(write_address);
       if (write_data) begin
@@ -144,7 +164,7 @@ module fsl_dma_chk (
   assert property (@(posedge clk) disable iff (rst) reads_open <= READS);
 
   a_read_last :
-  assert property (@(posedge clk) disable iff (rst) read_data |-> m_axi_rlast == (read_beat == 3));
+  assert property (@(posedge clk) disable iff (rst) read_data |-> m_axi_rlast == read_last);
 
   a_writes_bound :
   assert property (@(posedge clk) disable iff (rst) writes_open <= WRITES);
@@ -203,12 +223,15 @@ bind fsl_dma fsl_dma_chk u_fsl_dma_chk (
     .enc_cons_advance(enc_cons_advance),
     .enc_desc_valid(enc_desc_valid),
     .dec_rec_valid(dec_rec_valid),
-    .dec_rec_data(dec_rec_data)
+    .dec_rec_data(dec_rec_data),
+    .pay_valid(pay_valid),
+    .pay_issue(pay_issue),
+    .pay_beat(pay_beat)
 );
 
 bind fsl_dma_record fsl_dma_record_chk u_fsl_dma_record_chk (
     .clk(clk),
     .rst(rst),
-    .rec_valid(rec_valid),
+    .rec_valid(staged_valid_reg),
     .queue_ready(queue_ready)
 );

@@ -52,8 +52,17 @@ module fsl_sched_chk (
   assert property (@(posedge clk) disable iff (rst)
                    dec_rec_valid && !engine_record |-> dec_rec_data[159:128] == 32'd0);
 
+  // encode records carry KIND and only the encoder's status codes
+  wire encoder_status = (record_status == `FSL_STATUS_DONE) || (record_status == `FSL_STATUS_BUS_ERROR)
+      || (record_status == `FSL_STATUS_LATE) || (record_status == `FSL_STATUS_BAD_DESCRIPTOR);
+
   a_record_kind :
-  assert property (@(posedge clk) disable iff (rst) dec_rec_valid |-> !dec_rec_data[4]);
+  assert property (@(posedge clk) disable iff (rst)
+                   dec_rec_valid && dec_rec_data[4] |-> encoder_status && !engine_record);
+
+  a_decode_kind :
+  assert property (@(posedge clk) disable iff (rst) dec_rec_valid && !dec_rec_data[4]
+      |-> (record_status != `FSL_STATUS_DONE) && (record_status != `FSL_STATUS_BUS_ERROR));
 
 endmodule
 
@@ -215,11 +224,11 @@ bind fsl_sched_launch fsl_sched_launch_chk #(
 module fsl_sched_record_chk (
     input logic clk,
     input logic rst,
-    input logic [2:0] held
+    input logic [4:0] held
 );
 
   a_record_room :
-  assert property (@(posedge clk) disable iff (rst) held <= 3'd4);
+  assert property (@(posedge clk) disable iff (rst) held <= 5'd16);
 
 endmodule
 

@@ -110,9 +110,15 @@ def main():
     jobs.append(job(rng, Mode.DCI, 140, 8192))
     while len(jobs) < args.count:
         jobs.append(job(rng))
-    # back-to-back runs of one configuration each
-    for _ in range(args.runs):
-        first = job(rng)
+    # back-to-back runs of one configuration each: short and long codewords, short and
+    # long streams, and the coded-bit interleaver
+    fixed = [(Mode.DCI, 20, 64), (Mode.BCH, 32, 864), (Mode.DCI, 140, 1000), (Mode.DCI, 40, 100),
+             (Mode.UCI, 30, 300), (Mode.UCI, 189, 4000)]
+    for index in range(len(fixed) + args.runs):
+        if index < len(fixed):
+            first = job(rng, *fixed[index])
+        else:
+            first = job(rng)
         mode, A, E = Mode(first["mode"]), first["A"], first["E"]
         jobs.append(first)
         for _ in range(5):

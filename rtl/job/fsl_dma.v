@@ -87,7 +87,14 @@ module fsl_dma #(
     output wire [223:0] enc_desc_data,
 
     input wire dec_rec_valid,
-    input wire [511:0] dec_rec_data
+    input wire [511:0] dec_rec_data,
+
+    input wire pay_valid,
+    input wire [58:0] pay_address,
+    output wire pay_issue,
+    output wire pay_beat,
+    output wire pay_beat_error,
+    output wire [127:0] pay_beat_data
 );
 
   localparam [7:0] BURST_BEATS_MINUS_ONE = 8'd3;
@@ -97,7 +104,6 @@ module fsl_dma #(
 
   // fixed burst attributes
   assign m_axi_arid = 4'd0;
-  assign m_axi_arlen = BURST_BEATS_MINUS_ONE;
   assign m_axi_arsize = BEAT_SIZE;
   assign m_axi_arburst = BURST_INCR;
   assign m_axi_arcache = CACHE_NORMAL;
@@ -125,6 +131,7 @@ module fsl_dma #(
       .clk(clk),
       .rst(rst),
       .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_rdata(m_axi_rdata),
@@ -144,8 +151,15 @@ module fsl_dma #(
       .fetch_error(fetch_error),
       .busy(busy),
       .desc_valid(desc_valid),
-      .desc_data(desc_data)
+      .desc_data(desc_data),
+      .pay_valid(pay_valid),
+      .pay_address(pay_address),
+      .pay_issue(pay_issue),
+      .pay_beat(pay_beat),
+      .pay_beat_error(pay_beat_error)
   );
+
+  assign pay_beat_data = m_axi_rdata;
 
   assign dec_reserve = reserve[0];
   assign enc_reserve = reserve[1];

@@ -6,6 +6,7 @@ module fsl_dma_fetch #(
     input wire rst,
 
     output reg [63:0] m_axi_araddr,
+    output reg [7:0] m_axi_arlen,
     output wire m_axi_arvalid,
     input wire m_axi_arready,
     input wire [127:0] m_axi_rdata,
@@ -28,13 +29,22 @@ module fsl_dma_fetch #(
     output wire [1:0] busy,
 
     output wire [  1:0] desc_valid,
-    output wire [351:0] desc_data
+    output wire [351:0] desc_data,
+
+    // encoder payload reads, into space the encoder has reserved
+    input wire pay_valid,
+    input wire [58:0] pay_address,
+    output wire pay_issue,
+    output wire pay_beat,
+    output wire pay_beat_error
 );
 
   localparam COUNT_W = $clog2(OUTSTANDING + 1);
   localparam PTR_W = $clog2(OUTSTANDING);
   localparam [COUNT_W-1:0] COUNT_MAX = OUTSTANDING;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam [7:0] DESC_BEATS_MINUS_ONE = 8'd3;
+  localparam [7:0] PAY_BEATS_MINUS_ONE = 8'd1;
 
   integer r;
 
@@ -44,6 +54,8 @@ module fsl_dma_fetch #(
   reg [COUNT_W-1:0] issued_next[0:1];
   reg [COUNT_W-1:0] doomed_next[0:1];
   reg [COUNT_W-1:0] total_reg;
+  reg [COUNT_W-1:0] payload_reg;
+  wire [COUNT_W-1:0] payload_next;
 
   // next slot and its address, two cycles behind the indices
   reg [14:0] slot_reg[0:1];
@@ -106,9 +118,12 @@ module fsl_dma_fetch #(
           && avail_reg[r] && can_reserve[r];
     end
     issue = !address_valid_reg && (spacing_reg == 2'b00) && (total_reg != COUNT_MAX)
-        && (eligible != 2'b00);
+        && (eligible != 2'b00) && !pay_valid;
     issue_ring = (eligible == 2'b10) || ((eligible == 2'b11) && !last_ring_reg);
   end
+
+  // a payload read goes ahead of a descriptor read and needs no spacing
+  assign pay_issue = pay_valid && !rst && !address_valid_reg && (total_reg != COUNT_MAX);
 
   // valid outputs are forced low while rst is high
   assign m_axi_arvalid = address_valid_reg && !rst;
@@ -119,12 +134,19 @@ module fsl_dma_fetch #(
     if (rst) begin
       address_valid_reg <= 1'b0;
       m_axi_araddr <= 64'd0;
+      m_axi_arlen <= DESC_BEATS_MINUS_ONE;
       spacing_reg <= 2'b00;
       last_ring_reg <= 1'b0;
     end else begin
-      if (issue) begin
+      if (pay_issue) begin
+        address_valid_reg <= 1'b1;
+        m_axi_araddr <= {pay_address, 5'd0};
+        m_axi_arlen <= PAY_BEATS_MINUS_ONE;
+        spacing_reg <= {1'b0, spacing_reg[1]};
+      end else if (issue) begin
         address_valid_reg <= 1'b1;
         m_axi_araddr <= {address_reg[issue_ring], 6'd0};
+        m_axi_arlen <= DESC_BEATS_MINUS_ONE;
         spacing_reg <= 2'b11;
         last_ring_reg <= issue_ring;
       end else begin
@@ -136,8 +158,9 @@ module fsl_dma_fetch #(
     end
   end
 
-  // ring of each read in flight, in issue order
+  // ring of each read in flight, and whether it is a payload, in issue order
   reg [OUTSTANDING-1:0] order_reg;
+  reg [OUTSTANDING-1:0] order_payload_reg;
   reg [PTR_W-1:0] order_head_reg;
   reg [PTR_W-1:0] order_tail_reg;
   reg [COUNT_W-1:0] order_count_reg;
@@ -153,14 +176,19 @@ module fsl_dma_fetch #(
   reg retire_error_reg;
 
   wire beat = m_axi_rvalid && m_axi_rready && (order_count_reg != {COUNT_W{1'b0}});
-  wire last_beat = beat && (beat_reg == 2'd3);
+  wire head_payload = order_payload_reg[order_head_reg];
+  wire last_beat = beat && (beat_reg == (head_payload ? 2'd1 : 2'd3));
+  wire desc_last_beat = last_beat && !head_payload;
   wire beat_error = (m_axi_rresp != 2'b00);
+
+  assign pay_beat = beat && head_payload;
+  assign pay_beat_error = beat_error;
 
   assign m_axi_rready = !rst;
 
   // bytes 0x2c onwards of a descriptor are not used
   always @(posedge clk) begin
-    if (beat) begin
+    if (beat && !head_payload) begin
       case (beat_reg)
         2'd0: beat0_reg <= m_axi_rdata;
         2'd1: beat1_reg <= m_axi_rdata;
@@ -181,20 +209,21 @@ module fsl_dma_fetch #(
       retire_ring_reg <= 1'b0;
       retire_error_reg <= 1'b0;
     end else begin
-      if (issue) begin
+      if (issue || pay_issue) begin
         order_reg[order_tail_reg] <= issue_ring;
+        order_payload_reg[order_tail_reg] <= pay_issue;
         order_tail_reg <= order_tail_reg + 1'b1;
       end
       if (beat) begin
-        beat_reg  <= beat_reg + 1'b1;
+        beat_reg  <= last_beat ? 2'd0 : beat_reg + 1'b1;
         error_reg <= !last_beat && (error_reg || beat_error);
       end
       if (last_beat) begin
         order_head_reg <= order_head_reg + 1'b1;
       end
-      order_count_reg <= order_count_reg + {{(COUNT_W - 1) {1'b0}}, issue}
+      order_count_reg <= order_count_reg + {{(COUNT_W - 1) {1'b0}}, issue || pay_issue}
           - {{(COUNT_W - 1) {1'b0}}, last_beat};
-      retire_reg <= last_beat;
+      retire_reg <= desc_last_beat;
       retire_ring_reg <= order_reg[order_head_reg];
       retire_error_reg <= error_reg || beat_error;
     end
@@ -220,6 +249,9 @@ module fsl_dma_fetch #(
   assign desc_valid = retire_good;
   assign desc_data = {beat2_reg, beat1_reg, beat0_reg};
 
+  assign payload_next = payload_reg + {{(COUNT_W - 1) {1'b0}}, pay_issue}
+      - {{(COUNT_W - 1) {1'b0}}, last_beat && head_payload};
+
   // A failed read dooms every later read of its ring that is still in flight, so they
   // are dropped in order and fetched again once the ring restarts.
   always @* begin
@@ -242,13 +274,15 @@ module fsl_dma_fetch #(
         issued_reg[r] <= {COUNT_W{1'b0}};
         doomed_reg[r] <= {COUNT_W{1'b0}};
       end
-      total_reg <= {COUNT_W{1'b0}};
+      total_reg   <= {COUNT_W{1'b0}};
+      payload_reg <= {COUNT_W{1'b0}};
     end else begin
       for (r = 0; r < 2; r = r + 1) begin
         issued_reg[r] <= issued_next[r];
         doomed_reg[r] <= doomed_next[r];
       end
-      total_reg <= issued_next[0] + issued_next[1];
+      total_reg   <= issued_next[0] + issued_next[1] + payload_next;
+      payload_reg <= payload_next;
     end
   end
 

@@ -53,15 +53,32 @@ module fsl_dma_record #(
   wire [COUNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The record is registered before the queue, whose store is a register-file macro, so
+  // that no input port drives the macro directly and its hold time does not depend on
+  // the wires outside.
+  reg staged_valid_reg;
+  reg [STORE_W-1:0] staged_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      staged_valid_reg <= 1'b0;
+    end else begin
+      staged_valid_reg <= rec_valid;
+    end
+    if (rec_valid) begin
+      staged_data_reg <= {rec_data[447:256], rec_data[223:0]};
+    end
+  end
+
   fsl_fifo #(
       .WIDTH(STORE_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
       .clk(clk),
       .rst(rst),
-      .s_valid(rec_valid),
+      .s_valid(staged_valid_reg),
       .s_ready(queue_ready),
-      .s_data({rec_data[447:256], rec_data[223:0]}),
+      .s_data(staged_data_reg),
       .m_valid(queue_valid),
       .m_ready(queue_pop),
       .m_data(queue_data),
@@ -205,7 +222,7 @@ module fsl_dma_record #(
   assign dec_result_return = response && !response_kind;
   assign enc_result_return = response && response_kind;
   assign record_write_error = response && (m_axi_bresp != 2'b00);
-  assign cpl_busy = queue_valid || address_staged_reg || data_staged_reg
+  assign cpl_busy = staged_valid_reg || queue_valid || address_staged_reg || data_staged_reg
       || (pending_reg != {WRITE_W{1'b0}});
 
 endmodule

@@ -1,10 +1,11 @@
 `include "fsl_defs.vh"
 
 module fsl_sched #(
-    parameter ENGINES   = 2,
+    parameter ENGINES = 2,
     parameter DEC_N_MAX = 512,
-    parameter ENGINE_W  = 1,
-    parameter CYCLE_W   = 32
+    parameter ENGINE_W = 1,
+    parameter CYCLE_W = 32,
+    parameter ENC_SOURCES = 3
 ) (
     input clk,
     input rst,
@@ -26,6 +27,14 @@ module fsl_sched #(
     input [351:0] dec_desc_data,
     output dec_rec_valid,
     output [511:0] dec_rec_data,
+
+    // encoder records: refusal, bus error, done
+    input [ENC_SOURCES-1:0] enc_rec_valid,
+    input [ENC_SOURCES*`FSL_STATUS_W-1:0] enc_rec_status,
+    input [ENC_SOURCES*16-1:0] enc_rec_tag,
+    input [ENC_SOURCES*32-1:0] enc_rec_tick_slot,
+    input [ENC_SOURCES*32-1:0] enc_rec_observed,
+    input [ENC_SOURCES*32-1:0] enc_rec_start_offset,
 
     // occasion buffers
     output [15:0] occ_query_seq,
@@ -644,8 +653,9 @@ module fsl_sched #(
       .track_cancel(track_cancel)
   );
 
-  // engine trackers and the refusal record
-  localparam SOURCES = ENGINES + 1;
+  // engine trackers, the refusal record and the encoder's records
+  localparam DEC_SOURCES = ENGINES + 1;
+  localparam SOURCES = DEC_SOURCES + ENC_SOURCES;
 
   wire [SOURCES-1:0] src_valid;
   wire [SOURCES*`FSL_STATUS_W-1:0] src_status;
@@ -658,6 +668,7 @@ module fsl_sched #(
   wire [SOURCES*32-1:0] src_predicted;
   wire [SOURCES*32-1:0] src_observed;
   wire [SOURCES*32-1:0] src_done_slot;
+  wire [SOURCES*32-1:0] src_start_offset;
   wire [SOURCES*`FSL_A_MAX-1:0] src_payload;
   wire [ENGINES-1:0] timing_error;
   wire deadline = (out_status == `FSL_STATUS_DEADLINE);
@@ -675,6 +686,24 @@ module fsl_sched #(
   assign src_observed[0+:32] = 32'd0;
   assign src_done_slot[0+:32] = latest_slot;
   assign src_payload[0+:`FSL_A_MAX] = {`FSL_A_MAX{1'b0}};
+  assign src_start_offset[0+:32*DEC_SOURCES] = {(32 * DEC_SOURCES) {1'b0}};
+
+  assign src_valid[DEC_SOURCES+:ENC_SOURCES] = enc_rec_valid;
+  assign src_status[`FSL_STATUS_W*DEC_SOURCES+:`FSL_STATUS_W*ENC_SOURCES] = enc_rec_status;
+  assign src_crc_ok[DEC_SOURCES+:ENC_SOURCES] = {ENC_SOURCES{1'b0}};
+  assign src_rnti_index[`FSL_RNTI_IDX_W*DEC_SOURCES+:`FSL_RNTI_IDX_W*ENC_SOURCES] =
+      {(`FSL_RNTI_IDX_W * ENC_SOURCES) {1'b0}};
+  assign src_engine[2*DEC_SOURCES+:2*ENC_SOURCES] = {(2 * ENC_SOURCES) {1'b0}};
+  assign src_tag[16*DEC_SOURCES+:16*ENC_SOURCES] = enc_rec_tag;
+  assign src_metric[`FSL_PM_W*DEC_SOURCES+:`FSL_PM_W*ENC_SOURCES] =
+      {(`FSL_PM_W * ENC_SOURCES) {1'b0}};
+  assign src_tick_slot[32*DEC_SOURCES+:32*ENC_SOURCES] = enc_rec_tick_slot;
+  assign src_predicted[32*DEC_SOURCES+:32*ENC_SOURCES] = {(32 * ENC_SOURCES) {1'b0}};
+  assign src_observed[32*DEC_SOURCES+:32*ENC_SOURCES] = enc_rec_observed;
+  assign src_done_slot[32*DEC_SOURCES+:32*ENC_SOURCES] = {ENC_SOURCES{latest_slot}};
+  assign src_start_offset[32*DEC_SOURCES+:32*ENC_SOURCES] = enc_rec_start_offset;
+  assign src_payload[`FSL_A_MAX*DEC_SOURCES+:`FSL_A_MAX*ENC_SOURCES] =
+      {(`FSL_A_MAX * ENC_SOURCES) {1'b0}};
 
   genvar unit;
   generate
@@ -726,7 +755,8 @@ module fsl_sched #(
   end
 
   fsl_sched_record #(
-      .ENGINES(ENGINES)
+      .ENGINES(ENGINES),
+      .ENC_SOURCES(ENC_SOURCES)
   ) u_record (
       .clk(clk),
       .rst(rst),
@@ -741,6 +771,7 @@ module fsl_sched #(
       .src_predicted(src_predicted),
       .src_observed(src_observed),
       .src_done_slot(src_done_slot),
+      .src_start_offset(src_start_offset),
       .src_payload(src_payload),
       .rec_valid(dec_rec_valid),
       .rec_data(dec_rec_data)

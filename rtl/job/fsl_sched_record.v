@@ -1,33 +1,37 @@
 `include "fsl_defs.vh"
 
 module fsl_sched_record #(
-    parameter ENGINES = 2
+    parameter ENGINES     = 2,
+    parameter ENC_SOURCES = 3,
+    parameter SOURCES     = ENGINES + 1 + ENC_SOURCES
 ) (
     input clk,
     input rst,
 
-    // sources in ring order: refusal first, then engines by index
-    input [ENGINES:0] src_valid,
-    input [(ENGINES+1)*`FSL_STATUS_W-1:0] src_status,
-    input [ENGINES:0] src_crc_ok,
-    input [(ENGINES+1)*`FSL_RNTI_IDX_W-1:0] src_rnti_index,
-    input [(ENGINES+1)*2-1:0] src_engine,
-    input [(ENGINES+1)*16-1:0] src_tag,
-    input [(ENGINES+1)*`FSL_PM_W-1:0] src_metric,
-    input [(ENGINES+1)*32-1:0] src_tick_slot,
-    input [(ENGINES+1)*32-1:0] src_predicted,
-    input [(ENGINES+1)*32-1:0] src_observed,
-    input [(ENGINES+1)*32-1:0] src_done_slot,
-    input [(ENGINES+1)*`FSL_A_MAX-1:0] src_payload,
+    // sources in order: decode refusal, engines by index, then the encoder's own
+    input [SOURCES-1:0] src_valid,
+    input [SOURCES*`FSL_STATUS_W-1:0] src_status,
+    input [SOURCES-1:0] src_crc_ok,
+    input [SOURCES*`FSL_RNTI_IDX_W-1:0] src_rnti_index,
+    input [SOURCES*2-1:0] src_engine,
+    input [SOURCES*16-1:0] src_tag,
+    input [SOURCES*`FSL_PM_W-1:0] src_metric,
+    input [SOURCES*32-1:0] src_tick_slot,
+    input [SOURCES*32-1:0] src_predicted,
+    input [SOURCES*32-1:0] src_observed,
+    input [SOURCES*32-1:0] src_done_slot,
+    input [SOURCES*32-1:0] src_start_offset,
+    input [SOURCES*`FSL_A_MAX-1:0] src_payload,
 
     output reg rec_valid,
     output reg [511:0] rec_data
 );
 
-  localparam SOURCES = ENGINES + 1;
-  localparam DEPTH = 4;
-  localparam PTR_W = 2;
-  localparam FIELDS_W = `FSL_STATUS_W + 1 + `FSL_RNTI_IDX_W + 2 + 16 + `FSL_PM_W + 32 * 4 + `FSL_A_MAX;
+  // Up to ENGINES + 4 records arrive on one cycle and one leaves. Sixteen entries cover
+  // the encoder's jobs already past its head finishing together with a run of refusals.
+  localparam DEPTH = 16;
+  localparam PTR_W = 4;
+  localparam FIELDS_W = `FSL_STATUS_W + 2 + `FSL_RNTI_IDX_W + 2 + 16 + `FSL_PM_W + 32 * 5 + `FSL_A_MAX;
 
   reg [FIELDS_W-1:0] slot_reg[0:DEPTH-1];
   reg [PTR_W:0] write_ptr_reg;
@@ -42,6 +46,7 @@ module fsl_sched_record #(
     for (s = 0; s < SOURCES; s = s + 1) begin
       fields[s] = {
         src_status[`FSL_STATUS_W*s+:`FSL_STATUS_W],
+        s > ENGINES,
         src_crc_ok[s],
         src_rnti_index[`FSL_RNTI_IDX_W*s+:`FSL_RNTI_IDX_W],
         src_engine[2*s+:2],
@@ -51,6 +56,7 @@ module fsl_sched_record #(
         src_predicted[32*s+:32],
         src_observed[32*s+:32],
         src_done_slot[32*s+:32],
+        src_start_offset[32*s+:32],
         src_payload[`FSL_A_MAX*s+:`FSL_A_MAX]
       };
     end
@@ -78,6 +84,7 @@ module fsl_sched_record #(
   // record image, byte j at [8j +: 8]
   wire [FIELDS_W-1:0] head = slot_reg[read_ptr_reg[PTR_W-1:0]];
   wire [`FSL_STATUS_W-1:0] head_status;
+  wire head_kind;
   wire head_crc_ok;
   wire [`FSL_RNTI_IDX_W-1:0] head_rnti_index;
   wire [1:0] head_engine;
@@ -87,16 +94,18 @@ module fsl_sched_record #(
   wire [31:0] head_predicted;
   wire [31:0] head_observed;
   wire [31:0] head_done_slot;
+  wire [31:0] head_start_offset;
   wire [`FSL_A_MAX-1:0] head_payload;
 
-  assign {head_status, head_crc_ok, head_rnti_index, head_engine, head_tag, head_metric,
-          head_tick_slot, head_predicted, head_observed, head_done_slot, head_payload} = head;
+  assign {head_status, head_kind, head_crc_ok, head_rnti_index, head_engine, head_tag, head_metric,
+          head_tick_slot, head_predicted, head_observed, head_done_slot, head_start_offset,
+          head_payload} = head;
 
   wire [511:0] image = {
     64'd0,
     head_payload,
     32'd0,
-    32'd0,
+    head_start_offset,
     head_done_slot,
     head_observed,
     head_predicted,
@@ -108,7 +117,7 @@ module fsl_sched_record #(
     head_engine,
     head_rnti_index,
     head_crc_ok,
-    1'b0,
+    head_kind,
     head_status
   };
 

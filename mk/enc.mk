@@ -1,0 +1,53 @@
+ENC_DIR       := $(BUILD)/enc
+ENC_F         := rtl/fsl_enc.f
+ENC_RTL       := $(shell sed -n 's|^\(rtl/.*\.v\)$$|\1|p' $(ENC_F)) rtl/fsl_defs.vh
+ENC_TB        := dv/sva/fsl_fifo_chk.sv dv/sva/fsl_enc_chk.sv dv/tb/tb_enc.sv
+ENC_BACK_TB   := dv/tb/tb_enc_back.sv
+ENC_MODEL     := dv/tb/tb_enc_expect.py $(wildcard dv/model/fslmodel/*.py)
+ENC_SEEDS     := 1 2
+ENC_VFLAGS    := --binary --quiet-build -j 2 --timing --assert --x-assign unique --x-initial unique \
+                 -Wno-fatal -Wno-lint -Wno-style
+
+.PHONY: test-enc test-enc-back test-enc-unit
+
+# lint of the RTL belongs to the lint target; every flop starts from a random value per seed
+$(ENC_DIR)/back/Vtb_enc_back: rtl/enc/fsl_enc_back.v rtl/fsl_defs.vh $(ENC_BACK_TB)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(ENC_VFLAGS) --top-module tb_enc_back -Mdir $(@D) +incdir+rtl \
+	  rtl/enc/fsl_enc_back.v $(ENC_BACK_TB) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+
+$(ENC_DIR)/unit/Vtb_enc: $(ENC_RTL) $(ENC_TB) $(ENC_F)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(ENC_VFLAGS) --top-module tb_enc -Mdir $(@D) -f $(ENC_F) $(ENC_TB) \
+	  > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+
+# expected streams come from the reference model
+$(ENC_DIR)/back/cases.txt: $(ENC_MODEL)
+	@mkdir -p $(@D)
+	$(PYTHON) dv/tb/tb_enc_expect.py --count 300 --runs 4 --seed 1 --out $@
+
+$(ENC_DIR)/unit/cases.txt: $(ENC_MODEL)
+	@mkdir -p $(@D)
+	$(PYTHON) dv/tb/tb_enc_expect.py --count 200 --runs 4 --seed 7 --out $@
+
+# one bench, every seed; a run that does not print its PASS line fails
+enc_run = for seed in $(ENC_SEEDS); do \
+	  log=$(ENC_DIR)/$(1)/seed$$seed.log; \
+	  timeout 900 $(ENC_DIR)/$(1)/V$(2) +cases=$(ENC_DIR)/$(1)/cases.txt +seed=$$seed \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 </dev/null >$$log 2>&1; \
+	  status=$$?; grep -E '^($(2)|PASS|FAIL|%Error)' $$log | head -n 20; \
+	  if [ $$status -ne 0 ] || ! grep -q '^PASS $(2)$$' $$log; then \
+	    echo "$(2) seed $$seed FAIL"; exit 1; \
+	  fi; \
+	done
+
+test-enc-back: $(ENC_DIR)/back/Vtb_enc_back $(ENC_DIR)/back/cases.txt
+	@$(call enc_run,back,tb_enc_back)
+
+test-enc-unit: $(ENC_DIR)/unit/Vtb_enc $(ENC_DIR)/unit/cases.txt
+	@$(call enc_run,unit,tb_enc)
+
+test-enc: test-enc-back test-enc-unit
+	@echo "test-enc PASS"
+
+TEST_TARGETS += test-enc
