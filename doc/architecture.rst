@@ -16,9 +16,8 @@ and the instruction costs, is specified in the Felsite-SCL interface
 specification. This document describes how the block is built and gives the
 decoding arithmetic that fixes payload, status and metric bit for bit.
 
-The encoder (fsl_enc) and the coded-bit deinterleaving of uplink rate
-recovery are not built. The sections that describe them give the design they
-are to be built to.
+The coded-bit deinterleaving of uplink rate recovery is not built. The section
+that describes it gives the design it is to be built to.
 
 
 Builds
@@ -71,8 +70,9 @@ channel buffer. At the same time the engine's fsl_construct writes the node
 schedule and leaf map into the shadow schedule store, and fsl_crc builds the
 job's CRC table. At decode start the engine swaps shadow and active stores and
 runs the schedule. On the completion cycle it hands status, payload and metric
-to fsl_sched, which merges the records of one cycle in the specified order and
-passes them to the result queue one per cycle. fsl_dma writes each record and
+to fsl_sched, which merges the records of one cycle in the specified order,
+the encoder's three record sources last, and passes them to the result queue
+one per cycle through a sixteen-entry buffer. fsl_dma writes each record and
 keeps two in its write path, one waiting for or past its address handshake
 while the one before it sends its data.
 
@@ -140,7 +140,7 @@ Units
    * - fsl_enc
      - Encode job queue, CRC with RNTI mask, input interleaver, PC bits,
        polar transform at 64 bits per cycle, rate matching, coded-bit
-       interleaving, stream out. Not built.
+       interleaving, stream out.
      - 1
 
 Shared pieces are the include file of definitions (``rtl/fsl_defs.vh``), the
@@ -664,13 +664,78 @@ r x 8 + c / 16, and a rotate repacks the output.
 Encoder
 =======
 
-fsl_enc is not built. It is a pipeline, so consecutive jobs overlap. Its
+fsl_enc is a pipeline, so consecutive jobs overlap. Its
 stages are payload fetch, CRC attachment with the RNTI mask (and the 24
 leading ones for DCI), input interleaving, PC bits, the polar transform at 64
 bits per cycle (G_64 within a word, then the stages across words), rate
 matching with bit selection and, for UCI, the triangular coded-bit
 interleaver. Back-pressure on ``m_axis_enc`` stalls only the encoder. Its own
 fsl_construct instance gives the frozen set and interleaver positions.
+
+
+Encoder job path
+----------------
+
+fsl_enc parses and checks each encode descriptor as it arrives and queues it
+with its check result in a 16-entry FIFO, whose entries are the ring's queue
+credits. The job at the head waits for its tick in a head register. It
+compares the latest strobe, including one on the current cycle, with
+``START``, refuses the job when ``START`` is behind, and otherwise holds the
+strobe's cycle as the tick and counts the cycles since it. A job whose count
+has passed ``LATEST_START`` is refused. A job whose count is below it asks
+fsl_dma for its payload read while one of four payload slots is free, and
+leaves the head when the read is issued. Each slot keeps a job's fields, its
+start offset and its 192 payload bits, so every payload beat has a place when
+it arrives and read data is never held. Payload beats fill the slots in issue
+order, because every read uses ID 0.
+
+Slots pass their jobs to fsl_enc_front in order, the payload masked to A bits.
+A slot whose read returned an error produces ``BUS_ERROR`` on its last beat and
+is dropped when it reaches the front of the slots. At most eight jobs are
+between the front end's input and their last beat. Two FIFOs of that depth
+carry each job's E, mode and tag to fsl_enc_back and its tag, start, tick and
+start offset to the ``DONE`` record. The head refusal, the read error and the
+last beat are three record sources, so records of one cycle need no
+arbitration.
+
+fsl_dma keeps the kind of every read in flight (decode descriptor, encode
+descriptor or payload) in its issue-order queue and counts two beats for a
+payload read and four for a descriptor. Payload beats go to fsl_enc as they
+arrive. A payload read is issued whenever the address register is free and
+fewer than eight reads are outstanding, without the three-cycle spacing of
+descriptor reads, and blocks a descriptor read on the same cycle. Records are
+registered in fsl_dma before the result queue, so that no input drives the
+queue's register-file macro directly.
+
+Encoder back end
+----------------
+
+fsl_enc_back takes the codeword words into a 1,024-bit fill register. When a
+job's last word arrives and the stream stage is free, or later when the stream
+stage frees, the whole codeword moves to the stream register through the
+sub-block interleaver of 38.212 5.4.1.1, a fixed permutation per N. The fill
+register then takes the next job at once, so a job's codeword enters while
+the previous one streams. A 32-bit codeword is written twice into the low
+word, so that N = 32 needs no special case below.
+
+Bit selection reads the circular buffer y from an offset, N - E for
+puncturing and 0 otherwise, so coded bit k is y_((k + offset) mod N). Because
+N is a multiple of 64 from N = 64 on, beat b is two consecutive words of y
+shifted right by the offset modulo 64, a rotate that is fixed per job. The
+words advance by one per beat, modulo N/64, which gives repetition. Bits of
+the last beat beyond E are cleared.
+
+For UCI the triangular coded-bit interleaver of 38.212 5.4.1.3 is not stored.
+Cell (r, c) of the triangle holds coded bit k = R_r + c, where R_r is the
+first index of row r, so it is y_((R_r + offset + c) mod N). A setup pass
+writes (R_r + offset) mod N for every row, one row per cycle, and finds the
+row and column of coded bit E - 1. The walk then reads the triangle column by
+column in segments of 16 rows that never straddle a column, each lane
+selecting its bit of y directly, and an 80-bit packer turns the segments into
+64-bit beats. A UCI job takes T cycles of setup and one cycle per segment.
+Each beat goes through one output register, so back-pressure on
+``m_axis_enc`` stops only the back end, and the fill register and the front
+end stop behind it.
 
 
 Reference model

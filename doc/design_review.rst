@@ -71,7 +71,10 @@ case, or says why there is none.
      - high
      - Each ring has its own queue and credits, and decodes never wait on
        the encoder. Its test stalls ``m_axis_enc`` during a blind search.
-     - Not yet written, encoder not built.
+     - ``tb_enc`` in ``make test-enc`` holds ``m_axis_enc`` until later jobs
+       are refused ``LATE`` and checks that only the encoder stops. The
+       top-level case that stalls the stream during a blind search is not yet
+       written.
    * - Occasion 21 overflows, so all its jobs end ``INPUT_ERROR``, the one
        flagged last included. Its buffer is never released, the next occasion
        is missed as well, and the LLR stream stays back-pressured until
@@ -104,10 +107,13 @@ case, or says why there is none.
        encoder payload read waits behind them until the next slot.
      - medium
      - A descriptor read is issued only after a job-queue entry is reserved
-       for it, and read data is never stalled. Its test fills the decode
-       queue during an encode job.
-     - Not yet written, encoder not built. ``top_64_one_tick`` fills the
-       decode queue under the reservation rule, without an encode job.
+       for it, a payload read only into a free payload slot, and read data is
+       never stalled. Its test fills the decode queue during an encode job.
+     - The checkers assert the reservations (``a_payload_reserved`` in
+       ``fsl_enc_chk``, ``a_payload_first`` in ``fsl_dma_chk``).
+       ``top_64_one_tick`` fills the decode queue under the reservation rule,
+       without an encode job. The top-level case with an encode job is not yet
+       written.
    * - The modulator stalls for 80 us. A UCI encode job for symbol 3 then
        starts two symbols late and reports ``DONE``, so its bits land in the
        wrong symbol and firmware cannot tell.
@@ -116,7 +122,10 @@ case, or says why there is none.
        then is refused ``LATE`` without streaming, and records carry the
        observed start. Its test stalls the stream across a job's latest
        start.
-     - Not yet written, encoder not built.
+     - ``tb_enc`` in ``make test-enc``: with the stream held, every job that
+       cannot start is refused ``LATE`` on the specified cycle without a read
+       or a beat, and every started job streams and ends ``DONE`` once the
+       stream runs.
    * - At E = 8,192 (a triangle of 128 rows) either natural bank skew lets
        beats that straddle a row or column of the coded-bit interleaver hit
        one bank twice, about 128 times per walk. The stall count then depends
@@ -126,7 +135,11 @@ case, or says why there is none.
        (r + c) mod 16 at word r x 8 + c / 16, a rotate repacks the output,
        and the walk's closed-form cycle count is to be added to T_rr. Its
        test needs E at triangle sizes T(T+1)/2 and one either side.
-     - Not yet written, uplink coded-bit deinterleaving not built.
+     - The encoder's interleaver keeps no store. Its segments never straddle
+       a column, and ``tb_enc_back`` in ``make test-enc`` compares E at
+       triangle sizes and one either side, up to T = 128 and E = 8,192, with
+       the model. The receive side is not yet written, uplink coded-bit
+       deinterleaving not built.
    * - A 64-leaf rate-1 node at any payload ordinal needs 64 CRC rows folded
        at its end. Done at once that is about 110,000 multiplexers per
        engine, and done serially it is up to 64 cycles that T_core does not

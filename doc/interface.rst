@@ -56,13 +56,10 @@ Both builds have the same ports and differ only in their parameters.
 
 The encoder is the same in both builds and encodes every mode up to N = 1024.
 
-Two parts of this specification are not built. The encoder is absent, so the
-encode ring issues no descriptor read. ``ENC_BUSY`` stays 0, ``ENC_CONS``
-never moves, the doorbell checks still apply to ``ENC_PROD``, encode
-descriptors wait in memory and ``m_axis_enc_tvalid`` stays low. Coded-bit
-deinterleaving for uplink control is also absent, so both builds refuse every
-UCI decode ``UNSUPPORTED``, which falls short of the gNB build's function.
-The sections on these parts give the behaviour they are to be built to.
+One part of this specification is not built. Coded-bit deinterleaving for
+uplink control is absent, so both builds refuse every UCI decode
+``UNSUPPORTED``, which falls short of the gNB build's function. The sections
+on this part give the behaviour it is to be built to.
 
 ``CYCLE_W`` narrows the cycle counter, the held strobe cycle, every free-time
 and decision stamp, the deadline tick + ``BUDGET`` and all compares on them to
@@ -376,8 +373,10 @@ asserted no earlier than the cycle after its address handshake. Descriptor
 read addresses are issued at most once every three cycles, and so are record
 write addresses. When a payload
 read and a descriptor read are both ready on one cycle, the payload read is
-issued first. The order in which the two submission rings get their descriptor
-reads is free.
+issued first. Payload reads need no spacing. They count toward the eight
+outstanding reads, so a payload read waits only while eight reads are
+outstanding, and read data is never stalled. The order in which the two
+submission rings get their descriptor reads is free.
 
 LLR stream
 ----------
@@ -399,8 +398,9 @@ occasion is stored or discarded.
 Encoder stream
 --------------
 
-Each encode job streams ceil(E/64) beats in encode-ring order, with
-``m_axis_enc_tlast`` on its last beat. Coded bit j is bit j of the rate-matched
+Each encode job that is not refused streams ceil(E/64) beats in encode-ring
+order, with ``m_axis_enc_tlast`` on its last beat and the job's ``TAG`` on
+``m_axis_enc_tuser``. Coded bit j is bit j of the rate-matched
 output of 38.212 5.4.1 (after coded-bit interleaving for UCI). Bits of the last
 beat beyond E are zero. Back-pressure on this stream stalls only the encoder.
 
@@ -1259,8 +1259,9 @@ descriptor in every record, even a refused one.
 
 When records are produced on the same cycle, they enter the completion ring in
 this order: the decode refusal, then engine results by engine index, then the
-encoder's record. They are passed to the record writer one per cycle, so a
-record can be written up to ``ENGINES`` cycles later than one produced alone.
+encoder's records (a refusal, a ``BUS_ERROR``, a ``DONE``). They are passed to
+the record writer one per cycle, so a record can be written some cycles later
+than one produced alone.
 ``DONE_SLOT`` is still taken on the production cycle. Per engine, results
 leave in admission order, which is decode-ring order, and none is lost or
 duplicated.
@@ -1456,17 +1457,66 @@ Here beats(s) = max(1, 2^(s-1) / 64) and fold(s) = 1 + ceil(2^s / 8).
 Encode timing
 -------------
 
-Encode jobs are taken in encode-ring order, each after the one ahead of it.
-An encode job starts on the first cycle at or after its tick on which the
-encoder can take it, and its start is the cycle on which its payload read
-address is first presented on ``m_axi``. A job that can start on cycle
-tick + ``LATEST_START`` still starts. A job that cannot start by then is
-refused ``LATE`` on the next cycle, without a read or a beat. A job whose
-``START`` is already behind the latest strobe's ``slot_time`` when it reaches
-the head of the encode queue is refused ``LATE`` there, and a job that fails
-its checks is refused ``BAD_DESCRIPTOR`` there. The ``DONE`` record
-is produced when the last beat is accepted. The encoder has no latency
-commitment beyond these rules.
+Encode jobs are taken in encode-ring order, each after the one ahead of it. A
+descriptor enters the encode job queue two cycles after the fourth beat of its
+read is accepted. Let h_k be the first cycle on which job k is at the head of
+the queue. That is the cycle after the job ahead of it left the head, or the
+second cycle after job k entered an empty queue. Job k leaves the queue, and
+its ``ENC_QUEUE`` entry is returned, on cycle h_k - 1. It leaves the head on
+the cycle of its refusal or of its payload read issue, one cycle before its
+start.
+
+The tick of the job is seen on the first cycle c at or after h_k on which the
+latest strobe, counting a strobe on that cycle, carries ``START``. An encode
+job starts on the first cycle at or after its tick on which the encoder can
+take it, and its start is the cycle on which its payload read address is first
+presented on ``m_axi``. The earliest start is c + 2, and a later one follows
+when all four payload slots of the encoder are taken or the read address
+channel is busy. A job that waits at the head for its tick, with a free slot
+and the read channel free, therefore starts on tick + 2, and its
+``START_OFFSET`` is 2. ``START_OFFSET`` counts from the tick to the start.
+
+.. list-table:: Refusals of an encode job
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Case
+     - Status
+     - Record produced on
+   * - The descriptor fails its checks.
+     - ``BAD_DESCRIPTOR``
+     - h_k
+   * - ``START`` is behind the latest strobe's ``slot_time`` on a cycle
+       from h_k on, before the tick is seen.
+     - ``LATE``
+     - that cycle
+   * - The job cannot start by tick + ``LATEST_START``.
+     - ``LATE``
+     - max(tick + ``LATEST_START`` + 1, h_k + 1)
+
+A job that can start on cycle tick + ``LATEST_START`` still starts. A job
+refused ``LATE`` has no payload read and no beat, and ``LATEST_START`` below 2
+always refuses it. The ``DONE`` record is produced when the last beat is
+accepted. The encoder has no latency commitment beyond these rules.
+
+Jobs of one configuration submitted back to back stream at a fixed interval.
+With W = ceil(N/64) and B = ceil(E/64) for DCI and BCH, the first beats of jobs
+k and k + 2 are 2I cycles apart, where
+
+.. code-block:: text
+
+   2I = max(2W, W + 5, 2B)
+
+For UCI, B is replaced by the coded-bit interleaver's cost T + S + 2. T is the
+side of its triangle, the smallest T with T(T + 1)/2 >= E, and
+S is the sum over its columns c = 0 to T - 1 of ceil(L_c / 16), where L_c is
+the number of coded bits in column c. The interval holds when the jobs' ticks
+have passed, their descriptors are queued, ``m_axis_enc`` is not stalled, and
+each payload read returns its first beat two cycles after its address. The
+term W + 5 applies to codewords of up to four words, which the encoder's front
+end takes at turns of W and 5 cycles. The first job of a run of a new
+configuration waits for the construction of its code, 151 + N/8 + L_sch cycles
+(T_cons under Durations).
 
 
 Occasion buffers
@@ -1601,7 +1651,8 @@ the outcome is as follows.
    * - Completion consumer write and a strobe
      - The coalescing timer is cleared, and the strobe is not counted.
    * - Records from several sources
-     - Decode refusal, then engines by index, then encoder.
+     - Decode refusal, then engines by index, then the encoder's refusal,
+       ``BUS_ERROR`` and ``DONE``.
    * - ``OCC_RELEASE`` write and a decision that moves the watermark
      - The watermark moves to the later of the two values.
    * - Watermark update and the first beat of a new occasion

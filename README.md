@@ -17,7 +17,11 @@ register file.
                               (fsl_construct, fsl_pe,     ▲
                                fsl_psum, fsl_path,        │
                                fsl_crc, sequencer)    fsl_llr_buf ◄── s_axis_llr
- slot_time, symbol_strobe ──► fsl_sched, fsl_regs
+ slot_time, symbol_strobe ──► fsl_sched, fsl_regs, fsl_enc
+
+ fsl_dma ──► encode descriptors, payloads ──► fsl_enc ──► m_axis_enc
+   ▲          (queue, start gating, front end,   │
+   └── records (merged in fsl_sched) ◄─────────── back end)
 ```
 
 The interface (ports, registers, descriptors, records, rings, timing and the
@@ -53,10 +57,15 @@ Built and tested:
   payload, status, metric and every cycle figure, and generates the test
   vectors in `dv/tests/cases`.
 
-Not built yet (see the known issues): the encoder `fsl_enc` (`m_axis_enc` is
-held idle and the encode ring issues no reads), and uplink coded-bit
-deinterleaving, so UCI jobs are refused `UNSUPPORTED` at the top level in both
-builds. The gNB build lints and elaborates.
+- Encoder (`rtl/enc`): its own job queue and credits, descriptor checks,
+  start gating on the tick with a latest start, payload reads into reserved
+  slots, CRC, input interleaving, PC bits and the polar transform at 64 bits
+  per cycle, sub-block interleaving, bit selection, the UCI coded-bit
+  interleaver and the `m_axis_enc` stream, in both builds.
+
+Not built yet (see the known issues): uplink coded-bit deinterleaving, so UCI
+decode jobs are refused `UNSUPPORTED` at the top level in both builds. The gNB
+build lints and elaborates.
 
 ## Layout
 
@@ -90,7 +99,7 @@ It runs every lint, test and elaboration target one by one and ends with a
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every file list with a `// top:` line; waivers are in `rtl/lint_waivers.vlt`, each with its reason |
-| `make test` | model tests (`test-model`, `test-scl`), unit benches (`test-common`, `test-construct`, `test-path`, `test-ratercv`), the engine bench on every `dec_*` case (`test-dec`) and the top-level bench on every `top_*` case (`test-top`), all with assertions on and fixed seeds |
+| `make test` | model tests (`test-model`, `test-scl`), unit benches (`test-common`, `test-construct`, `test-path`, `test-ratercv`, `test-enc`), the engine bench on every `dec_*` case (`test-dec`) and the top-level bench on every `top_*` case (`test-top`), all with assertions on and fixed seeds |
 | `make elab` | Yosys elaboration of every build: fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make cases`, `make top-cases` | regenerate the committed vectors from the model |
 | `make sweep` | sweep every legal configuration through the model's schedule (schedule length, T_core, T_out) |
@@ -158,10 +167,10 @@ clock, before placement and without wires, so these slacks are optimistic:
   sequential equivalence proof can settle. Four more were proved equivalent
   with eqy, and two are waived with their reasons in the table.
 
-- The encoder `fsl_enc` is not built. `m_axis_enc` is held idle, the encode
-  ring issues no descriptor reads, and the design-review cases on encoder
-  back-pressure, late encode starts and coded-bit interleaver banking have no
-  test yet.
+- The encoder is tested by its unit benches (`make test-enc`) but has no
+  top-level case yet: no encode job, stalled `m_axis_enc` during a blind
+  search, or encode job beside a full decode queue runs in `make test-top`.
+  It has not been synthesized.
 - Uplink coded-bit deinterleaving is not built, so UCI jobs are refused
   `UNSUPPORTED` by the scheduler in both builds. The engine decodes UCI codes
   with CRC6, parity-check bits and CRC11 at N = 1024 in `make test-dec`, but the
@@ -180,9 +189,10 @@ clock, before placement and without wires, so these slacks are optimistic:
 - `fsl_crc` is large (about 154,000 cells at L = 8), mostly the eight random
   row reads of each fold beat and the c-register writes. `fsl_sched` carries a
   full construction unit. Both need a smaller design before layout.
-- `fsl_dma` shows a small negative hold slack (an input port straight into a
-  register-file macro) before clock tree synthesis, which hold repair in
-  layout is expected to fix.
+- `fsl_dma` showed a small negative hold slack before clock tree synthesis
+  (an input port straight into a register-file macro). Records are now
+  registered before the result queue, but `make synth-job` has not been run
+  again to confirm it.
 - Only `fsl_path` at list size 4 has been taken through layout, with the
   OpenROAD flow on `syn/config.mk` and `syn/fsl.sdc`. There is no `make pnr`
   target yet, and every other unit is past the flow's size for a whole-unit
