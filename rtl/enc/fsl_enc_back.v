@@ -143,16 +143,16 @@ module fsl_enc_back (
   assign last_beat = m_axis_enc_tvalid && m_axis_enc_tready && out_last_reg;
 
   // stream stage, free once its last beat has been loaded into the output register
-  reg stream_busy_reg;
-  reg stream_uci_reg;
+  reg  stream_busy_reg;
+  reg  stream_uci_reg;
   wire last_load;
 
   assign stream_ready = !stream_busy_reg || last_load;
 
   always @(posedge clk) begin
     if (rst) begin
-      fill_word_reg <= 4'd0;
-      fill_full_reg <= 1'b0;
+      fill_word_reg   <= 4'd0;
+      fill_full_reg   <= 1'b0;
       stream_busy_reg <= 1'b0;
     end else begin
       if (cw_fire) begin
@@ -203,12 +203,10 @@ module fsl_enc_back (
 
   // bit selection: e_k = y_((k + offset) mod N), offset N - E when puncturing
   wire [IDX_W-1:0] length = {{(IDX_W - 1) {1'b0}}, 1'b1} << job_n_log;
-  wire [IDX_W-1:0] offset = (job_kind == KIND_PUNCTURE)
-      ? length - job_e[IDX_W-1:0] : {IDX_W{1'b0}};
+  wire [IDX_W-1:0] offset = (job_kind == KIND_PUNCTURE) ? length - job_e[IDX_W-1:0] : {IDX_W{1'b0}};
   wire [IDX_W-1:0] index_mask = length - 1'b1;
   wire [3:0] word_mask = index_mask[IDX_W-1:6];
-  wire [BEAT_W-1:0] beats_minus_one = job_e[`FSL_E_W-1:6] + {7'd0, job_e[5:0] != 6'd0}
-      - 1'b1;
+  wire [BEAT_W-1:0] beats_minus_one = job_e[`FSL_E_W-1:6] + {7'd0, job_e[5:0] != 6'd0} - 1'b1;
 
   reg [N_MAX-1:0] y_reg;
   reg [`FSL_E_W-1:0] e_reg;
@@ -254,13 +252,20 @@ module fsl_enc_back (
   reg [2:0] group_reg;
   reg [IDX_W-1:0] row_base_reg[0:ROWS-1];
 
-  // triangle side T, the smallest with T(T+1)/2 >= E
+  // Triangle side T, the smallest with T(T+1)/2 >= E. The compares form a thermometer
+  // code, so T is the one place where it ends, found by OR rather than by counting.
+  reg [ROWS:0] below;
   reg [TRI_W-1:0] tri_size;
 
   always @* begin
-    tri_size = {{(TRI_W - 1) {1'b0}}, 1'b1};
+    below[0] = 1'b1;
+    below[ROWS] = 1'b0;
     for (i = 1; i < ROWS; i = i + 1) begin
-      if (i * (i + 1) / 2 < job_e) tri_size = tri_size + 1'b1;
+      below[i] = (i * (i + 1) / 2 < job_e);
+    end
+    tri_size = {TRI_W{1'b0}};
+    for (i = 1; i <= ROWS; i = i + 1) begin
+      if (below[i-1] && !below[i]) tri_size = tri_size | i[TRI_W-1:0];
     end
   end
 
