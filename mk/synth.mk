@@ -22,17 +22,20 @@ SYNTH_RUN_crc_l8_up       := fsl_dec fsl_crc LIST_SIZE=8 DEC_UPLINK=1
 SYNTH_RUN_dec_n512_l8     := fsl_dec fsl_dec DEC_N_MAX=512 LIST_SIZE=8 DEC_UPLINK=0
 SYNTH_RUN_dec_n1024_l8_up := fsl_dec fsl_dec DEC_N_MAX=1024 LIST_SIZE=8 DEC_UPLINK=1
 SYNTH_RUN_regs            := fsl_ue fsl_regs ENGINES=2 DEC_N_MAX=512
-SYNTH_RUN_dma             := fsl_ue fsl_dma ENCODER=0
+SYNTH_RUN_dma             := fsl_ue fsl_dma ENCODER=1
 SYNTH_RUN_llr_buf         := fsl_ue fsl_llr_buf
 SYNTH_RUN_sched           := fsl_ue fsl_sched ENGINES=2 DEC_N_MAX=512
 SYNTH_RUN_ratercv_n512    := fsl_ue fsl_ratercv ENGINES=2 DEC_N_MAX=512
 SYNTH_RUN_ratercv_n1024   := fsl_ue fsl_ratercv ENGINES=1 DEC_N_MAX=1024
+SYNTH_RUN_enc_back        := fsl_enc fsl_enc_back
+SYNTH_RUN_enc             := fsl_enc fsl_enc
 
 SYNTH_UNIT_construct := construct_n512 construct_n1024
 SYNTH_UNIT_path      := path_l8
 SYNTH_UNIT_crc       := crc_l8_down crc_l8_up
 SYNTH_UNIT_dec       := dec_n512_l8 dec_n1024_l8_up
 SYNTH_UNIT_job       := regs dma llr_buf sched ratercv_n512 ratercv_n1024
+SYNTH_UNIT_enc       := enc_back enc
 
 # the whole block: one run per "// top:" line of each build's file list
 SYNTH_TOP_LINES := $(shell for build in ue gnb; do \
@@ -42,7 +45,7 @@ $(foreach line,$(SYNTH_TOP_LINES),$(eval \
   SYNTH_RUN_$(firstword $(subst :, ,$(line))) := $(wordlist 2,99,$(subst :, ,$(line)))))
 SYNTH_UNIT_top := $(foreach line,$(SYNTH_TOP_LINES),$(firstword $(subst :, ,$(line))))
 
-SYNTH_UNITS := construct path crc job dec top
+SYNTH_UNITS := construct path crc job enc dec top
 SYNTH_EMPTY :=
 SYNTH_SPACE := $(SYNTH_EMPTY) $(SYNTH_EMPTY)
 SYNTH_COMMA := ,

@@ -49,8 +49,8 @@ module fsl_sched_chk (
                    dec_rec_valid && engine_record |-> dec_rec_data[159:128] == dec_rec_data[127:96]);
 
   a_refusal_unobserved :
-  assert property (@(posedge clk) disable iff (rst)
-                   dec_rec_valid && !engine_record |-> dec_rec_data[159:128] == 32'd0);
+  assert property (@(posedge clk) disable iff (rst) dec_rec_valid && !engine_record
+      && (record_status != `FSL_STATUS_DONE) |-> dec_rec_data[159:128] == 32'd0);
 
   // encode records carry KIND and only the encoder's status codes
   wire encoder_status = (record_status == `FSL_STATUS_DONE) || (record_status == `FSL_STATUS_BUS_ERROR)

@@ -165,7 +165,10 @@ clock, before placement and without wires, so these slacks are optimistic:
   `fsl_path`, m015 in `fsl_ratercv` and m026 in `fsl_sched`. Each changes a
   reset or idle value that looks unobservable at the ports, which only a
   sequential equivalence proof can settle. Four more were proved equivalent
-  with eqy, and two are waived with their reasons in the table.
+  with eqy, and two are waived with their reasons in the table. m024 in
+  `fsl_dma_fetch` now survives as well: with the encoder built it stops only
+  the encode ring's descriptor reads, and no top-level case has an encode job
+  yet.
 
 - The encoder is tested by its unit benches (`make test-enc`) but has no
   top-level case yet: no encode job, stalled `m_axis_enc` during a blind
