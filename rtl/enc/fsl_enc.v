@@ -181,11 +181,12 @@ module fsl_enc #(
   wire refuse_bad = head_valid_reg && head_bad_reg;
   wire refuse_behind = head_valid_reg && !head_bad_reg && !head_armed_reg && behind;
   wire refuse_late = head_valid_reg && !head_bad_reg && missed;
-  wire refuse = refuse_bad || refuse_behind || refuse_late;
+  wire refuse = !rst && (refuse_bad || refuse_behind || refuse_late);
 
-  assign pay_valid   = head_valid_reg && !head_bad_reg && in_time && (slots_used_reg != SLOTS_FULL);
+  assign pay_valid = !rst && head_valid_reg && !head_bad_reg && in_time
+      && (slots_used_reg != SLOTS_FULL);
   assign pay_address = head_address_reg;
-  assign head_leave  = refuse || pay_issue;
+  assign head_leave = refuse || pay_issue;
 
   always @(posedge clk) begin
     if (rst) begin
