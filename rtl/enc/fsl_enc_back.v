@@ -384,23 +384,21 @@ module fsl_enc_back (
   end
 
   // beats into the output register
-  wire pack_beat = pack_emit;
-
-  assign last_load = (word_beat || pack_beat) && beat_is_last;
+  assign last_load = (word_beat || pack_emit) && beat_is_last;
 
   always @(posedge clk) begin
     if (rst) begin
       out_valid_reg <= 1'b0;
       beat_reg <= {BEAT_W{1'b0}};
     end else begin
-      if (word_beat || pack_beat) begin
+      if (word_beat || pack_emit) begin
         out_valid_reg <= 1'b1;
       end else if (m_axis_enc_tready) begin
         out_valid_reg <= 1'b0;
       end
       if (transfer) begin
         beat_reg <= {BEAT_W{1'b0}};
-      end else if (word_beat || pack_beat) begin
+      end else if (word_beat || pack_emit) begin
         beat_reg <= beat_reg + 1'b1;
       end
     end
@@ -414,7 +412,7 @@ module fsl_enc_back (
       word_reg <= word_next_reg;
       word_next_reg <= (word_next_reg + 4'd1) & word_mask_reg;
     end
-    if (word_beat || pack_beat) begin
+    if (word_beat || pack_emit) begin
       out_data_reg <= word_beat ? word_data : pack_reg[63:0];
       out_last_reg <= beat_is_last;
       out_tag_reg  <= tag_reg;

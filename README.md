@@ -140,6 +140,9 @@ RNTI mask, so it cannot serve as the reference for these codes.
 | decode time T_core + T_out, DCI A = 136 (K = 160), N = 512 | 1,354 cycles | | `make sweep` |
 | decode time T_core + T_out, UCI A = 189 (K = 200), N = 1024 | 1,676 cycles | 3,000 per decode | `make sweep` (model only, see known issues) |
 | longest schedule over every legal configuration | 370 words (store 384) | | `make test-construct` |
+| encoder streams against the model, every job of the unit benches (all three modes, E from N - 1 to 8,192) | exact | exact | `make test-enc` |
+| encoder interval in back-to-back runs of one configuration, against the closed form of the interface specification | 20 of 20 pairs equal (six configurations) | equal | `make test-enc` (`tb_enc`) |
+| encoder start offset of a job waiting for its tick at an idle encoder | 2 cycles | | `make test-enc` (`tb_enc`) |
 
 Synthesis and static timing on ASAP7 at the slow corner (RVT), 2,083 ps
 clock, before placement and without wires, so these slacks are optimistic:
