@@ -1515,8 +1515,8 @@ have passed, their descriptors are queued, ``m_axis_enc`` is not stalled, and
 each payload read returns its first beat two cycles after its address. The
 term W + 5 applies to codewords of up to four words, which the encoder's front
 end takes at turns of W and 5 cycles. The first job of a run of a new
-configuration waits for the construction of its code, 151 + N/8 + L_sch cycles
-(T_cons under Durations).
+configuration also waits for the construction of its code in the front end,
+whose time the architecture document gives.
 
 
 Occasion buffers
