@@ -160,6 +160,7 @@ clock, before placement and without wires, so these slacks are optimistic:
 | fsl_sched, UE | 92,609 | 15,045 | 25 | 497 | `make synth-job` |
 | fsl_ratercv, UE | 41,835 | 6,125 | 0 | 618 | `make synth-job` |
 | fsl_ratercv, gNB | 20,128 | 1,906 | 2 | 588 | `make synth-job` |
+| fsl_enc_back | 56,744 | 3,695 | 0 | 984 | `make synth-enc` |
 
 ## Known issues
 
