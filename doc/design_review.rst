@@ -227,3 +227,26 @@ case, or says why there is none.
        SPC nodes, from the SPC(2) of ``dec_n8_worked_l*`` to 15 per schedule
        in the N = 1024 UCI cases. The noisy frames (``dec_*_snr*_f*`` and
        ``dec_noise_*``) take the branches that toggle x_m.
+   * - With the encoder, up to ENGINES + 4 records arrive on one cycle: a
+       decode refusal, two engine results, and an encode refusal, a
+       ``BUS_ERROR`` and a ``DONE``. The four-entry merge buffer overflows
+       when encode refusals and read errors follow such a cycle, and records
+       are lost.
+     - high
+     - The merge buffer holds sixteen records, which covers the encoder's
+       jobs already past its head (four payload slots and eight jobs in the
+       front and back ends) finishing beside refusals at the head every other
+       cycle. The checker asserts the bound.
+     - ``a_record_room`` in ``fsl_sched_chk`` during ``make test-top``. No
+       top-level case has encode jobs yet, so the bound is shown by the
+       argument only.
+   * - Twelve encode jobs share a tick and a ``LATEST_START`` while the
+       stream is held. The rule that a job is refused ``LATE`` on the cycle
+       after tick + ``LATEST_START`` cannot hold for the jobs queued behind
+       the first, which reach the head later, one every two cycles.
+     - medium
+     - A job is refused on max(tick + ``LATEST_START`` + 1, h_k + 1), where
+       h_k is its first cycle at the head, and the interface specification
+       says so.
+     - ``tb_enc`` in ``make test-enc`` holds the stream and checks the
+       refusal cycle of every late job against that rule.
