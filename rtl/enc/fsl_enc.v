@@ -13,7 +13,7 @@ module fsl_enc #(
     input wire [223:0] desc_data,
     output wire queue_pop,
 
-    // timer; cycle values above CYCLE_W are zero when tests narrow the counter
+    // timer, whose cycle bits above CYCLE_W are zero in tests that narrow the counter
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [31:0] cycle,
     input wire [31:0] strobe_cycle,
@@ -226,7 +226,7 @@ module fsl_enc #(
   assign rec_observed[0+:32] = 32'd0;
   assign rec_start_offset[0+:32] = 32'd0;
 
-  // slot contents; the start offset counts to the cycle the address is presented
+  // slot contents, with the start offset counted to the cycle the address is presented
   wire [31:0] start_offset = head_elapsed_reg[31:0] + 1'b1;
   localparam RECORD_W = 16 + 32 + 32;
   localparam JOB_W = `FSL_MODE_W + `FSL_A_W + `FSL_E_W + 16 + CYCLE_W;

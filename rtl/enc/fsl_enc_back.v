@@ -82,7 +82,8 @@ module fsl_enc_back (
     end
   endfunction
 
-  // fill buffer; a job whose stream stage is free goes on with its last word
+  // Fill buffer. A job's last word goes straight on to the stream stage when it is free,
+  // so the next job can fill behind it at once.
   reg [N_MAX-1:0] x_reg;
   reg [3:0] fill_word_reg;
   reg fill_full_reg;
@@ -171,7 +172,8 @@ module fsl_enc_back (
     end
   end
 
-  // sub-block interleaving on transfer; a 32-bit code is repeated to fill the word
+  // Sub-block interleaving on transfer. A 32-bit code fills both halves of the word, so
+  // bit selection needs no special case for N = 32.
   reg [N_MAX-1:0] permuted;
 
   always @* begin
