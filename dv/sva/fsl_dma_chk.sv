@@ -122,14 +122,14 @@ module fsl_dma_chk (
       expected_beats.delete();
       burst_beats.delete();
     end else begin
-      reads_open <= reads_open + int'(read_address) - int'(read_last);
-      if (read_address) burst_beats.push_back(int'(m_axi_arlen) + 1);
-      if (read_data) read_beat <= read_last ? 0 : read_beat + 1;
-      if (read_last) void'(burst_beats.pop_front());
       // payload beats are handed to the encoder as they arrive
       a_payload_beat :
       assert (pay_beat == (read_data && burst_beats.size() != 0 && burst_beats[0] == 2))
       else $error("fsl_dma payload beat routing differs from the burst in flight");
+      reads_open <= reads_open + int'(read_address) - int'(read_last);
+      if (read_address) burst_beats.push_back(int'(m_axi_arlen) + 1);
+      if (read_data) read_beat <= read_last ? 0 : read_beat + 1;
+      if (read_last) void'(burst_beats.pop_front());
       writes_open <= writes_open + int'(write_address) - int'(write_response);
       write_addresses <= write_addresses + int'(write_address);
       if (write_data) begin
