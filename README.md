@@ -17,7 +17,11 @@ register file.
                               (fsl_construct, fsl_pe,     ▲
                                fsl_psum, fsl_path,        │
                                fsl_crc, sequencer)    fsl_llr_buf ◄── s_axis_llr
- slot_time, symbol_strobe ──► fsl_sched, fsl_regs
+ slot_time, symbol_strobe ──► fsl_sched, fsl_regs, fsl_enc
+
+ fsl_dma ──► encode descriptors, payloads ──► fsl_enc ──► m_axis_enc
+   ▲          (queue, start gating, front end,   │
+   └── records (merged in fsl_sched) ◄─────────── back end)
 ```
 
 The interface (ports, registers, descriptors, records, rings, timing and the
@@ -58,8 +62,12 @@ Built and tested:
   payload, status, metric and every cycle figure, and generates the test
   vectors in `dv/tests/cases`.
 
-Not built yet (see the known issues): the encoder `fsl_enc` (`m_axis_enc` is
-held idle and the encode ring issues no reads).
+- Encoder (`rtl/enc`): its own job queue and credits, descriptor checks,
+  start gating on the tick with a latest start, payload reads into reserved
+  slots, CRC, input interleaving, PC bits and the polar transform at 64 bits
+  per cycle, sub-block interleaving, bit selection, the UCI coded-bit
+  interleaver and the `m_axis_enc` stream, in both builds.
+
 
 ## Layout
 
@@ -132,7 +140,7 @@ targets run one after another and take most of their time in Yosys.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every file list with a `// top:` line; waivers are in `rtl/lint_waivers.vlt`, each with its reason |
-| `make test` | model tests (`test-model`, `test-scl`), unit benches (`test-common`, `test-construct`, `test-path`, `test-ratercv`), the engine bench on every `dec_*` case (`test-dec`) and the top-level bench on every `top_*` case (`test-top`), all with assertions on and fixed seeds |
+| `make test` | model tests (`test-model`, `test-scl`), unit benches (`test-common`, `test-construct`, `test-path`, `test-ratercv`, `test-enc`), the engine bench on every `dec_*` case (`test-dec`) and the top-level bench on every `top_*` case (`test-top`), all with assertions on and fixed seeds |
 | `make elab` | Yosys elaboration of every build: fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make cases`, `make top-cases` | regenerate the committed vectors from the model |
 | `make sweep` | sweep every legal configuration through the model's schedule (schedule length, T_core, T_out) |
@@ -174,6 +182,9 @@ RNTI mask, so it cannot serve as the reference for these codes.
 | decode time T_core + T_out, UCI A = 189 (K = 200), N = 1024 | 1,676 cycles | 3,000 per decode | `make sweep` (model only, see known issues) |
 | gNB back-to-back UCI decodes, 20 at N = 1024 with K up to 200, longest interval between consecutive completions with the record channel unstalled | 1,676 cycles | 3,000 | `make test-top` (case `top_gnb_back_to_back`, gNB bench) |
 | longest schedule over every legal configuration | 370 words (store 384) | | `make test-construct` |
+| encoder streams against the model, every job of the unit benches (all three modes, E from N - 1 to 8,192) | exact | exact | `make test-enc` |
+| encoder interval in back-to-back runs of one configuration, against the closed form of the interface specification | 20 of 20 pairs equal (six configurations) | equal | `make test-enc` (`tb_enc`) |
+| encoder start offset of a job waiting for its tick at an idle encoder | 2 cycles | | `make test-enc` (`tb_enc`) |
 
 Synthesis and static timing on ASAP7 at the slow corner (RVT), 2,083 ps
 clock, before placement and without wires, so these slacks are optimistic.
@@ -190,12 +201,13 @@ shared build machine, given for the runs made with the current flow:
 | fsl_crc, L = 8, downlink | 153,343 | 10,793 | 0 | 885 | | `make synth-crc` |
 | fsl_crc, L = 8, uplink | 156,262 | 10,838 | 0 | 640 | | `make synth-crc` |
 | fsl_regs | 4,558 | 438 | 0 | 889 | | `make synth-job` |
-| fsl_dma | 11,285 | 2,466 | 7 | 1,014 | | `make synth-job` |
+| fsl_dma, before the encode ring | 11,285 | 2,466 | 7 | 1,014 | | `make synth-job` |
 | fsl_llr_buf | 4,243 | 221 | 24 | 726 | | `make synth-job` |
 | fsl_sched, UE | 84,523 | 13,658 | 25 | 510 | 7 min | `make synth-job` |
 | fsl_ratercv, UE | 41,835 | 6,125 | 0 | 618 | 3 min | `make synth-job` |
 | fsl_ratercv, gNB | 20,128 | 1,906 | 2 | 588 | | `make synth-job` |
 | fsl_enc_front | 92,033 | 10,159 | 9 | 776 | | `make synth-enc` |
+| fsl_enc_back | 56,744 | 3,695 | 0 | 984 | | `make synth-enc` |
 | fsl_dec, N 512, L = 8, downlink | 867,368 | 85,674 | 32 | -1,044 | 98 min | `make synth-dec` |
 | fsl_top, UE, two engines | 1,942,567 | 202,872 | 120 | -1,044 | 12 min after its parts | `make synth-top` |
 
@@ -207,18 +219,11 @@ shared build machine, given for the runs made with the current flow:
   `fsl_ratercv_triangle`. Each changes a
   reset or idle value that looks unobservable at the ports, which only a
   sequential equivalence proof can settle. Four more were proved equivalent
-  with eqy, and two are waived with their reasons in the table.
+  with eqy, and two are waived with their reasons in the table. m024 in
+  `fsl_dma_fetch` now survives as well: with the encoder built it stops only
+  the encode ring's descriptor reads, and no top-level case has an encode job
+  yet.
 
-- The encoder `fsl_enc` is not built. `m_axis_enc` is held idle and the
-  encode ring issues no descriptor reads, so the nine `top_enc_*` cases of
-  `make test-top` fail. They are listed in `dv/tests/known_failures.txt`,
-  which `make test-top` reports without failing. The specification states no
-  closed-form encode interval yet, so `top_enc_rate_32` has nothing to check
-  its measurement against.
-- The eight `top_gnb_*` cases of `make test-top` (a `build gnb` line in
-  `cfg.txt`) need the bench built for the gNB build (`+define+TB_GNB` with
-  `rtl/fsl_gnb.f`), which the make rule does not build yet, so they fail on
-  the UE bench. Built by hand, that bench runs all eight to PASS.
 - The `fsl_ratercv, gNB` synthesis figure was measured before the coded-bit
   deinterleaver was added and has not been run again.
 - The FER target (within 0.25 dB of the floating-point list decoder at FER
@@ -254,6 +259,10 @@ shared build machine, given for the runs made with the current flow:
 - `fsl_dma` and `fsl_dec` show a small negative hold slack (an input port
   straight into a register-file or RAM macro, -2.2 ps in `fsl_dec`) before
   clock tree synthesis, which hold repair in layout is expected to fix.
+- `fsl_dma` showed a small negative hold slack before clock tree synthesis
+  (an input port straight into a register-file macro). Records are now
+  registered before the result queue, but `make synth-job` has not been run
+  again to confirm it.
 - Only `fsl_path` at list size 4 has been taken through layout, with the
   OpenROAD flow on `syn/config.mk` and `syn/fsl.sdc`. There is no `make pnr`
   target yet, and every other unit is past the flow's size for a whole-unit
