@@ -1,0 +1,435 @@
+`include "fsl_defs.vh"
+
+module fsl_ring_formal #(
+    parameter int ENGINES = 2,
+    parameter int SIZE_MAX = 2,
+    parameter bit COVERS = 1
+) (
+    input logic clk,
+    input logic rst,
+
+    // register master
+    input logic [11:0] s_axil_awaddr,
+    input logic s_axil_awvalid,
+    input logic [31:0] s_axil_wdata,
+    input logic [3:0] s_axil_wstrb,
+    input logic s_axil_wvalid,
+    input logic s_axil_bready,
+
+    // memory
+    input logic m_axi_arready,
+    input logic [1:0] m_axi_rresp,
+    input logic m_axi_rvalid,
+    input logic m_axi_awready,
+    input logic m_axi_wready,
+    input logic [1:0] m_axi_bresp,
+    input logic m_axi_bvalid,
+
+    // job layer: queue pops and records by source (refusal, then engines)
+    input logic dec_queue_pop,
+    input logic [ENGINES:0] src_valid,
+    input logic [(ENGINES+1)*`FSL_STATUS_W-1:0] src_status
+);
+
+  localparam int SOURCES = ENGINES + 1;
+
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  wire checking = started && !rst;
+
+  // design under test: registers, descriptor fetch and record writer, and the
+  // record merge of the scheduler. the encode ring stays disabled
+  logic s_axil_awready;
+  logic s_axil_wready;
+  logic s_axil_bvalid;
+  logic [63:0] m_axi_araddr;
+  logic m_axi_arvalid;
+  logic [127:0] m_axi_rdata;
+  logic m_axi_rlast;
+  logic m_axi_rready;
+  logic [63:0] m_axi_awaddr;
+  logic m_axi_awvalid;
+  logic [127:0] m_axi_wdata;
+  logic m_axi_wlast;
+  logic m_axi_wvalid;
+  logic m_axi_bready;
+  logic dec_enable;
+  logic dec_halted;
+  logic [57:0] dec_base;
+  logic [3:0] dec_size;
+  logic [15:0] dec_prod;
+  logic [15:0] dec_cons;
+  logic cpl_enable;
+  logic [57:0] cpl_base;
+  logic [3:0] cpl_size;
+  logic [15:0] cpl_prod;
+  logic [15:0] cpl_cons;
+  logic dec_busy;
+  logic cpl_busy;
+  logic dec_cons_advance;
+  logic cpl_prod_advance;
+  logic dec_fetch_error;
+  logic record_write_error;
+  logic dec_reserve;
+  logic dec_discard;
+  logic dec_result_return;
+  logic dec_can_reserve;
+  logic dec_desc_valid;
+  logic [351:0] dec_desc_data;
+  logic rec_valid;
+  logic [511:0] rec_data;
+
+  fsl_regs #(
+      .ENGINES(ENGINES)
+  ) u_regs (
+      .clk(clk),
+      .rst(rst),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_bresp(),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_araddr(12'd0),
+      .s_axil_arvalid(1'b0),
+      .s_axil_arready(),
+      .s_axil_rdata(),
+      .s_axil_rresp(),
+      .s_axil_rvalid(),
+      .s_axil_rready(1'b1),
+      .irq(),
+      .symbol_strobe(1'b0),
+      .cycle(32'd0),
+      .strobe_seen(1'b0),
+      .strobe_slot(32'd0),
+      .strobe_cycle(32'd0),
+      .err_timing(1'b0),
+      .dec_enable(dec_enable),
+      .dec_halted(dec_halted),
+      .dec_base(dec_base),
+      .dec_size(dec_size),
+      .dec_prod(dec_prod),
+      .dec_cons(dec_cons),
+      .enc_enable(),
+      .enc_halted(),
+      .enc_base(),
+      .enc_size(),
+      .enc_prod(),
+      .enc_cons(),
+      .cpl_enable(cpl_enable),
+      .cpl_base(cpl_base),
+      .cpl_size(cpl_size),
+      .cpl_prod(cpl_prod),
+      .cpl_cons(cpl_cons),
+      .dec_busy(dec_busy),
+      .enc_busy(1'b0),
+      .cpl_busy(cpl_busy),
+      .dec_cons_advance(dec_cons_advance),
+      .enc_cons_advance(1'b0),
+      .cpl_prod_advance(cpl_prod_advance),
+      .dec_fetch_error(dec_fetch_error),
+      .enc_fetch_error(1'b0),
+      .record_write_error(record_write_error),
+      .dec_reserve(dec_reserve),
+      .enc_reserve(1'b0),
+      .dec_discard(dec_discard),
+      .enc_discard(1'b0),
+      .dec_result_return(dec_result_return),
+      .enc_result_return(1'b0),
+      .dec_queue_pop(dec_queue_pop),
+      .enc_queue_pop(1'b0),
+      .dec_can_reserve(dec_can_reserve),
+      .enc_can_reserve(),
+      .fw_release_valid(),
+      .fw_release_seq(),
+      .occ_watermark(16'd0),
+      .occ_watermark_valid(1'b0),
+      .occ_drops(32'd0),
+      .occ_status(8'd0),
+      .occ_seq(32'd0),
+      .llr_overflow(1'b0)
+  );
+
+  fsl_dma u_dma (
+      .clk(clk),
+      .rst(rst),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arid(),
+      .m_axi_arlen(),
+      .m_axi_arsize(),
+      .m_axi_arburst(),
+      .m_axi_arcache(),
+      .m_axi_arprot(),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rid(4'd0),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awid(),
+      .m_axi_awlen(),
+      .m_axi_awsize(),
+      .m_axi_awburst(),
+      .m_axi_awcache(),
+      .m_axi_awprot(),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_bid(4'd0),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .dec_enable(dec_enable),
+      .dec_halted(dec_halted),
+      .dec_base(dec_base),
+      .dec_size(dec_size),
+      .dec_prod(dec_prod),
+      .dec_cons(dec_cons),
+      .enc_enable(1'b0),
+      .enc_halted(1'b0),
+      .enc_base(58'd0),
+      .enc_size(4'd0),
+      .enc_prod(16'd0),
+      .enc_cons(16'd0),
+      .cpl_enable(cpl_enable),
+      .cpl_base(cpl_base),
+      .cpl_size(cpl_size),
+      .cpl_prod(cpl_prod),
+      .dec_can_reserve(dec_can_reserve),
+      .enc_can_reserve(1'b0),
+      .dec_busy(dec_busy),
+      .enc_busy(),
+      .cpl_busy(cpl_busy),
+      .dec_cons_advance(dec_cons_advance),
+      .enc_cons_advance(),
+      .cpl_prod_advance(cpl_prod_advance),
+      .dec_fetch_error(dec_fetch_error),
+      .enc_fetch_error(),
+      .record_write_error(record_write_error),
+      .dec_reserve(dec_reserve),
+      .enc_reserve(),
+      .dec_discard(dec_discard),
+      .enc_discard(),
+      .dec_result_return(dec_result_return),
+      .enc_result_return(),
+      .dec_desc_valid(dec_desc_valid),
+      .dec_desc_data(dec_desc_data),
+      .enc_desc_valid(),
+      .enc_desc_data(),
+      .dec_rec_valid(rec_valid),
+      .dec_rec_data(rec_data)
+  );
+
+  // records: each carries the next sequence number as its tag, in the order
+  // the specification gives for records of one cycle (source order)
+  logic [15:0] made_count;
+  logic [SOURCES*16-1:0] src_tag;
+  logic [SOURCES*2-1:0] src_engine;
+  logic [4:0] made_now;
+
+  always_comb begin
+    made_now = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      src_tag[16*s+:16] = made_count + 16'(made_now);
+      src_engine[2*s+:2] = (s == 0) ? 2'd0 : 2'(s - 1);
+      made_now = made_now + 5'(src_valid[s]);
+    end
+  end
+
+  fsl_sched_record #(
+      .ENGINES(ENGINES)
+  ) u_record (
+      .clk(clk),
+      .rst(rst),
+      .src_valid(src_valid),
+      .src_status(src_status),
+      .src_crc_ok('0),
+      .src_rnti_index('0),
+      .src_engine(src_engine),
+      .src_tag(src_tag),
+      .src_metric('0),
+      .src_tick_slot('0),
+      .src_predicted('0),
+      .src_observed('0),
+      .src_done_slot('0),
+      .src_payload('0),
+      .rec_valid(rec_valid),
+      .rec_data(rec_data)
+  );
+
+  // register master: the write channel holds its request until taken, ring
+  // sizes stay small
+  always_ff @(posedge clk) begin
+    if (started && !$past(rst)) begin
+      if ($past(s_axil_awvalid && !s_axil_awready)) begin
+        assume (s_axil_awvalid && s_axil_awaddr == $past(s_axil_awaddr));
+      end
+      if ($past(s_axil_wvalid && !s_axil_wready)) begin
+        assume (s_axil_wvalid && s_axil_wdata == $past(s_axil_wdata) &&
+                s_axil_wstrb == $past(s_axil_wstrb));
+      end
+    end
+  end
+
+  always_comb begin
+    if (!started) assume (rst);
+    if (s_axil_wvalid && (s_axil_awaddr[11:2] == 10'h012 || s_axil_awaddr[11:2] == 10'h022)) begin
+      assume (s_axil_wdata[3:0] <= 4'(SIZE_MAX));
+    end
+  end
+
+  // memory: reads answered in order, four beats each, any response on any beat.
+  // beat 0 returns the read address, beat 3 bit 0 whether the burst had an error
+  localparam int READS = 8;
+
+  logic [READS-1:0][63:0] read_addr;
+  logic [3:0] reads_out;
+  logic [1:0] read_beat;
+  logic read_error;
+
+  wire ar_take = m_axi_arvalid && m_axi_arready;
+  wire r_take = m_axi_rvalid && m_axi_rready;
+  wire r_last = r_take && read_beat == 2'd3;
+  wire beat_error = m_axi_rresp != 2'b00;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reads_out <= '0;
+      read_beat <= '0;
+      read_error <= 1'b0;
+    end else begin
+      if (r_last) begin
+        for (int i = 0; i < READS - 1; i++) read_addr[i] <= read_addr[i+1];
+      end
+      if (ar_take) read_addr[reads_out-4'(r_last)] <= m_axi_araddr;
+      reads_out <= reads_out + 4'(ar_take) - 4'(r_last);
+      if (r_take) begin
+        read_beat <= read_beat + 2'd1;
+        read_error <= !r_last && (read_error || beat_error);
+      end
+    end
+  end
+
+  assign m_axi_rlast = (read_beat == 2'd3);
+  assign m_axi_rdata = (read_beat == 2'd0) ? {64'd0, read_addr[0]} :
+      (read_beat == 2'd3) ? {127'd0, read_error || beat_error} : 128'd0;
+
+  always_comb begin
+    if (m_axi_rvalid) assume (reads_out != 4'd0);
+  end
+
+  // write bursts: the response comes after the address and all four beats
+  logic [3:0] aw_count;
+  logic [3:0] w_done_count;
+  logic [1:0] write_beat;
+
+  wire aw_take = m_axi_awvalid && m_axi_awready;
+  wire w_take = m_axi_wvalid && m_axi_wready;
+  wire b_take = m_axi_bvalid && m_axi_bready;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      aw_count <= '0;
+      w_done_count <= '0;
+      write_beat <= '0;
+    end else begin
+      aw_count <= aw_count + 4'(aw_take) - 4'(b_take);
+      w_done_count <= w_done_count + 4'(w_take && write_beat == 2'd3) - 4'(b_take);
+      if (w_take) write_beat <= write_beat + 2'd1;
+    end
+  end
+
+  always_comb begin
+    if (m_axi_bvalid) assume (aw_count != 4'd0 && w_done_count != 4'd0);
+  end
+
+  // job layer: a pop takes a delivered descriptor from the queue, and every
+  // record finishes a popped job
+  logic [15:0] delivered_count;
+  logic [15:0] popped_count;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      delivered_count <= '0;
+      popped_count <= '0;
+      made_count <= '0;
+    end else begin
+      delivered_count <= delivered_count + 16'(dec_desc_valid);
+      popped_count <= popped_count + 16'(dec_queue_pop);
+      made_count <= made_count + 16'(made_now);
+    end
+  end
+
+  always_comb begin
+    if (dec_queue_pop) assume (popped_count != delivered_count);
+    assume (16'(made_now) <= popped_count - made_count);
+  end
+
+  // checks on the fetch side: descriptors leave in ring order from the consumer
+  // index, never one whose read failed, and at most eight reads are outstanding
+  wire [63:0] ring_mask = (64'd1 << dec_size) - 64'd1;
+  wire [63:0] cpl_mask = (64'd1 << cpl_size) - 64'd1;
+
+  a_reads_outstanding : assert property (@(posedge clk)
+      !checking || !ar_take || reads_out < 4'(READS));
+  a_desc_in_order : assert property (@(posedge clk)
+      !checking || !dec_desc_valid ||
+      dec_desc_data[63:0] == {dec_base, 6'd0} + {(64'(dec_cons) & ring_mask), 6'd0});
+  a_desc_good : assert property (@(posedge clk) !checking || !dec_desc_valid || !dec_desc_data[288]);
+
+  // checks on the completion side: records reach memory in production order,
+  // each once, at consecutive slots from the producer index, never over a
+  // record that firmware has not consumed
+  logic [15:0] written_count;
+  logic [15:0] slot_index;
+  logic [3:0] writes_out;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      written_count <= '0;
+      writes_out <= '0;
+    end else begin
+      if (w_take && write_beat == 2'd0) written_count <= written_count + 16'd1;
+      writes_out <= writes_out + 4'(aw_take) - 4'(b_take);
+    end
+  end
+
+  assign slot_index = cpl_prod + 16'(writes_out);
+
+  a_record_order : assert property (@(posedge clk)
+      !checking || !(w_take && write_beat == 2'd0) || m_axi_wdata[31:16] == written_count);
+  a_record_made : assert property (@(posedge clk)
+      !checking || !(w_take && write_beat == 2'd0) || written_count != made_count);
+  a_record_slot : assert property (@(posedge clk)
+      !checking || !aw_take ||
+      m_axi_awaddr == {cpl_base, 6'd0} + {(64'(slot_index) & cpl_mask), 6'd0});
+  a_record_room : assert property (@(posedge clk)
+      !checking || !aw_take || 17'(slot_index - cpl_cons) < (17'd1 << cpl_size));
+  a_in_flight : assert property (@(posedge clk)
+      !checking || 16'(made_count - written_count) <= 16'd16);
+
+  always_comb begin
+    if (COVERS && checking) begin
+      c_record_written : cover (b_take && written_count == 16'd2);
+      c_ring_full : cover (aw_take && 17'(slot_index - cpl_cons + 16'd1) == (17'd1 << cpl_size) &&
+                           cpl_size != 4'd0);
+      c_fetch_error : cover (dec_fetch_error && delivered_count != 16'd0);
+      c_refusal_and_engine : cover (w_take && write_beat == 2'd0 && written_count == 16'd1 &&
+                                    m_axi_wdata[9:8] == 2'd1);
+    end
+  end
+
+endmodule
