@@ -289,6 +289,15 @@ module fsl_ring_formal #(
     if (s_axil_wvalid && (s_axil_awaddr[11:2] == 10'h012 || s_axil_awaddr[11:2] == 10'h022)) begin
       assume (s_axil_wdata[3:0] <= 4'(SIZE_MAX));
     end
+
+    // the completion indices stay a consistent ring: firmware moves its own
+    // index only while the ring is enabled (where the block checks it), never
+    // writes the block's index, and resizes only an empty ring
+    if (s_axil_awvalid) begin
+      assume (s_axil_awaddr[11:2] != 10'h023 && s_axil_awaddr[11:2] != 10'h014);
+      if (s_axil_awaddr[11:2] == 10'h024) assume (cpl_enable);
+      if (s_axil_awaddr[11:2] == 10'h022) assume (cpl_prod == cpl_cons);
+    end
   end
 
   // memory: reads answered in order, four beats each, any response on any beat.
@@ -380,14 +389,14 @@ module fsl_ring_formal #(
 
   // checks on the fetch side: descriptors leave in ring order from the consumer
   // index, never one whose read failed, and at most eight reads are outstanding
-  wire [63:0] ring_mask = (64'd1 << dec_size) - 64'd1;
-  wire [63:0] cpl_mask = (64'd1 << cpl_size) - 64'd1;
+  wire [57:0] ring_mask = (58'd1 << dec_size) - 58'd1;
+  wire [57:0] cpl_mask = (58'd1 << cpl_size) - 58'd1;
 
   a_reads_outstanding : assert property (@(posedge clk)
       !checking || !ar_take || reads_out < 4'(READS));
   a_desc_in_order : assert property (@(posedge clk)
       !checking || !dec_desc_valid ||
-      dec_desc_data[63:0] == {dec_base, 6'd0} + {(64'(dec_cons) & ring_mask), 6'd0});
+      dec_desc_data[63:0] == {dec_base + (58'(dec_cons) & ring_mask), 6'd0});
   a_desc_good : assert property (@(posedge clk) !checking || !dec_desc_valid || !dec_desc_data[288]);
 
   // checks on the completion side: records reach memory in production order,
@@ -415,7 +424,7 @@ module fsl_ring_formal #(
       !checking || !(w_take && write_beat == 2'd0) || written_count != made_count);
   a_record_slot : assert property (@(posedge clk)
       !checking || !aw_take ||
-      m_axi_awaddr == {cpl_base, 6'd0} + {(64'(slot_index) & cpl_mask), 6'd0});
+      m_axi_awaddr == {cpl_base + (58'(slot_index) & cpl_mask), 6'd0});
   a_record_room : assert property (@(posedge clk)
       !checking || !aw_take || 17'(slot_index - cpl_cons) < (17'd1 << cpl_size));
   a_in_flight : assert property (@(posedge clk)
