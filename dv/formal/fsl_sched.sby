@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 64
 
 [engines]
-bmc: btor btormc
+bmc: abc bmc3
 cover: btor btormc
 
 [script]

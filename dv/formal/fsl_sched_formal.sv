@@ -320,6 +320,10 @@ module fsl_sched_formal #(
       wire [1:0] class_now = eng_dec_start[unit] ? shadow_class : active_class;
 
       always_comb begin
+        // the running sum only grows, so a class below it can never be met; this
+        // keeps a trace cut before END from giving its job a T_core no
+        // schedule has
+        if (checking && (busy || eng_dec_start[unit])) assume (t_core_now <= t_core_class[class_now]);
         if (checking && end_now) assume (t_core_now == t_core_class[class_now]);
       end
 

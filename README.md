@@ -100,7 +100,7 @@ It runs every lint, test and elaboration target one by one and ends with a
 | `make test-dec-frames` | the engine against the model on a batch of 2,000 random frames (outside CI) |
 | `make fer` | fixed-point model against the floating-point reference, 20,000 frames a point (outside CI, several CPU-hours) |
 | `make mutants` | re-runs every killed row of `dv/mutants.tsv` (deliberate one-line test bugs, each planted only in a copy of the tree) and fails if one now survives |
-| `make formal` | SymbiYosys proofs at list sizes 2 and 4: the selector keeps the L smallest, lazy-copy safety at N = 32, and completion on the predicted cycle; all unbounded by k-induction (outside CI for now, about 5 minutes with `-j4`) |
+| `make formal` | SymbiYosys proofs at list sizes 2 and 4: the selector keeps the L smallest, lazy-copy safety at N = 32, and the engine's completion cycle, all unbounded by k-induction; and two bounded runs with covers: the scheduler with two engine sequencers at N = 32, where every engine record carries OBSERVED equal to PREDICTED and to the engine's actual done cycle and `TIMING` never rises (`fsl_sched`), and the registers, descriptor fetch, record merge and record writer, where descriptors leave the decode ring in order and never from a failed read and records reach the completion ring in production order, each once, at consecutive slots and never over an unconsumed one (`fsl_ring`) (outside CI) |
 | `make synth` | synthesis and static timing on ASAP7 (outside CI) |
 
 ## Reference model
@@ -134,6 +134,16 @@ RNTI mask, so it cannot serve as the reference for these codes.
 | decode time T_core + T_out, DCI A = 136 (K = 160), N = 512 | 1,354 cycles | | `make sweep` |
 | decode time T_core + T_out, UCI A = 189 (K = 200), N = 1024 | 1,676 cycles | 3,000 per decode | `make sweep` (model only, see known issues) |
 | longest schedule over every legal configuration | 370 words (store 384) | | `make test-construct` |
+
+Formal runs added with the scheduler and ring proofs, on a shared, heavily
+loaded machine (wall times are of that machine):
+
+| run | result | depth | wall time |
+|---|---|---|---|
+| `fsl_sched-bmc` (abc bmc3) | no failure through step 24; at step 25 a spurious counterexample (a job's T_core class below any legal schedule, since its END lay past the trace), closed by a harness assumption that has not been run again | bounded, 24 | 4 minutes |
+| `fsl_sched-cover` (btormc) | `DEADLINE` refusal record reached at step 15; no admitted job's record within bound 23, run stopped | | 6 minutes |
+| `fsl_ring-bmc` (abc bmc3) | no failure through step 16 with the final assumptions, run stopped before its bound of 40; two earlier counterexamples were harness faults (address sum wider than 64 bits, inconsistent completion indices written while disabled) | bounded, 16 | 2 minutes |
+| `fsl_ring-cover` | not run | | |
 
 Synthesis and static timing on ASAP7 at the slow corner (RVT), 2,083 ps
 clock, before placement and without wires, so these slacks are optimistic:
@@ -194,6 +204,19 @@ clock, before placement and without wires, so these slacks are optimistic:
   target yet, and every other unit is past the flow's size for a whole-unit
   layout or has not been tried. `make synth` fails until the engine and top
   runs finish.
+- The scheduler and ring proofs of `make formal` are bounded and have not
+  been run to their bounds, so both count as failed in `make formal` until
+  they are. The scheduler proof replaces the scheduler's latency unit by a
+  stand-in that follows its queue handshake with free figures (T_rr and
+  T_load free with T_load >= T_rr, T_core a free constant per configuration
+  class, T_out from K), cuts each engine to its sequencer with a free legal
+  schedule held to its job's T_core, takes free strobes carrying the cycle
+  count as `slot_time`, and free occasion and result inputs. Its engine done
+  does not depend on the list size, so it covers L = 2 and 4 alike. The ring
+  proof takes free register writes (ring sizes up to 4 entries, completion
+  indices kept consistent), in-order AXI read data and write responses with
+  free responses, free queue pops and records whose tags are a sequence
+  count, and keeps the encode ring idle. No k-induction was tried on either.
 - Some properties proved in `make formal` have no concurrent twin in the
   Verilator checkers yet: metric values after a selection (saturation), the
   ascending free-slot order, schedule fetch order, and any check of the
