@@ -156,6 +156,11 @@ module fsl_ring_formal #(
       .llr_overflow(1'b0)
   );
 
+  // the result queue is cut from 128 to 16 entries to keep the proof small.
+  // a_in_flight holds at most 16 records between production and their first
+  // write beat, one of them being pushed, so the cut queue never overflows
+  defparam u_dma.u_record.QUEUE_DEPTH = 16;
+
   fsl_dma u_dma (
       .clk(clk),
       .rst(rst),
