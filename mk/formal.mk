@@ -28,13 +28,15 @@ $(FORMAL_BUILD)/%.result: $(FORMAL_SOURCES) dv/formal/*.sby
 	engine=$$(awk 'found && NF {print; exit} /^\[engines\]/ {found = 1}' $$dir/config.sby 2>/dev/null); \
 	seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$dir/logfile.txt 2>/dev/null | tail -n 1); \
 	if [ "$$mode" = cover ]; then \
-	  reached=$$(grep -c 'reached cover statement' $$dir/logfile.txt); \
-	  deepest=$$(sed -n 's/.*reached cover statement.* step \([0-9]*\)$$/\1/p' $$dir/logfile.txt | sort -n | tail -n 1); \
+	  reached=$$(grep -c 'reached cover statement\|reachable at bound' $$dir/logfile.txt); \
+	  deepest=$$(sed -n -e 's/.*reached cover statement.* step \([0-9]*\)$$/\1/p' \
+	    -e 's/.*reachable at bound k = \([0-9]*\) SATISFIABLE.*/\1/p' $$dir/logfile.txt | sort -n | tail -n 1); \
 	  detail="cover, $$engine: $$reached covers reached, deepest at step $${deepest:-none} (bound $$depth)"; \
 	elif [ "$$mode" = prove ]; then \
 	  step=$$(sed -n 's/.*Trying induction in step \([0-9]*\).*/\1/p' $$dir/logfile.txt | tail -n 1); \
 	  bound="not proved"; [ "$$result" = PASS ] && bound=unbounded; \
 	  detail="k-induction, $$engine: $$bound, base case to depth $$depth, induction from step $${step:-none}"; \
+	  case "$$engine" in *pdr*) detail="pdr, $$engine: $$bound";; esac; \
 	else \
 	  detail="$$mode, $$engine: bounded to depth $$depth"; \
 	fi; \
