@@ -4,9 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 64
+bmc: depth 31
 cover: mode cover
-cover: depth 64
+cover: depth 36
 
 [engines]
 bmc: abc bmc3

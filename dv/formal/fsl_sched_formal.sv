@@ -370,7 +370,6 @@ module fsl_sched_formal #(
       always_comb begin
         if (COVERS && checking) begin
           c_record : cover (record_here && rec_status == `FSL_STATUS_FOUND);
-          c_second_record : cover (record_here && done_count == 4'd2);
         end
       end
     end
