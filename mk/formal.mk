@@ -1,13 +1,13 @@
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_SBY   ?= sby
 
-# each run is <sby file>-<task>; prove tasks are unbounded k-induction, bmc
+# each run is <sby file>-<task>; prove tasks are unbounded (k-induction or pdr), bmc
 # tasks are bounded to the depth they print, cover tasks show that the
 # assumptions leave the checked events reachable
 FORMAL_RUNS := fsl_path-l2 fsl_path-l4 fsl_path-cover_l2 fsl_path-cover_l4 \
                fsl_lazy-l2 fsl_lazy-l4 fsl_lazy-cover_l2 \
                fsl_dec_seq-prove fsl_dec_seq-prove_all_n fsl_dec_seq-cover \
-               fsl_sched-bmc fsl_sched-cover fsl_ring-bmc fsl_ring-cover
+               fsl_sched-bmc fsl_sched-cover fsl_ring-bmc fsl_ring-cover fsl_ring-prove
 
 FORMAL_SOURCES := $(wildcard dv/formal/*.sv dv/formal/*.svh) rtl/fsl_defs.vh \
                   rtl/dec/fsl_path.v rtl/dec/fsl_path_sel.v rtl/dec/fsl_dec_seq.v \

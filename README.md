@@ -100,7 +100,7 @@ It runs every lint, test and elaboration target one by one and ends with a
 | `make test-dec-frames` | the engine against the model on a batch of 2,000 random frames (outside CI) |
 | `make fer` | fixed-point model against the floating-point reference, 20,000 frames a point (outside CI, several CPU-hours) |
 | `make mutants` | re-runs every killed row of `dv/mutants.tsv` (deliberate one-line test bugs, each planted only in a copy of the tree) and fails if one now survives |
-| `make formal` | SymbiYosys proofs at list sizes 2 and 4: the selector keeps the L smallest, lazy-copy safety at N = 32, and the engine's completion cycle, all unbounded by k-induction; and two bounded runs with covers: the scheduler with two engine sequencers at N = 32, where every engine record carries OBSERVED equal to PREDICTED and to the engine's actual done cycle and `TIMING` never rises (`fsl_sched`), and the registers, descriptor fetch, record merge and record writer, where descriptors leave the decode ring in order and never from a failed read and records reach the completion ring in production order, each once, at consecutive slots and never over an unconsumed one (`fsl_ring`) (outside CI) |
+| `make formal` | SymbiYosys proofs at list sizes 2 and 4: the selector keeps the L smallest, lazy-copy safety at N = 32, and the engine's completion cycle, all unbounded by k-induction; and two bounded runs with covers: the scheduler with two engine sequencers at N = 32, where every engine record carries OBSERVED equal to PREDICTED and to the engine's actual done cycle and `TIMING` never rises (`fsl_sched`), and the registers, descriptor fetch, record merge and record writer, where descriptors leave the decode ring in order and never from a failed read and records reach the completion ring in production order, each once, at consecutive slots and never over an unconsumed one (`fsl_ring`), bounded to 31 and 25 steps; and a pdr run of the ring proof. The ring runs fail (see known issues) (outside CI) |
 | `make synth` | synthesis and static timing on ASAP7 (outside CI) |
 
 ## Reference model
@@ -135,15 +135,21 @@ RNTI mask, so it cannot serve as the reference for these codes.
 | decode time T_core + T_out, UCI A = 189 (K = 200), N = 1024 | 1,676 cycles | 3,000 per decode | `make sweep` (model only, see known issues) |
 | longest schedule over every legal configuration | 370 words (store 384) | | `make test-construct` |
 
-Formal runs added with the scheduler and ring proofs, on a shared, heavily
-loaded machine (wall times are of that machine):
+Scheduler and ring runs of `make formal`, measured on a shared, heavily
+loaded machine (wall times are of that machine). A bound of D checks steps 0
+to D - 1.
 
 | run | result | depth | wall time |
 |---|---|---|---|
-| `fsl_sched-bmc` (abc bmc3) | no failure through step 24; at step 25 a spurious counterexample (a job's T_core class below any legal schedule, since its END lay past the trace), closed by a harness assumption that has not been run again | bounded, 24 | 4 minutes |
-| `fsl_sched-cover` (btormc) | `DEADLINE` refusal record reached at step 15; no admitted job's record within bound 23, run stopped | | 6 minutes |
-| `fsl_ring-bmc` (abc bmc3) | no failure through step 16 with the final assumptions, run stopped before its bound of 40; two earlier counterexamples were harness faults (address sum wider than 64 bits, inconsistent completion indices written while disabled) | bounded, 16 | 2 minutes |
-| `fsl_ring-cover` | not run | | |
+| `fsl_sched-bmc` (abc bmc3) | no failure | bounded, 31 | 26 minutes |
+| `fsl_sched-cover` (btormc) | `DEADLINE` refusal at step 15, cancelled record (`INPUT_MISSING`) and admitted record (`FOUND`) of engine 0 at step 30, admitted record of engine 1 at step 34 | stopped after step 35 | 21 minutes |
+| `fsl_ring-bmc` (abc bmc3) | no failure through step 23, then `a_record_room` fails at step 24, after a resize of the completion ring (see known issues) | bounded, 25 | 24 minutes |
+| `fsl_ring-cover` (btormc) | all four covers: two records written at step 16, a refusal and an engine record written at step 23, a fetch error after a delivered descriptor at step 25, a write that fills the completion ring at step 26 | all reached by step 26 | 3 minutes |
+| `fsl_ring-prove` (abc pdr) | fails: `a_record_room` at step 26, after a resize of the completion ring (see known issues) | unbounded, not proved | 20 minutes |
+
+The first engine record of the scheduler proof can appear at step 30, so the
+bounded run checks the record of one job on engine 0. Engine 1's first
+record (step 34) and a second job on one engine lie past its bound.
 
 Synthesis and static timing on ASAP7 at the slow corner (RVT), 2,083 ps
 clock, before placement and without wires, so these slacks are optimistic:
@@ -204,9 +210,14 @@ clock, before placement and without wires, so these slacks are optimistic:
   target yet, and every other unit is past the flow's size for a whole-unit
   layout or has not been tried. `make synth` fails until the engine and top
   runs finish.
-- The scheduler and ring proofs of `make formal` are bounded and have not
-  been run to their bounds, so both count as failed in `make formal` until
-  they are. The scheduler proof replaces the scheduler's latency unit by a
+- The scheduler and ring proofs of `make formal` are bounded. Their bounds
+  are the depths that the runs above reached in about half an hour. The two
+  bmc runs and the scheduler cover run were made with larger bounds (64, 40
+  and 64) and stopped, so `make formal` with the committed bounds has not
+  been run end to end. The
+  scheduler cover run included two covers of a second record on one engine,
+  which were not reached by step 35 and have been removed.
+  The scheduler proof replaces the scheduler's latency unit by a
   stand-in that follows its queue handshake with free figures (T_rr and
   T_load free with T_load >= T_rr, T_core a free constant per configuration
   class, T_out from K), cuts each engine to its sequencer with a free legal
@@ -216,7 +227,29 @@ clock, before placement and without wires, so these slacks are optimistic:
   proof takes free register writes (ring sizes up to 4 entries, completion
   indices kept consistent), in-order AXI read data and write responses with
   free responses, free queue pops and records whose tags are a sequence
-  count, and keeps the encode ring idle. No k-induction was tried on either.
+  count, and keeps the encode ring idle. Its result queue is cut from 128 to
+  16 entries, which the in-flight check keeps from overflowing.
+- The ring proof fails `a_record_room`, at step 24 in the bmc run and at
+  step 26 in the pdr run. In the bmc trace, firmware sets a completion ring
+  of 4 entries and enables the rings, a descriptor is read (reserving a
+  completion slot), and `CPL_EN` is cleared. With no record produced yet, so
+  `CPL_BUSY` clear, and both completion indices at 0, a size write of 0 (one
+  entry) is accepted, as the specification allows. `CPL_EN` is set again,
+  two records are produced and both are written to slot 0 (expected: the
+  second write waits until firmware consumes the first, observed: its
+  address is issued with `CPL_CONS` still 0). The specification lets
+  firmware resize a disabled completion ring that is not busy, but says
+  nothing of slots reserved at the old size, so either firmware must not
+  resize while slots are reserved or the reserved slots must count in
+  `CPL_BUSY`. The pdr trace also shows `CPL_BUSY` clear for the two cycles
+  in which a produced record passes through the record merge, although it
+  is specified as set while a record waits to be written, and a size write
+  is accepted in that window. Both runs stay in `make formal` and fail until
+  the specification settles the case.
+- The concurrent twins of the scheduler and ring proofs
+  (`fsl_top_completion_chk`, `fsl_top_ring_chk`) are bound into the
+  top-level bench and pass on all 17 top-level cases (`top_idle_gap` on the
+  16-bit counter bench, the others on the 32-bit one).
 - Some properties proved in `make formal` have no concurrent twin in the
   Verilator checkers yet: metric values after a selection (saturation), the
   ascending free-slot order, schedule fetch order, and any check of the
