@@ -1,15 +1,19 @@
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_SBY   ?= sby
 
-# each run is <sby file>-<task>; prove tasks are unbounded k-induction, cover
-# tasks show that the assumptions leave the checked events reachable
+# each run is <sby file>-<task>; prove tasks are unbounded (k-induction or pdr), bmc
+# tasks are bounded to the depth they print, cover tasks show that the
+# assumptions leave the checked events reachable
 FORMAL_RUNS := fsl_path-l2 fsl_path-l4 fsl_path-cover_l2 fsl_path-cover_l4 \
                fsl_lazy-l2 fsl_lazy-l4 fsl_lazy-cover_l2 \
-               fsl_dec_seq-prove fsl_dec_seq-prove_all_n fsl_dec_seq-cover
+               fsl_dec_seq-prove fsl_dec_seq-prove_all_n fsl_dec_seq-cover \
+               fsl_sched-bmc fsl_sched-cover fsl_ring-bmc fsl_ring-cover fsl_ring-prove
 
 FORMAL_SOURCES := $(wildcard dv/formal/*.sv dv/formal/*.svh) rtl/fsl_defs.vh \
                   rtl/dec/fsl_path.v rtl/dec/fsl_path_sel.v rtl/dec/fsl_dec_seq.v \
-                  rtl/dec/fsl_pe.v rtl/dec/fsl_psum.v rtl/common/fsl_ram_sp.v
+                  rtl/dec/fsl_pe.v rtl/dec/fsl_psum.v rtl/common/fsl_ram_sp.v \
+                  rtl/common/fsl_fifo.v rtl/common/fsl_ram_1r1w.v \
+                  $(wildcard rtl/job/fsl_sched*.v rtl/job/fsl_regs*.v rtl/job/fsl_dma*.v)
 
 # one line per run: result, name, mode and engine, depth or reach, wall time.
 # a run that does not end in PASS, or whose status cannot be read, counts as failed
@@ -24,13 +28,15 @@ $(FORMAL_BUILD)/%.result: $(FORMAL_SOURCES) dv/formal/*.sby
 	engine=$$(awk 'found && NF {print; exit} /^\[engines\]/ {found = 1}' $$dir/config.sby 2>/dev/null); \
 	seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$dir/logfile.txt 2>/dev/null | tail -n 1); \
 	if [ "$$mode" = cover ]; then \
-	  reached=$$(grep -c 'reached cover statement' $$dir/logfile.txt); \
-	  deepest=$$(sed -n 's/.*reached cover statement.* step \([0-9]*\)$$/\1/p' $$dir/logfile.txt | sort -n | tail -n 1); \
+	  reached=$$(grep -c 'reached cover statement\|reachable at bound' $$dir/logfile.txt); \
+	  deepest=$$(sed -n -e 's/.*reached cover statement.* step \([0-9]*\)$$/\1/p' \
+	    -e 's/.*reachable at bound k = \([0-9]*\) SATISFIABLE.*/\1/p' $$dir/logfile.txt | sort -n | tail -n 1); \
 	  detail="cover, $$engine: $$reached covers reached, deepest at step $${deepest:-none} (bound $$depth)"; \
 	elif [ "$$mode" = prove ]; then \
 	  step=$$(sed -n 's/.*Trying induction in step \([0-9]*\).*/\1/p' $$dir/logfile.txt | tail -n 1); \
 	  bound="not proved"; [ "$$result" = PASS ] && bound=unbounded; \
 	  detail="k-induction, $$engine: $$bound, base case to depth $$depth, induction from step $${step:-none}"; \
+	  case "$$engine" in *pdr*) detail="pdr, $$engine: $$bound";; esac; \
 	else \
 	  detail="$$mode, $$engine: bounded to depth $$depth"; \
 	fi; \
