@@ -1471,6 +1471,10 @@ when all four payload slots of the encoder are taken or the read address
 channel is busy. A job that waits at the head for its tick, with a free slot
 and the read channel free, therefore starts on tick + 2, and its
 ``START_OFFSET`` is 2. ``START_OFFSET`` counts from the tick to the start.
+At most twelve encode jobs are started and without their ``DONE`` or
+``BUS_ERROR`` record at a time, four in the payload slots and eight between
+the encoder's front end and the stream, so a job cannot start while twelve
+jobs ahead of it wait for their last beats.
 
 .. list-table:: Refusals of an encode job
    :header-rows: 1
