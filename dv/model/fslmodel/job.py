@@ -975,16 +975,34 @@ LATEST_START_MAX = (1 << 30) - 1
 # pipeline around every job on top of the memory latency.
 ENC_PIPELINE_MAX = 400
 
-# closed-form interval between the starts of back-to-back encode jobs, filled
-# in from the interface specification's Encode timing once it states one
-ENC_INTERVAL = None
+# Encode timing bounds the jobs that are started and whose last beat has not
+# been accepted
+ENC_IN_FLIGHT = 12
+
+
+def uci_interleaver_cost(e):
+    """T + S + 2 of the coded-bit interleaver (Encode timing)."""
+    side = 1
+    while side * (side + 1) // 2 < e:
+        side += 1
+    lengths = [0] * side
+    first = 0
+    for row in range(side):
+        for column in range(side - row):
+            if first + column < e:
+                lengths[column] += 1
+        first += side - row
+    return side + sum(-(-length // 16) for length in lengths) + 2
 
 
 def encode_interval(code):
-    """Cycles from one encode start to the next on an unstalled stream, or None."""
-    if ENC_INTERVAL is None:
-        return None
-    return ENC_INTERVAL(code)
+    """2I, the cycles between the first beats of back-to-back encode jobs k and k + 2."""
+    words = -(-code.N // ENC_BEAT_BITS)
+    if code.mode == nr.Mode.UCI:
+        beats = uci_interleaver_cost(code.E)
+    else:
+        beats = -(-code.E // ENC_BEAT_BITS)
+    return max(2 * words, words + 5, 2 * beats)
 
 
 def enc_beats(e):
@@ -1078,10 +1096,13 @@ def encode_run(jobs, strobes, read_latency=(4, 4), stall=(), ready_percent=100):
     stretch = (1.0, 3.0 * 100.0 / ready_percent + 0.5)
     ends = []
     for slow in (0, 1):
-        # a job reaches the head when the one ahead starts or is refused, and the
-        # encoder can take it when the last job that started has streamed
+        # a job reaches the head when the one ahead starts or is refused.  The
+        # fast encoder takes it while fewer than ENC_IN_FLIGHT started jobs
+        # wait for their last beats, the slow one when the last job has streamed
         queue_free = 0
         encoder_free = 0
+        stream_free = 0
+        done = []
         outcome = []
         for k, item in enumerate(jobs):
             desc = item.desc
@@ -1103,6 +1124,8 @@ def encode_run(jobs, strobes, read_latency=(4, 4), stall=(), ready_percent=100):
                 raise ValueError(f"encode job {k}: START {desc.start} is never strobed")
             tick = strobe[0]
             start = max(tick, head, encoder_free)
+            if not slow and len(done) >= ENC_IN_FLIGHT:
+                start = max(start, done[-ENC_IN_FLIGHT] + 1)
             if start > tick + desc.latest_start:
                 produced = max(head, tick + desc.latest_start + 1)
                 outcome.append((LATE, produced, produced))
@@ -1113,14 +1136,20 @@ def encode_run(jobs, strobes, read_latency=(4, 4), stall=(), ready_percent=100):
             data_at = start + read_latency[slow] + 2
             if item.read_error:
                 outcome.append((BUS_ERROR, start, data_at + pipeline))
-                encoder_free = data_at + pipeline
+                done.append(data_at + pipeline)
+                if slow:
+                    encoder_free = data_at + pipeline
                 continue
-            end = data_at + pipeline + int(enc_beats(desc.e) * stretch[slow] + 0.999999)
+            end = max(data_at + pipeline, stream_free) + int(enc_beats(desc.e) * stretch[slow]
+                                                             + 0.999999)
             for first, last in stall:
                 if first <= end and last >= start:
                     end = max(end, last + 1) + slow * (last + 1 - max(first, start))
             outcome.append((DONE, start, end))
-            encoder_free = end + 1
+            done.append(end)
+            stream_free = end
+            if slow:
+                encoder_free = end + 1
         ends.append(outcome)
 
     results = []

@@ -505,13 +505,34 @@ def test_encode_on_time_streams_and_records():
     assert result.start == (1000, 1000) and len(result.beats) == 4
 
 
-def test_encode_late_when_encoder_busy_past_latest_start():
+def test_encode_late_behind_twelve_jobs_in_flight():
+    long_job = job.EncodeInput(enc(mode=2, a=189, e=8192, latest=10 ** 6, tag=1), b"", (100, 200))
+    ahead = [job.EncodeInput(enc(latest=10 ** 5, tag=2 + k), b"", (100, 200))
+             for k in range(job.ENC_IN_FLIGHT - 1)]
+    probe = job.EncodeInput(enc(latest=50, tag=0x20), b"", (100, 200))
+    outcome = encode_outcomes([long_job] + ahead + [probe], [(1000, 5)], stall=((900, 5000),))
+    assert [status for status, _ in outcome[:-1]] == ["DONE"] * job.ENC_IN_FLIGHT
+    # refused on the cycle after tick + LATEST_START once the twelve ahead have started
+    assert outcome[-1][0] == "LATE" and outcome[-1][1][0] == 1051
+
+
+def test_encode_behind_one_held_job_depends_on_the_encoder():
     long_job = job.EncodeInput(enc(mode=2, a=189, e=8192, latest=10 ** 6, tag=1), b"", (100, 200))
     short = job.EncodeInput(enc(latest=50, tag=2), b"", (100, 200))
-    outcome = encode_outcomes([long_job, short], [(1000, 5)], stall=((900, 5000),))
-    assert outcome[0][0] == "DONE"
-    # refused on the cycle after tick + LATEST_START, while the first job still streams
-    assert outcome[1] == ("LATE", (1051, 1051))
+    with pytest.raises(ValueError):
+        job.encode_run([long_job, short], [(1000, 5)], stall=((900, 5000),))
+
+
+def test_encode_interval_by_hand():
+    # DCI N = 256, E = 216: W = 4, B = 4
+    assert job.encode_interval(nr.construct(0, 40, 216)) == 9
+    # BCH N = 512, E = 864: W = 8, B = 14
+    assert job.encode_interval(nr.construct(1, 32, 864)) == 28
+    # triangles of side 2 (columns of 2 and 1 bits) and 3 (2, 1 and 1 bits)
+    assert job.uci_interleaver_cost(3) == 2 + 2 + 2
+    assert job.uci_interleaver_cost(4) == 3 + 3 + 2
+    # side 127 full: columns of 127 down to 1 bits
+    assert job.uci_interleaver_cost(8128) == 127 + sum(-(-c // 16) for c in range(1, 128)) + 2
 
 
 def test_encode_start_exactly_at_latest_start_streams():
