@@ -811,15 +811,15 @@ def enc_uci_straddle():
 
 
 def enc_rate_32():
-    case = encode_case("top_enc_rate_32", 42)
+    # Encode timing holds the interval with payload data two cycles after its address
+    case = encode_case("top_enc_rate_32", 42, read_latency_min=2, read_latency_max=2)
     case.strobe(5000, 3)
     items = [plain(case, 0, 40, 216, 3, 0xE300 + k, rnti=(UE_RNTI, CS_RNTI)[k % 2])
              for k in range(36)]
     case.submit_encode(items, 300)
     case.consume_encode(len(items))
     # the first four fill the pipeline, the 32 after them run back to back
-    interval = job.encode_interval(nrmod.construct("DCI", 40, 216))
-    case.measure_encode(0xE304, 32, interval or 0)
+    case.measure_encode(0xE304, 32, job.encode_interval(nrmod.construct("DCI", 40, 216)))
     case.finish_encode()
     case.finish()
     return case
@@ -847,7 +847,8 @@ def enc_stall_blind_search():
                plain(case, 2, 150, 2000, 27, 0xE401)]
     case.submit_encode(encodes, 250)
     case.submit(descs, 300)
-    case.solve()
+    # decodes only: the encodes are worked out once the release is known
+    topcase.TopCase.solve(case)
     release = max(r.decision.produced for r in case.records(0)) + 2000
     case.consume(48)
     case.measure(72000)
@@ -887,21 +888,25 @@ def enc_full_decode_queue():
 
 def enc_late():
     case = encode_case("top_enc_late", 45)
-    case.strobes_every(5000, 10000, 6, 5)
+    # one strobe a long way from the next, so that a refusal's slot does not hang on the encoder
+    case.strobes_every(5000, 35000, 4, 5)
     case.hold(4000, True)
-    # the first job holds the encoder, the second cannot start by its latest start
-    items = [plain(case, 2, 189, 8192, 5, 0xE600),
-             plain(case, 0, 40, 216, 5, 0xE601, rnti=UE_RNTI, latest=2000),
-             plain(case, 1, 32, 864, 5, 0xE602, latest=40000)]
+    # twelve jobs ahead fill the encoder's bound on jobs in flight while the stream is held,
+    # so the thirteenth cannot start by its latest start
+    items = [plain(case, 2, 189, 8192, 5, 0xE600)]
+    items += [plain(case, 0, 12, 108, 5, 0xE601 + k, rnti=UE_RNTI, latest=40000)
+              for k in range(job.ENC_IN_FLIGHT - 1)]
+    items.append(plain(case, 0, 40, 216, 5, 0xE60C, rnti=UE_RNTI, latest=2000))
+    items.append(plain(case, 1, 32, 864, 5, 0xE60D, latest=40000))
     case.submit_encode(items, 300)
     case.hold(12000, False)
-    case.consume_encode(3)
-    # slot 6 strobed at 15000: a job for slot 5 at the head now is LATE there, one for slot 6
+    case.consume_encode(len(items))
+    # slot 6 strobed at 40000: a job for slot 5 at the head now is LATE there, one for slot 6
     # within its latest start still streams
-    case.submit_encode([plain(case, 0, 12, 108, 5, 0xE603, rnti=UE_RNTI),
-                        plain(case, 0, 12, 108, 6, 0xE604, rnti=UE_RNTI, latest=20000)], 16000,
-                       ready=(16000, 19000))
-    case.consume_encode(5)
+    case.submit_encode([plain(case, 0, 12, 108, 5, 0xE60E, rnti=UE_RNTI),
+                        plain(case, 0, 12, 108, 6, 0xE60F, rnti=UE_RNTI, latest=20000)], 41000,
+                       ready=(41000, 44000))
+    case.consume_encode(len(items) + 2)
     case.finish_encode()
     case.finish()
     return case
