@@ -389,6 +389,7 @@ module tb_top;
   } burst_t;
 
   burst_t read_queue[$];
+  longint enc_response_cycle[longint unsigned];
   int read_beat;
   bit read_pending;
   int reads_outstanding;
@@ -470,6 +471,12 @@ module tb_top;
       if (m_axi_rvalid && m_axi_rready) begin
         read_pending = 1'b0;
         if (m_axi_rlast) begin
+          if (trace)
+            $display("tb_top trace cycle %0d: R last %h resp %0d", cyc, read_queue[0].address,
+                     m_axi_rresp);
+          // payload reads are the only two-beat bursts
+          if (read_queue[0].beats == 2 && !enc_response_cycle.exists(read_queue[0].address))
+            enc_response_cycle[read_queue[0].address] = cyc;
           void'(read_queue.pop_front());
           read_beat = 0;
           reads_outstanding--;
@@ -1010,10 +1017,9 @@ module tb_top;
   bit [80:0] enc_stalled_beat;
   bit enc_request_open;
   bit enc_reset_seen;
-  longint unsigned enc_read_order[$];
+  longint enc_first_cycle[int];
   longint enc_last_cycle[int];
   longint enc_request_cycle[longint unsigned];
-  longint enc_response_cycle[longint unsigned];
   bit [63:0] enc_captured[int][$];
 
   bit [511:0] enc_expect_record[$];
@@ -1150,6 +1156,7 @@ module tb_top;
       fail($sformatf("m_axis_enc job %h beat %0d of %0d has tlast %0d", tag, enc_beat,
                      enc_job_beats[enc_job_index], m_axis_enc_tlast));
     enc_captured[tag].push_back(m_axis_enc_tdata);
+    if (enc_beat == 0) enc_first_cycle[tag] = cyc;
     enc_beat++;
     if (last) begin
       enc_last_cycle[tag] = cyc;
@@ -1172,9 +1179,9 @@ module tb_top;
       enc_reset_seen = 1'b1;
       enc_stalled = 1'b0;
       enc_request_open = 1'b0;
-      enc_read_order.delete();
       enc_request_cycle.delete();
       enc_response_cycle.delete();
+      enc_first_cycle.delete();
       enc_last_cycle.delete();
       enc_captured.delete();
     end else if (started) begin
@@ -1183,15 +1190,7 @@ module tb_top;
         if (!enc_request_cycle.exists(m_axi_araddr)) enc_request_cycle[m_axi_araddr] = cyc;
         enc_request_open = 1'b1;
       end
-      if (m_axi_arvalid && m_axi_arready) begin
-        enc_request_open = 1'b0;
-        enc_read_order.push_back(m_axi_arlen == 8'd1 ? m_axi_araddr : '1);
-      end
-      if (m_axi_rvalid && m_axi_rready && m_axi_rlast && enc_read_order.size() != 0) begin
-        longint unsigned address = enc_read_order.pop_front();
-        if (address != '1 && !enc_response_cycle.exists(address))
-          enc_response_cycle[address] = cyc;
-      end
+      if (m_axi_arvalid && m_axi_arready) enc_request_open = 1'b0;
       if (enc_stalled) begin
         if (!m_axis_enc_tvalid) fail("m_axis_enc_tvalid fell before its beat was accepted");
         else if ({m_axis_enc_tlast, m_axis_enc_tuser, m_axis_enc_tdata} != enc_stalled_beat)
@@ -1260,8 +1259,12 @@ module tb_top;
       if (expected[3:0] == 4'd8 && enc_last_cycle.exists(tag)) produced = enc_last_cycle[tag];
       if (expected[3:0] == 4'd9 && enc_response_cycle.exists(address))
         produced = enc_response_cycle[address];
-      if (produced < 0) fail($sformatf("encode record of job %h before its last beat or read", tag));
-      else begin
+      if (produced < 0) begin
+        fail($sformatf("encode record of job %h before its last beat or read", tag));
+        // the times hang on the missing port event, so they are not compared again
+        expected[159:128] = record[159:128];
+        expected[191:160] = record[191:160];
+      end else begin
         if (expected[3:0] == 4'd8) expected[159:128] = 32'(produced - tick);
         expected[191:160] = slot_seen(phase, produced, record[191:160]);
       end
@@ -1301,28 +1304,32 @@ module tb_top;
     end
   endtask
 
+  // first beats of jobs k and k + 2 of a run, against 2I of Encode timing
   task automatic measure_encode(int first_tag, int count, longint target);
     int first = -1;
     longint longest = 0;
-    longint previous = -1;
+    longint shortest = -1;
+    longint span;
+    longint gap;
     foreach (enc_job_tag[i])
     if (enc_job_phase[i] == phase && enc_job_tag[i] == first_tag) first = i;
-    if (first < 0 || first + count > enc_job_tag.size()) begin
+    if (first < 0 || first + count > enc_job_tag.size() || count < 3) begin
       fail($sformatf("encode measure: no run of %0d jobs from tag %h", count, first_tag));
       return;
     end
-    for (int i = first; i < first + count; i++) begin
-      if (!enc_last_cycle.exists(enc_job_tag[i])) begin
-        fail($sformatf("encode measure: job %h never streamed its last beat", enc_job_tag[i]));
-        return;
-      end
-      if (previous >= 0 && enc_last_cycle[enc_job_tag[i]] - previous > longest)
-        longest = enc_last_cycle[enc_job_tag[i]] - previous;
-      previous = enc_last_cycle[enc_job_tag[i]];
+    for (int i = first; i < first + count; i++)
+    if (!enc_first_cycle.exists(enc_job_tag[i])) begin
+      fail($sformatf("encode measure: job %h never streamed", enc_job_tag[i]));
+      return;
     end
-    $display("tb_top measure: encode interval over %0d jobs: mean %0.2f, longest %0d cycles (closed form %0d)",
-             count, real'(previous - enc_last_cycle[enc_job_tag[first]]) / real'(count - 1),
-             longest, target);
+    for (int i = first; i + 2 < first + count; i++) begin
+      gap = enc_first_cycle[enc_job_tag[i+2]] - enc_first_cycle[enc_job_tag[i]];
+      if (gap > longest) longest = gap;
+      if (shortest < 0 || gap < shortest) shortest = gap;
+    end
+    span = enc_first_cycle[enc_job_tag[first+count-1]] - enc_first_cycle[enc_job_tag[first]];
+    $display("tb_top measure: encode interval over %0d jobs, first beats of jobs k and k + 2: mean %0.2f, shortest %0d, longest %0d cycles (closed form 2I = %0d)",
+             count, 2.0 * real'(span) / real'(count - 1), shortest, longest, target);
     if (target <= 0) fail("encode measure: no closed-form encode interval to check against");
     else if (longest > target) fail("encode interval over its closed form");
   endtask
