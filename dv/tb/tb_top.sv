@@ -1024,6 +1024,7 @@ module tb_top;
 
   bit [511:0] enc_expect_record[$];
   int enc_expect_phase[$];
+  bit enc_expect_taken[$];
   longint unsigned enc_expect_address[$];
   longint enc_expect_latest[$];
   int enc_consumed[int];
@@ -1075,6 +1076,7 @@ module tb_top;
         if ($fscanf(fd, "%h", words[w]) != 1) $fatal(1, "tb_top: short line in enc_expect.txt");
         for (int w = 0; w < 16; w++) record[32*w+:32] = words[w];
         enc_expect_phase.push_back(phase_value);
+        enc_expect_taken.push_back(1'b0);
         enc_expect_address.push_back(address);
         enc_expect_latest.push_back(latest);
         enc_expect_record.push_back(record);
@@ -1214,14 +1216,23 @@ module tb_top;
     return seen == earlier ? earlier : latest;
   endfunction
 
-  function automatic int encode_expected_at(int in_phase, int index);
-    int seen = 0;
+  // Records enter the ring in production order, so a refusal or a BUS_ERROR may pass the
+  // records of earlier jobs that have started, while DONE records keep encode-ring order.
+  function automatic int encode_expected_for(int in_phase, bit [511:0] record);
+    int found = -1;
     foreach (enc_expect_phase[i])
-    if (enc_expect_phase[i] == in_phase) begin
-      if (seen == index) return i;
-      seen++;
+    if (enc_expect_phase[i] == in_phase && !enc_expect_taken[i] &&
+        enc_expect_record[i][31:16] == record[31:16]) begin
+      found = i;
+      break;
     end
-    return -1;
+    if (found < 0) return -1;
+    for (int i = 0; i < found; i++)
+    if (enc_expect_phase[i] == in_phase && !enc_expect_taken[i]) begin
+      if (enc_expect_record[i][3:0] != 4'd8 && enc_expect_record[i][3:0] != 4'd9) return -1;
+      if (record[3:0] == 4'd8 && enc_expect_record[i][3:0] == 4'd8) return -1;
+    end
+    return found;
   endfunction
 
   // DONE and BUS_ERROR times are checked against what the bench saw at the ports
@@ -1237,11 +1248,12 @@ module tb_top;
     if (!consumed.exists(phase)) consumed[phase] = 0;
     index = enc_consumed[phase];
     enc_consumed[phase]++;
-    slot = encode_expected_at(phase, index);
+    slot = encode_expected_for(phase, record);
     if (slot < 0) begin
       fail($sformatf("unexpected encode record %0d: %s", index, record_text(record)));
       return;
     end
+    enc_expect_taken[slot] = 1'b1;
     expected = enc_expect_record[slot];
     address = enc_expect_address[slot];
     tag = int'(expected[31:16]);
