@@ -753,8 +753,8 @@ from fslmodel.topcase import EncodeTopCase, REG_ENC_CONS
 FAR_START = 1_000_000
 
 
-def encode_case(name, seed, dec_size_log=6, **settings):
-    case = EncodeTopCase(name, seed, encode=1, **settings)
+def encode_case(name, seed, dec_size_log=6, build=job.UE_BUILD, **settings):
+    case = EncodeTopCase(name, seed, build, encode=1, **settings)
     case.program(dec_size_log=dec_size_log)
     case.program_encode()
     return case
@@ -764,8 +764,8 @@ def plain(case, mode, a, e, start, tag, rnti=0, latest=FAR_START, **fields):
     return (case.enc_desc(mode, a, e, start, latest, tag, rnti, **fields), None, False)
 
 
-def enc_dci_levels():
-    case = encode_case("top_enc_dci_levels", 40, enc_ready_percent=60, arready_percent=50,
+def enc_dci_levels(name="top_enc_dci_levels", build=job.UE_BUILD):
+    case = encode_case(name, 40, build=build, enc_ready_percent=60, arready_percent=50,
                        rvalid_percent=60, read_latency_min=2, read_latency_max=30)
     case.strobe(5000, 3)
     items = []
@@ -790,8 +790,8 @@ UCI_STRADDLE = [
 ]
 
 
-def enc_uci_straddle():
-    case = encode_case("top_enc_uci_straddle", 41, enc_ready_percent=70)
+def enc_uci_straddle(name="top_enc_uci_straddle", build=job.UE_BUILD):
+    case = encode_case(name, 41, build=build, enc_ready_percent=70)
     # one strobe only: a job that reached the head after a later strobe would be LATE
     case.strobe(5000, 3)
     kinds = set()
@@ -1010,6 +1010,18 @@ def enc_loopback():
 CASES += [enc_dci_levels, enc_uci_straddle, enc_rate_32, enc_stall_blind_search,
           enc_full_decode_queue, enc_late, enc_bad_and_bus_error, enc_reset_mid_stream,
           enc_loopback]
+
+
+# the encoder is the same unit in the gNB build
+def gnb_enc_dci_levels():
+    return enc_dci_levels("top_gnb_enc_dci_levels", GNB)
+
+
+def gnb_enc_uci_straddle():
+    return enc_uci_straddle("top_gnb_enc_uci_straddle", GNB)
+
+
+GNB_CASES += [gnb_enc_dci_levels, gnb_enc_uci_straddle]
 
 
 def main():
