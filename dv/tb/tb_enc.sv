@@ -66,6 +66,15 @@ module tb_enc;
       .m_axis_enc_tready(tready)
   );
 
+  // cycle watchdog, so that a hung encoder fails instead of running into the wall clock
+  localparam int unsigned WATCHDOG_CYCLES = 1_000_000;
+  int unsigned elapsed = 0;
+
+  always @(posedge clk) begin
+    elapsed <= elapsed + 1;
+    if (elapsed == WATCHDOG_CYCLES) $fatal(1, "tb_enc: cycle watchdog after %0d cycles", elapsed);
+  end
+
   // timer, as the scheduler keeps it
   always @(posedge clk) begin
     if (rst) begin
