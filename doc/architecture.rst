@@ -132,8 +132,9 @@ Units
        assignment, pointer tables, normalization.
      - per engine
    * - fsl_crc
-     - Per-path CRC and PC state, failed flags, c-registers, CRC table,
-       RNTI match, winner choice, payload and CRC recheck.
+     - Per-path CRC and PC state, failed flags, decision store, CRC table
+       and its row ROM, inverse table, RNTI match, winner choice, payload and
+       CRC recheck.
      - per engine
    * - fsl_enc
      - Encode job queue, CRC with RNTI mask, input interleaver, PC bits,
@@ -194,8 +195,21 @@ Memories
      - Written at load, read during the decode.
    * - CRC table
      - fsl_crc
-     - one row per payload bit, double-buffered
-     - Built at load, read during the decode.
+     - 2 x 200 rows of 11 bits, and 13 more bits in rows 0 to 167, in eight
+       banks
+     - Built at load, read by the ordinal counter during the decode.
+   * - Inverse table
+     - fsl_crc
+     - 2 x 164 x 8 bits in eight banks
+     - Built at load (DCI and BCH), read at read-out.
+   * - Decision store
+     - fsl_crc
+     - L rows of 13 x 16 bits, and 13 word pointers of 3 bits per slot
+     - Registers.
+   * - CRC row ROM
+     - fsl_crc
+     - 164 x 24 bits, eight rows a word
+     - Constant, read by the table build.
    * - Combining store
      - fsl_ratercv
      - N x 8 bits
@@ -208,10 +222,10 @@ Memories
 ``SCH_DEPTH`` is 384 because the longest schedule of any legal configuration,
 found by a sweep of the model over every mode, A and E, is 370 words with END
 (DCI at N = 512, A = 135 and 140, E = 353). The CRC table keeps parity bits 11
-to 23 only for payload rows 0 to 143, since only the 24-bit CRCs use them and
-their payloads have at most 140 bits. This keeps each table below 4,096 bits
-of flops, and the checker of fsl_crc asserts A <= 144 whenever the CRC is
-longer than 11 bits.
+to 23 only for ordinals 0 to 167, since only the 24-bit CRCs use them and their
+K is at most 164. The checker of fsl_crc asserts K <= 164 whenever the CRC is
+longer than 11 bits. The tables are flat registers with their own bank logic,
+so none is inferred as a memory.
 
 
 Scheduler and timing
@@ -248,7 +262,7 @@ swap. Instruction 0 starts on D + 1, each instruction takes exactly its cost,
 read-out starts on D + T_core and done is on D + T_core + T_out. Read-out
 samples the live and failed flags and the CRC states on its first cycle, the
 metrics on the second, so that the update of a final R0 or PC instruction is
-seen, and the c-registers on the third.
+seen, and the winner's decision row on the third.
 
 fsl_ratercv and the engine's fsl_construct write only the shadow side of the
 channel, schedule and leaf-map stores. No store write may fall on a decode
@@ -293,8 +307,11 @@ load start as cycle 0.
        cycles with nothing written.
    * - T_crc
      - fsl_crc
-     - The table is complete, and ``crc_ready`` high, from cycle A + 26 in
-       every mode, RAW included. It stays high until the next load start.
+     - The row LFSR steps on cycles 1 to A + 24 and the ROM scan of DCI and
+       BCH on cycles 1 to 21, as given under CRC, parity check and failed
+       flags. The table is complete, and ``crc_ready`` high, from cycle
+       A + 26 in every mode, RAW included. It stays high until the next load
+       start.
 
 
 Fixed-point arithmetic
@@ -541,9 +558,9 @@ CRC, parity check and failed flags
 ==================================
 
 Each slot holds a linear state {crc[L_crc], z[5]}, a failed flag and a
-c-register of its decided payload and CRC bits in c order. The initial crc is
-the CRC register contribution of the 24 leading ones followed by A zeros for
-DCI, and 0 otherwise. z starts at 0.
+decision row of its decided information bits in leaf order. The initial crc
+is the CRC register contribution of the 24 leading ones followed by A zeros
+for DCI, and 0 otherwise. z starts at 0.
 
 Each information leaf has a row. A PAYLOAD leaf j at u index t has the crc
 part x^(A - 1 - j + L_crc) mod g(x), the contribution of a_j alone to the
@@ -570,18 +587,121 @@ the branch that breaks the parity is never a candidate. It makes no split and
 no state update, as in 38.212 5.3.1.2, where only non-PC information bits
 update the register.
 
-A LEAF split applies its row and c-register bit to each new slot at
-selection. A special node other than R0 applies its bits once, at its end.
-There every slot has its node codeword x, computes u = x G with
-G = F^(kron s) and F = [[1, 0], [1, 1]], and folds the u of each PAYLOAD
-leaf of the node into its state and c-register, eight leaves per cycle. No
-check reads the state before the node ends, since no CRC or PC leaf sits
-inside a special node. The fold is what makes SPC nodes work. A split that
-flips x_j in an SPC node also toggles x_m, where m differs per slot, and one
-codeword bit changes many u bits. A single row per split, broadcast to all
-slots, cannot express that, and folding from u at the node's end needs no
-codeword-domain transform of the rows and no per-split row broadcast.
+A LEAF split applies its row and decided bit to each new slot at selection.
+A special node other than R0 applies its bits once, at its end. There every
+slot has its node codeword x, computes u = x G with G = F^(kron s) and
+F = [[1, 0], [1, 1]], and folds the u of each PAYLOAD leaf of the node into
+its state and decision row, eight leaves per cycle. No check reads the state
+before the node ends, since no CRC or PC leaf sits inside a special node. The
+fold is what makes SPC nodes work. A split that flips x_j in an SPC node also
+toggles x_m, where m differs per slot, and one codeword bit changes many u
+bits. A single row per split, broadcast to all slots, cannot express that,
+and folding from u at the node's end needs no codeword-domain transform of
+the rows and no per-split row broadcast.
 
+Ordinals
+--------
+
+The ordinal of an information leaf (PAYLOAD, CRC or CRC_MASKED) is its rank
+among the job's information leaves in increasing u index, so a job has
+ordinals 0 to K - 1. The node schedule visits leaves in increasing u index,
+so every decision consumes the next ordinals. An ordinal counter, cleared at
+decode start, steps by one at each LEAF split of an information leaf and by
+the number p of PAYLOAD lanes at each fold beat. The CRC table holds the row
+of ordinal k at entry k, and the decision row holds the decided bit of
+ordinal k at bit k. No lookup by ``cidx`` remains during the decode.
+
+For UCI and RAW the ordinal of a leaf equals its ``cidx``. For DCI and BCH
+the leaf of ordinal k carries c[Pi(k)], where Pi takes, in increasing m, the
+entries m of the 164-entry pattern Pi_max of 38.212 5.3.1.1 whose value is at
+least T = 164 - K, and subtracts T from them. Both modes have K = A + 24, so
+the row of the leaf that comes from entry m has the crc part
+x^(163 - Pi_max(m)) mod g(x) of CRC24C, whatever K is. This formula gives e_k
+for a CRC leaf too. The rows are therefore constants of m, held in a CRC row
+ROM of 164 entries next to the interleaver pattern, eight entries a word.
+
+Both tables are split into eight banks by k mod 8. Bank b holds the entries
+b, b + 8, b + 16 and so on, so the eight entries from any k onward sit in
+eight different banks, bank b at address floor(k/8) when b >= k mod 8 and
+floor(k/8) + 1 otherwise. That window is the only way the decode reads the
+table.
+
+Table build
+-----------
+
+Counting the load start as cycle 0, the build has two parts that run side by
+side.
+
+.. list-table:: CRC table build
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - Cycles
+   * - Row LFSR, every mode
+     - Rows j = A - 1 down to 0 on cycles 1 to A, one per cycle, as
+       x^(A - 1 - j + L_crc) mod g(x). For UCI and RAW each is written at
+       ordinal j. Cycles A + 1 to A + 24 sum the DCI initial crc, and
+       ``crc_ready`` rises on cycle A + 26 in every mode. With a CRC length
+       of 0, as in RAW, every row is 0.
+   * - ROM scan, DCI and BCH
+     - Beat t = 0 to 20 on cycle 1 + t reads ROM word t, the entries
+       m = 8t to 8t + 7 with their pattern values. The entries whose value
+       is at least T take the next ordinals in lane order, and their rows are
+       written into the window at the build's own counter, up to eight in
+       one cycle. The same beat writes the inverse table. The scan ends on
+       cycle 21, which is before A + 26 for every A.
+
+A CRC or CRC_MASKED split takes its row e_k from ``cidx`` - A in every mode,
+so the UCI table needs no CRC rows. T_crc = A + 26 is unchanged.
+
+The inverse table serves the read-out of DCI and BCH. Its entry P, for
+P = T to 163, holds the ordinal of the leaf that carries c index P - T. The
+pattern entry with value P is m = Pi_max^-1(P), so entry P is written on
+scan beat floor(m/8) from lane m mod 8 with that lane's ordinal, when
+P >= T. Both the beat and the lane are constants of P, so no entry needs a
+write multiplexer. Entries below T are never written or read.
+
+Both tables are double-buffered. The build writes the shadow copy, and
+decode start copies it to the active one.
+
+Decoding by ordinal
+-------------------
+
+A LEAF split of a PAYLOAD leaf reads the row at the counter, which is bank
+k mod 8 at address floor(k/8), on its issue cycle and holds it until
+selection. A fold beat with PAYLOAD lanes i, each with q_i PAYLOAD lanes
+below it, gives lane i the ordinal k + q_i. It reads the window at k. Bank b
+holds ordinal k + ((b - k) mod 8), is valid when (b - k) mod 8 < p, and takes
+the u of the lane with q_i = (b - k) mod 8. In each slot, a valid bank whose
+u is 1 XORs its row into the crc, and every valid bank writes its u into the
+decision row. The z part is formed per lane from the leaf index as before.
+
+Decision store
+--------------
+
+A decision row has 13 words of 16 bits. Bit k of a path is in word
+floor(k/16). Each slot owns a physical row and a pointer per word, and
+``dptr[l][w]`` names the row that holds word w of slot l's path. Every live
+slot owns the words from the counter's word onward, so ``dptr[l][w] = l``
+for w >= floor(k/16). Decisions write only the deciding slot's own row, at
+the counter's ordinals, so they never touch a word that another path still
+reads.
+
+At selection each new slot l with parent p sets ``dptr[l][w]`` to
+``dptr[p][w]`` for w < floor(k/16) and to l for the rest, and copies the
+current word of row p into its own row, with bit k set to its branch when
+the split is a LEAF of an information leaf. The current word of row p is
+p's own, since p owns it. Words below the counter's word are complete and no
+row rewrites them, because the counter never goes back. Words above it hold
+stale bits that are rewritten before the read-out, since every ordinal below
+K is decided once on every path. At decode start every ``dptr[l][w]`` is l.
+
+The copy is lazy because it is smaller. A whole-row copy takes a one-bit
+eight-way multiplexer for each of the 200 bits of each slot, 1,600 in all.
+The lazy copy takes 440, for the 13 three-bit pointers and the 16-bit current
+word of each slot, and eight 13-way multiplexers of 16 bits that pick each
+row's current word. It adds 312 pointer flops to the same 1,600 data flops.
 
 Read-out
 ========
@@ -595,13 +715,48 @@ UCI a slot passes when the residual is zero.
 
 The winner is the live, non-failed, passing slot with the smallest metric, the
 lower slot on a tie, and its lowest matching RNTI index. The result is
-``FOUND`` with payload a_0 to a_(A-1) from the winner's c-register, its
-normalized metric and the RNTI index (0 for BCH and UCI). With no winner the
-result is ``NOT_FOUND`` with payload, metric and RNTI index 0. fsl_crc
-rechecks the winner's payload and CRC with a plain LFSR. A recheck that
-disagrees with the slot's validity is a design error and is asserted. In RAW
-mode the winner is the live slot with the smallest metric (the lower slot on a
-tie), and the result is ``FOUND`` with the information bits in ordinal order.
+``FOUND`` with payload a_0 to a_(A-1), its normalized metric and the RNTI
+index (0 for BCH and UCI). With no winner the result is ``NOT_FOUND`` with
+payload, metric and RNTI index 0. fsl_crc rechecks the winner's payload and
+CRC with a plain LFSR in c order. A recheck that disagrees with the slot's
+validity is a design error and is asserted. In RAW mode the winner is the
+live slot with the smallest metric (the lower slot on a tie), and the result
+is ``FOUND`` with the information bits in ordinal order.
+
+The winner's bits are put into c order on the way out. With readout_start on
+cycle 0 and B = ceil(K/8), the read-out runs as follows.
+
+.. list-table:: Read-out cycles
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Cycle
+     - Step
+   * - 0
+     - Live and failed flags and CRC states are sampled, and eligibility
+       and RNTI matches are registered.
+   * - 1
+     - Metrics are sampled and the winner is chosen.
+   * - 2
+     - The winner's decision row is gathered through its word pointers into
+       one 200-bit register in ordinal order, and the recheck LFSR is set.
+   * - 2 + t, t < B
+     - The ordinals of c indices 8t to 8t + 7 are registered. For UCI and
+       RAW they are the c indices. For DCI and BCH they are inverse-table
+       entries T + 8t to T + 8t + 7, a window of eight banks as for the CRC
+       table.
+   * - 3 + t, t < B
+     - Beat t takes the eight bits at those ordinals, steps the LFSR over
+       the first min(8, K - 8t) of them and writes those below A into
+       payload bits 8t to 8t + 7.
+   * - B + 3
+     - The final remainder is compared with the choice.
+   * - B + 5
+     - Status, payload, metric and RNTI index are registered, so that they
+       are valid on cycle B + 6 = T_out.
+
+These are the cycles of T_out = 6 + ceil(K/8) without change, and the
+ordinal lookup of beat t overlaps beat t - 1.
 
 
 Rate recovery and the LLR buffer
