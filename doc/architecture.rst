@@ -204,7 +204,8 @@ Memories
      - Built at load (DCI and BCH), read at read-out.
    * - Decision store
      - fsl_crc
-     - L rows of 13 x 16 bits, and 13 word pointers of 3 bits per slot
+     - L rows of 200 bits in 12 words of 16 and one of 8, and 13 word
+       pointers of 3 bits per slot
      - Registers.
    * - CRC row ROM
      - fsl_crc
@@ -607,9 +608,12 @@ among the job's information leaves in increasing u index, so a job has
 ordinals 0 to K - 1. The node schedule visits leaves in increasing u index,
 so every decision consumes the next ordinals. An ordinal counter, cleared at
 decode start, steps by one at each LEAF split of an information leaf and by
-the number p of PAYLOAD lanes at each fold beat. The CRC table holds the row
-of ordinal k at entry k, and the decision row holds the decided bit of
-ordinal k at bit k. No lookup by ``cidx`` remains during the decode.
+the number p of PAYLOAD lanes at each fold beat. A split's ordinal k is
+latched on its issue cycle, with its row, and selection uses that k for the
+bit it writes and for the word split of the decision store. The CRC table
+holds the row of ordinal k at entry k, and the decision row holds the
+decided bit of ordinal k at bit k. No table entry is looked up by ``cidx``
+during the decode.
 
 For UCI and RAW the ordinal of a leaf equals its ``cidx``. For DCI and BCH
 the leaf of ordinal k carries c[Pi(k)], where Pi takes, in increasing m, the
@@ -652,8 +656,15 @@ side.
        one cycle. The same beat writes the inverse table. The scan ends on
        cycle 21, which is before A + 26 for every A.
 
-A CRC or CRC_MASKED split takes its row e_k from ``cidx`` - A in every mode,
-so the UCI table needs no CRC rows. T_crc = A + 26 is unchanged.
+A CRC or CRC_MASKED split takes its row e_k, and with it the parity bit k
+that its check reads, from ``cidx`` - A of the leaf map in every mode, never
+from the table. The UCI table therefore holds no CRC rows, and its entries A
+to K - 1 are never read. T_crc = A + 26 is unchanged.
+
+Only legal codes reach an engine, because the scheduler refuses every other
+descriptor before it picks an engine. So a 24-bit CRC comes with K <= 164
+and every job has K <= 200, which the checker of fsl_crc asserts at load
+start.
 
 The inverse table serves the read-out of DCI and BCH. Its entry P, for
 P = T to 163, holds the ordinal of the leaf that carries c index P - T. The
@@ -680,8 +691,8 @@ decision row. The z part is formed per lane from the leaf index as before.
 Decision store
 --------------
 
-A decision row has 13 words of 16 bits. Bit k of a path is in word
-floor(k/16). Each slot owns a physical row and a pointer per word, and
+A decision row has 200 bits in 13 words, 12 of 16 bits and a last one of 8.
+Bit k of a path is in word floor(k/16). Each slot owns a physical row and a pointer per word, and
 ``dptr[l][w]`` names the row that holds word w of slot l's path. Every live
 slot owns the words from the counter's word onward, so ``dptr[l][w] = l``
 for w >= floor(k/16). Decisions write only the deciding slot's own row, at
@@ -689,7 +700,8 @@ the counter's ordinals, so they never touch a word that another path still
 reads.
 
 At selection each new slot l with parent p sets ``dptr[l][w]`` to
-``dptr[p][w]`` for w < floor(k/16) and to l for the rest, and copies the
+``dptr[p][w]`` for w < floor(k/16) and to l for the rest, where k is the
+split's latched ordinal, and copies the
 current word of row p into its own row, with bit k set to its branch when
 the split is a LEAF of an information leaf. The current word of row p is
 p's own, since p owns it. Words below the counter's word are complete and no

@@ -221,3 +221,40 @@ case, or says why there is none.
        SPC nodes, from the SPC(2) of ``dec_n8_worked_l*`` to 15 per schedule
        in the N = 1024 UCI cases. The noisy frames (``dec_*_snr*_f*`` and
        ``dec_noise_*``) take the branches that toggle x_m.
+   * - A LEAF split of the PAYLOAD leaf at ordinal 15 makes slot 1 from
+       slot 0. If the ordinal counter has already stepped to 16 when the
+       selection lands, slot 1 takes word 0 by pointer from row 0 and copies
+       word 1, and its bit 15 is lost or written into slot 0's path.
+     - low
+     - Each split latches its ordinal with its row on its issue cycle, and
+       selection uses that ordinal for the written bit and for the word
+       split of the decision store. The architecture now says so.
+     - 59 engine cases of ``make test-dec`` (from ``dec_bch_a32`` on) have a
+       LEAF split at an ordinal of 15 modulo 16, and most have a special
+       node whose payload leaves span two 16-bit words.
+   * - A UCI job with A = 20 and CRC11 has no table rows at ordinals 20 to
+       30, which hold the previous job's rows. A split that read the table
+       for a CRC leaf would XOR a stale row into the state and the failed
+       flag, and a correct path would end ``NOT_FOUND``.
+     - low
+     - Every CRC and CRC_MASKED split takes e_k and its check index from
+       ``cidx`` - A in every mode, and the text now says that no table
+       entry is looked up by ``cidx``, rather than that no ``cidx`` is used.
+     - The UCI cases of ``make test-dec`` (``dec_uci_*`` and
+       ``dec_noise_allfail_uci_*``), each with 6 or 11 CRC leaves.
+   * - The decision store was given as L rows of 13 x 16 bits (1,664 data
+       flops) but costed as 1,600 data flops.
+     - low
+     - The last word of each row has 8 bits, so a row has exactly the 200
+       bits of K_MAX and the store 1,600 data flops.
+     - ``make synth-crc`` (flop count).
+   * - A DCI descriptor with A = 141 (K = 165) or a UCI descriptor with
+       A = 210 would break the table build and fire the checker's bounds on
+       K.
+     - low
+     - No fix. Such descriptors are not legal codes, and the scheduler
+       refuses them ``BAD_DESCRIPTOR`` before it picks an engine, so no
+       engine load carries them. The checker's ``a_wide_rows`` (K <= 164
+       with a 24-bit CRC) and ``a_k_range`` (K <= 200) state that
+       precondition at every load start.
+     - ``a_wide_rows`` and ``a_k_range`` in every case of ``make test-dec``.
