@@ -27,7 +27,8 @@ test-path: $(foreach l,$(PATH_LISTS),$(PATH_BUILD)/path_l$(l)/Vtb_path)
 TEST_TARGETS += test-path
 
 # lint and elaboration of the list units at every list size and both builds
-PATH_CRC_RTL := rtl/dec/fsl_crc_table.v rtl/dec/fsl_crc_out.v rtl/dec/fsl_crc.v
+PATH_CRC_RTL := rtl/dec/fsl_crc_rom.v rtl/dec/fsl_crc_table.v rtl/dec/fsl_crc_out.v \
+                rtl/dec/fsl_crc_store.v rtl/dec/fsl_crc.v
 PATH_SLANG   ?= slang
 PATH_YOSYS   ?= yosys
 PATH_ELAB    := proc; flatten; opt_clean; check -assert; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr

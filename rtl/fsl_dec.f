@@ -12,7 +12,9 @@ rtl/dec/fsl_pe.v
 rtl/dec/fsl_psum.v
 rtl/dec/fsl_path_sel.v
 rtl/dec/fsl_path.v
+rtl/dec/fsl_crc_rom.v
 rtl/dec/fsl_crc_table.v
 rtl/dec/fsl_crc_out.v
+rtl/dec/fsl_crc_store.v
 rtl/dec/fsl_crc.v
 rtl/dec/fsl_dec.v

@@ -14,10 +14,13 @@ module fsl_crc_chk #(
     input logic                                         crc_ready,
     input logic                                         dec_init,
     input logic                                         split_valid,
+    input logic [                 `FSL_LEAF_TYPE_W-1:0] split_ltype,
     input logic                                         sel_valid,
     input logic                                         fold_valid,
     input logic [`FSL_FOLD_LEAVES*`FSL_LEAF_TYPE_W-1:0] fold_ltype,
     input logic [                        LIST_SIZE-1:0] pc_value,
+    input logic [                         `FSL_K_W-1:0] row_ordinal,
+    input logic                                         scanning,
     input logic                                         readout_start,
     input logic [                         `FSL_A_W-1:0] active_a,
     input logic [                         `FSL_K_W-1:0] active_k,
@@ -30,7 +33,7 @@ module fsl_crc_chk #(
 );
 
   localparam int TYPE_W = `FSL_LEAF_TYPE_W;
-  localparam logic [`FSL_A_W-1:0] WIDE_ROWS = 8'd144;
+  localparam logic [`FSL_K_W-1:0] WIDE_K = 8'd164;
 
   // cycles to crc_ready and to res_valid
   logic [8:0] build_due;
@@ -69,6 +72,27 @@ module fsl_crc_chk #(
     end
   end
 
+  // information leaves decided since dec_init, counted from the leaf types alone
+  logic [`FSL_K_W-1:0] decided;
+
+  function automatic logic [`FSL_K_W-1:0] fold_payloads();
+    logic [`FSL_K_W-1:0] count = '0;
+    for (int i = 0; i < `FSL_FOLD_LEAVES; i++) begin
+      if (fold_ltype[i*TYPE_W+:TYPE_W] == `FSL_LEAF_PAYLOAD) count++;
+    end
+    return count;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rst || dec_init) begin
+      decided <= '0;
+    end else if (split_valid && split_ltype inside {`FSL_LEAF_PAYLOAD, `FSL_LEAF_CRC, `FSL_LEAF_CRC_MASKED}) begin
+      decided <= decided + 1'b1;
+    end else if (fold_valid) begin
+      decided <= decided + fold_payloads();
+    end
+  end
+
   function automatic bit fold_types_ok();
     logic [TYPE_W-1:0] leaf_type;
     for (int i = 0; i < `FSL_FOLD_LEAVES; i++) begin
@@ -88,7 +112,15 @@ module fsl_crc_chk #(
       load_start |-> load_crc_len inside {5'd0, 5'd6, 5'd11, 5'd24});
   a_wide_rows :
   assert property (@(posedge clk) disable iff (rst)
-      load_start && load_crc_len > 5'd11 |-> load_a <= WIDE_ROWS);
+      load_start && load_crc_len > 5'd11 |-> load_k <= WIDE_K);
+  a_scan_time :
+  assert property (@(posedge clk) disable iff (rst) crc_ready |-> !scanning);
+
+  // the row table is read in ordinal order, one consecutive window per decision
+  a_row_order :
+  assert property (@(posedge clk) disable iff (rst) started |-> row_ordinal == decided);
+  a_all_rows :
+  assert property (@(posedge clk) disable iff (rst) readout_start |-> row_ordinal == active_k);
   a_rows :
   assert property (@(posedge clk) disable iff (rst)
       load_start && load_crc_len != 5'd0 |-> load_a <= `FSL_A_W'(`FSL_A_MAX));
@@ -162,10 +194,13 @@ bind fsl_crc fsl_crc_chk #(
     .crc_ready(crc_ready),
     .dec_init(dec_init),
     .split_valid(split_valid),
+    .split_ltype(split_ltype),
     .sel_valid(sel_valid),
     .fold_valid(fold_valid),
     .fold_ltype(fold_ltype),
     .pc_value(pc_value),
+    .row_ordinal(ordinal_reg),
+    .scanning(u_table.scanning_reg),
     .readout_start(readout_start),
     .active_a(active_a_reg),
     .active_k(active_k_reg),

@@ -27,7 +27,6 @@ module fsl_crc #(
     input  wire                                         fold_valid,
     input  wire [                      `FSL_LEAF_W-1:0] fold_leaf,
     input  wire [`FSL_FOLD_LEAVES*`FSL_LEAF_TYPE_W-1:0] fold_ltype,
-    input  wire [     `FSL_FOLD_LEAVES*`FSL_CIDX_W-1:0] fold_cidx,
     input  wire [       LIST_SIZE*`FSL_FOLD_LEAVES-1:0] fold_u,
     input  wire [                      `FSL_LEAF_W-1:0] pc_leaf,
     output reg  [                        LIST_SIZE-1:0] pc_value,
@@ -128,25 +127,32 @@ module fsl_crc #(
     end
   end
 
+  // ordinal counter, the next information leaf to decide
+  reg [K_W-1:0] ordinal_reg;
+
   // row table
   wire [CRC_W-1:0] shadow_init;
-  wire [CRC_W-1:0] split_table_row;
-  wire [FOLD*CRC_W-1:0] fold_row;
+  wire [FOLD*CRC_W-1:0] row_window;
+  wire [K_W-1:0] inverse_base;
+  wire [FOLD*K_W-1:0] inverse_window;
 
-  fsl_crc_table u_table (
+  fsl_crc_table #(
+      .K_MAX(K_MAX)
+  ) u_table (
       .clk(clk),
       .rst(rst),
       .load_start(load_start),
       .load_mode(load_mode),
       .load_a(load_a),
+      .load_k(load_k),
       .load_crc_len(load_crc_len),
       .crc_ready(crc_ready),
       .dec_init(dec_init),
       .shadow_init(shadow_init),
-      .split_cidx(split_cidx),
-      .split_row(split_table_row),
-      .fold_cidx(fold_cidx),
-      .fold_row(fold_row)
+      .row_ordinal(ordinal_reg),
+      .row_window(row_window),
+      .inverse_base(inverse_base),
+      .inverse_window(inverse_window)
   );
 
   // split leaf, held from split_valid to sel_valid
@@ -154,6 +160,7 @@ module fsl_crc #(
   wire split_crc = (split_ltype == `FSL_LEAF_CRC) || (split_ltype == `FSL_LEAF_CRC_MASKED);
   wire [CIDX_W-1:0] split_parity_index = split_cidx - active_a_reg;
   wire [2:0] split_zpos = mod5(split_leaf);
+  wire [CRC_W-1:0] split_table_row = row_window[ordinal_reg[2:0]*CRC_W+:CRC_W];
 
   reg [CRC_W-1:0] split_unit;
   reg [Z_W-1:0] split_zunit;
@@ -171,7 +178,7 @@ module fsl_crc #(
   reg split_check_reg;
   reg [CRC_W-1:0] split_row_reg;
   reg [Z_W-1:0] split_zrow_reg;
-  reg [CIDX_W-1:0] split_cidx_reg;
+  reg [K_W-1:0] split_ordinal_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -185,25 +192,31 @@ module fsl_crc #(
 
   always @(posedge clk) begin
     if (split_valid) begin
-      split_row_reg  <= split_payload ? split_table_row : (split_crc ? split_unit : {CRC_W{1'b0}});
+      split_row_reg <= split_payload ? split_table_row : (split_crc ? split_unit : {CRC_W{1'b0}});
       split_zrow_reg <= split_zunit;
-      split_cidx_reg <= split_cidx;
+      split_ordinal_reg <= ordinal_reg;
     end
   end
 
-  // fold beat decode
+  // fold beat decode: payload lane i takes ordinal ordinal_reg + below, and bank b
+  // holds ordinal ordinal_reg + ((b - ordinal_reg) mod 8)
   wire [2:0] fold_base = mod5(fold_leaf);
   reg [FOLD-1:0] fold_payload;
   reg [FOLD*Z_W-1:0] fold_zunit;
-  reg [FOLD*K_MAX-1:0] fold_hit;
-  reg [K_MAX-1:0] fold_written;
+  reg [FOLD*FOLD-1:0] fold_route;
+  reg [FOLD-1:0] fold_enable;
+  reg [3:0] fold_count;
   reg [3:0] fold_zpos;
 
   always @* begin : fold_decode
     integer leaf;
+    integer bank;
     integer bit_index;
+    reg [3:0] below;
+    reg [2:0] offset;
     fold_zpos = 4'd0;
-    fold_written = {K_MAX{1'b0}};
+    below = 4'd0;
+    fold_route = {(FOLD * FOLD) {1'b0}};
     for (leaf = 0; leaf < FOLD; leaf = leaf + 1) begin
       fold_payload[leaf] = fold_valid && (fold_ltype[leaf*TYPE_W+:TYPE_W] == `FSL_LEAF_PAYLOAD);
       fold_zpos = {1'b0, fold_base} + leaf[3:0];
@@ -215,15 +228,28 @@ module fsl_crc #(
       for (bit_index = 0; bit_index < Z_W; bit_index = bit_index + 1) begin
         fold_zunit[leaf*Z_W+bit_index] = (fold_zpos == bit_index[3:0]);
       end
-      fold_hit[leaf*K_MAX+:K_MAX] = {K_MAX{fold_payload[leaf]}}
-          & ({{(K_MAX - 1) {1'b0}}, 1'b1} << fold_cidx[leaf*CIDX_W+:CIDX_W]);
-      fold_written = fold_written | fold_hit[leaf*K_MAX+:K_MAX];
+      for (bank = 0; bank < FOLD; bank = bank + 1) begin
+        offset = bank[2:0] - ordinal_reg[2:0];
+        fold_route[bank*FOLD+leaf] = fold_payload[leaf] && (below == {1'b0, offset});
+      end
+      below = below + {3'd0, fold_payload[leaf]};
+    end
+    fold_count = below;
+    for (bank = 0; bank < FOLD; bank = bank + 1) begin
+      offset = bank[2:0] - ordinal_reg[2:0];
+      fold_enable[bank] = ({1'b0, offset} < fold_count);
     end
   end
 
-  // c-register bit of the split leaf
-  wire [K_MAX-1:0] split_hit = {K_MAX{split_info_reg}}
-      & ({{(K_MAX - 1) {1'b0}}, 1'b1} << split_cidx_reg);
+  always @(posedge clk) begin
+    if (rst || dec_init) begin
+      ordinal_reg <= {K_W{1'b0}};
+    end else if (split_valid && (split_payload || split_crc)) begin
+      ordinal_reg <= ordinal_reg + 1'b1;
+    end else if (fold_valid) begin
+      ordinal_reg <= ordinal_reg + {4'd0, fold_count};
+    end
+  end
 
   // slot state
   // slot data has no reset because fsl_path keeps every slot dead until dec_init,
@@ -231,7 +257,7 @@ module fsl_crc #(
   reg [LIST_SIZE*CRC_W-1:0] crc_reg;
   reg [LIST_SIZE*Z_W-1:0] z_reg;
   reg [LIST_SIZE-1:0] failed_reg;
-  reg [LIST_SIZE*K_MAX-1:0] creg_reg;
+  wire [LIST_SIZE*FOLD-1:0] fold_bits;
 
   genvar gl;
   generate
@@ -242,52 +268,79 @@ module fsl_crc #(
       wire [CRC_W-1:0] parent_crc = crc_reg[parent*CRC_W+:CRC_W];
       wire [Z_W-1:0] parent_z = z_reg[parent*Z_W+:Z_W];
       wire parent_failed = failed_reg[parent];
-      wire [K_MAX-1:0] parent_creg = creg_reg[parent*K_MAX+:K_MAX];
       wire [CRC_W-1:0] child_crc = parent_crc ^ (take_row ? split_row_reg : {CRC_W{1'b0}});
       wire [Z_W-1:0] child_z = parent_z ^ (take_row ? split_zrow_reg : {Z_W{1'b0}});
       wire child_failed = parent_failed || (split_check_reg && |(child_crc & split_row_reg));
-      wire [K_MAX-1:0] child_creg = (parent_creg & ~split_hit) | ({K_MAX{branch}} & split_hit);
 
-      // fold beat on this slot
+      // fold beat on this slot, u routed into bank order
       reg [CRC_W-1:0] fold_crc;
       reg [Z_W-1:0] fold_z;
-      reg [K_MAX-1:0] fold_ones;
+      reg [FOLD-1:0] bank_bits;
 
       always @* begin : fold_apply
         integer leaf;
+        integer bank;
         fold_crc = crc_reg[gl*CRC_W+:CRC_W];
-        fold_z = z_reg[gl*Z_W+:Z_W];
-        fold_ones = {K_MAX{1'b0}};
+        fold_z   = z_reg[gl*Z_W+:Z_W];
         for (leaf = 0; leaf < FOLD; leaf = leaf + 1) begin
           if (fold_payload[leaf] && fold_u[gl*FOLD+leaf]) begin
-            fold_crc = fold_crc ^ fold_row[leaf*CRC_W+:CRC_W];
             fold_z = fold_z ^ fold_zunit[leaf*Z_W+:Z_W];
-            fold_ones = fold_ones | fold_hit[leaf*K_MAX+:K_MAX];
+          end
+        end
+        for (bank = 0; bank < FOLD; bank = bank + 1) begin
+          bank_bits[bank] = fold_enable[bank]
+              && |(fold_route[bank*FOLD+:FOLD] & fold_u[gl*FOLD+:FOLD]);
+          if (bank_bits[bank]) begin
+            fold_crc = fold_crc ^ row_window[bank*CRC_W+:CRC_W];
           end
         end
       end
+
+      assign fold_bits[gl*FOLD+:FOLD] = bank_bits;
 
       always @(posedge clk) begin
         if (dec_init) begin
           crc_reg[gl*CRC_W+:CRC_W] <= shadow_init;
           z_reg[gl*Z_W+:Z_W] <= {Z_W{1'b0}};
           failed_reg[gl] <= 1'b0;
-          creg_reg[gl*K_MAX+:K_MAX] <= {K_MAX{1'b0}};
         end else if (sel_valid) begin
           if (sel_live[gl]) begin
             crc_reg[gl*CRC_W+:CRC_W] <= child_crc;
             z_reg[gl*Z_W+:Z_W] <= child_z;
             failed_reg[gl] <= child_failed;
-            creg_reg[gl*K_MAX+:K_MAX] <= child_creg;
           end
         end else if (fold_valid) begin
           crc_reg[gl*CRC_W+:CRC_W] <= fold_crc;
           z_reg[gl*Z_W+:Z_W] <= fold_z;
-          creg_reg[gl*K_MAX+:K_MAX] <= (creg_reg[gl*K_MAX+:K_MAX] & ~fold_written) | fold_ones;
         end
       end
     end
   endgenerate
+
+  // decided bits in ordinal order
+  wire [LIST_SIZE-1:0] winner;
+  wire [K_MAX-1:0] winner_row;
+
+  fsl_crc_store #(
+      .LIST_SIZE(LIST_SIZE),
+      .K_MAX(K_MAX)
+  ) u_store (
+      .clk(clk),
+      .rst(rst),
+      .dec_init(dec_init),
+      .sel_valid(sel_valid),
+      .sel_parent(sel_parent),
+      .sel_branch(sel_branch),
+      .sel_live(sel_live),
+      .split_info(split_info_reg),
+      .split_ordinal(split_ordinal_reg),
+      .fold_valid(fold_valid),
+      .fold_ordinal(ordinal_reg),
+      .fold_enable(fold_enable),
+      .fold_bits(fold_bits),
+      .winner(winner),
+      .winner_row(winner_row)
+  );
 
   // parity-check value
   wire [2:0] pc_pos = mod5(pc_leaf);
@@ -320,7 +373,10 @@ module fsl_crc #(
       .metric(metric),
       .failed(failed_reg),
       .crc_state(crc_reg),
-      .creg(creg_reg),
+      .winner(winner),
+      .winner_row(winner_row),
+      .inverse_base(inverse_base),
+      .inverse_window(inverse_window),
       .res_valid(res_valid),
       .res_status(res_status),
       .res_payload(res_payload),

@@ -17,7 +17,10 @@ module fsl_crc_out #(
     input  wire [        LIST_SIZE*`FSL_PM_W-1:0] metric,
     input  wire [                  LIST_SIZE-1:0] failed,
     input  wire [     LIST_SIZE*`FSL_CRC_MAX-1:0] crc_state,
-    input  wire [            LIST_SIZE*K_MAX-1:0] creg,
+    output wire [                  LIST_SIZE-1:0] winner,
+    input  wire [                      K_MAX-1:0] winner_row,
+    output wire [                   `FSL_K_W-1:0] inverse_base,
+    input  wire [  `FSL_FOLD_LEAVES*`FSL_K_W-1:0] inverse_window,
     output reg                                    res_valid,
     output reg  [              `FSL_STATUS_W-1:0] res_status,
     output reg  [                 `FSL_A_MAX-1:0] res_payload,
@@ -35,6 +38,8 @@ module fsl_crc_out #(
   localparam K_W = `FSL_K_W;
   localparam COUNT_W = 6;
   localparam MASK_FIRST = 8;
+  localparam BEAT = `FSL_FOLD_LEAVES;
+  localparam [K_W-1:0] PATTERN = 8'd164;
   localparam [COUNT_W-1:0] STEP_WINNER = 6'd1;
   localparam [COUNT_W-1:0] STEP_LOAD = 6'd2;
   localparam [COUNT_W-1:0] STEP_COMPARE = 6'd3;
@@ -53,6 +58,7 @@ module fsl_crc_out #(
 
   wire is_dci = (mode == `FSL_MODE_DCI);
   wire is_raw = (mode == `FSL_MODE_RAW);
+  wire is_permuted = is_dci || (mode == `FSL_MODE_BCH);
 
   // rnti msb on parity bit 8
   reg [RNTIS*RNTI_W-1:0] rnti_reversed;
@@ -124,22 +130,22 @@ module fsl_crc_out #(
   // winner, smallest metric then lower slot.
   // metrics are read a cycle after readout_start, when an update from the last
   // instruction has settled.
-  reg [LIST_SIZE-1:0] winner;
+  reg [LIST_SIZE-1:0] winner_now;
   reg [RNTIS-1:0] winner_match;
   reg [IDX_W-1:0] winner_index;
   reg [PM_W-1:0] winner_metric;
 
   always @* begin
     for (l = 0; l < LIST_SIZE; l = l + 1) begin
-      winner[l] = eligible_reg[l];
+      winner_now[l] = eligible_reg[l];
       for (m = 0; m < LIST_SIZE; m = m + 1) begin
         if (m < l) begin
           if (eligible_reg[m] && metric[m*PM_W+:PM_W] <= metric[l*PM_W+:PM_W]) begin
-            winner[l] = 1'b0;
+            winner_now[l] = 1'b0;
           end
         end else if (m > l) begin
           if (eligible_reg[m] && metric[m*PM_W+:PM_W] < metric[l*PM_W+:PM_W]) begin
-            winner[l] = 1'b0;
+            winner_now[l] = 1'b0;
           end
         end
       end
@@ -147,7 +153,7 @@ module fsl_crc_out #(
     winner_match  = {RNTIS{1'b0}};
     winner_metric = {PM_W{1'b0}};
     for (l = 0; l < LIST_SIZE; l = l + 1) begin
-      if (winner[l]) begin
+      if (winner_now[l]) begin
         winner_match  = winner_match | match_reg[l*RNTIS+:RNTIS];
         winner_metric = winner_metric | metric[l*PM_W+:PM_W];
       end
@@ -173,30 +179,37 @@ module fsl_crc_out #(
 
   always @(posedge clk) begin
     if (busy_reg && count_reg == STEP_WINNER) begin
-      winner_reg <= winner;
+      winner_reg <= winner_now;
       found_reg <= |eligible_reg;
       index_reg <= winner_index;
       win_metric_reg <= winner_metric;
     end
   end
 
-  // winner c-register and payload
-  reg [K_MAX-1:0] winner_creg;
-  reg [A_MAX-1:0] payload;
+  assign winner = winner_reg;
 
-  always @* begin
-    winner_creg = {K_MAX{1'b0}};
-    for (l = 0; l < LIST_SIZE; l = l + 1) begin
-      if (winner_reg[l]) begin
-        winner_creg = winner_creg | creg[l*K_MAX+:K_MAX];
-      end
+  // ordinals of the next beat's c indices, from the inverse table for dci and bch
+  wire [K_W-1:0] beat_first = {count_reg[K_W-4:0] - 5'd2, 3'd0};
+  reg [BEAT*K_W-1:0] ordinal_reg;
+
+  assign inverse_base = PATTERN - k + beat_first;
+
+  always @(posedge clk) begin : index_fetch
+    integer lane;
+    for (lane = 0; lane < BEAT; lane = lane + 1) begin
+      ordinal_reg[lane*K_W+:K_W] <= is_permuted ? inverse_window[lane*K_W+:K_W]
+          : beat_first + lane[K_W-1:0];
     end
-    for (t = 0; t < A_MAX; t = t + 1) begin
-      if (t < K_MAX) begin
-        payload[t] = winner_creg[t] && (a > t[K_W-1:0]);
-      end else begin
-        payload[t] = 1'b0;
-      end
+  end
+
+  // winner's row in ordinal order, and the beat's bits in c order
+  reg [K_MAX-1:0] row_reg;
+  reg [ BEAT-1:0] stream;
+
+  always @* begin : gather
+    integer lane;
+    for (lane = 0; lane < BEAT; lane = lane + 1) begin
+      stream[lane] = row_reg[ordinal_reg[lane*K_W+:K_W]];
     end
   end
 
@@ -225,7 +238,6 @@ module fsl_crc_out #(
     endcase
   end
 
-  reg [K_MAX-1:0] stream_reg;
   reg [K_W-1:0] bits_left_reg;
   reg [CRC_W-1:0] remainder_reg;
   reg [(`FSL_FOLD_LEAVES+1)*CRC_W-1:0] remainder_step;
@@ -237,7 +249,7 @@ module fsl_crc_out #(
     for (t = 0; t < `FSL_FOLD_LEAVES; t = t + 1) begin
       remainder_step[(t+1)*CRC_W+:CRC_W] = (remainder_step[t*CRC_W+:CRC_W] >> 1)
           ^ (remainder_step[t*CRC_W] ? poly : {CRC_W{1'b0}})
-          ^ (stream_reg[t] ? top : {CRC_W{1'b0}});
+          ^ (stream[t] ? top : {CRC_W{1'b0}});
     end
     if (bits_left_reg >= 8'd8) begin
       beat_bits = 4'd8;
@@ -256,11 +268,10 @@ module fsl_crc_out #(
 
   always @(posedge clk) begin
     if (busy_reg && count_reg == STEP_LOAD) begin
-      stream_reg <= winner_creg;
+      row_reg <= winner_row;
       bits_left_reg <= k;
       remainder_reg <= is_dci ? {CRC_W{1'b1}} : {CRC_W{1'b0}};
     end else if (beat) begin
-      stream_reg <= stream_reg >> `FSL_FOLD_LEAVES;
       bits_left_reg <= bits_left_reg - {{(K_W - 4) {1'b0}}, beat_bits};
       remainder_reg <= remainder_next;
     end
@@ -293,9 +304,19 @@ module fsl_crc_out #(
   reg check_error_reg;
   reg [A_MAX-1:0] payload_reg;
 
-  always @(posedge clk) begin
+  // payload bits 8t to 8t + 7 on beat t
+  wire [COUNT_W-1:0] beat_index = count_reg - STEP_LOAD - 1'b1;
+
+  always @(posedge clk) begin : payload_write
+    integer j;
     if (busy_reg && count_reg == STEP_LOAD) begin
-      payload_reg <= found_reg ? payload : {A_MAX{1'b0}};
+      payload_reg <= {A_MAX{1'b0}};
+    end else if (beat && found_reg) begin
+      for (j = 0; j < A_MAX; j = j + 1) begin
+        if (j[COUNT_W+2:3] == beat_index && j < a) begin
+          payload_reg[j] <= stream[j%BEAT];
+        end
+      end
     end
   end
 

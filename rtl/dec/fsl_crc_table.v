@@ -1,55 +1,64 @@
 `include "fsl_defs.vh"
 
 module fsl_crc_table #(
-    parameter ROWS = `FSL_A_MAX
+    parameter K_MAX = `FSL_K_MAX
 ) (
     input  wire                                     clk,
     input  wire                                     rst,
     input  wire                                     load_start,
     input  wire [                  `FSL_MODE_W-1:0] load_mode,
     input  wire [                     `FSL_A_W-1:0] load_a,
+    input  wire [                     `FSL_K_W-1:0] load_k,
     input  wire [                              4:0] load_crc_len,
     output reg                                      crc_ready,
     input  wire                                     dec_init,
     output wire [                 `FSL_CRC_MAX-1:0] shadow_init,
-    input  wire [                  `FSL_CIDX_W-1:0] split_cidx,
-    output wire [                 `FSL_CRC_MAX-1:0] split_row,
-    input  wire [ `FSL_FOLD_LEAVES*`FSL_CIDX_W-1:0] fold_cidx,
-    output wire [`FSL_FOLD_LEAVES*`FSL_CRC_MAX-1:0] fold_row
+    input  wire [                     `FSL_K_W-1:0] row_ordinal,
+    output wire [`FSL_FOLD_LEAVES*`FSL_CRC_MAX-1:0] row_window,
+    input  wire [                     `FSL_K_W-1:0] inverse_base,
+    output wire [    `FSL_FOLD_LEAVES*`FSL_K_W-1:0] inverse_window
 );
 
   localparam CRC_W = `FSL_CRC_MAX;
-  localparam CIDX_W = `FSL_CIDX_W;
   localparam A_W = `FSL_A_W;
-  localparam FOLD = `FSL_FOLD_LEAVES;
+  localparam K_W = `FSL_K_W;
+  localparam BANKS = `FSL_FOLD_LEAVES;
   localparam TAIL_W = 5;
   localparam [TAIL_W-1:0] TAIL_STEPS = 5'd24;
 
-  // parity bits above NARROW_W exist only for the 24-bit crcs, whose payload stays
-  // below WIDE_ROWS (dci at most 140 bits, bch 32). rows past it drop those bits, so
-  // each table stays under the flop-array limit.
+  // parity bits above NARROW_W exist only for the 24-bit crcs, whose K stays at or
+  // below 164, so only the first WIDE_DEPTH entries of each bank keep them
   localparam NARROW_W = 11;
   localparam WIDE_W = CRC_W - NARROW_W;
-  localparam WIDE_ROWS = 144;
+  localparam NARROW_DEPTH = (K_MAX + BANKS - 1) / BANKS;
+  localparam WIDE_DEPTH = 21;
+  localparam ADDR_W = 5;
+
+  // interleaver pattern and scan
+  localparam PATTERN = 164;
+  localparam PATTERN_W = 8;
+  localparam SCAN_BEATS = (PATTERN + BANKS - 1) / BANKS;
+  localparam LANE_W = PATTERN_W + CRC_W;
+  localparam INVERSE_DEPTH = SCAN_BEATS;
+  localparam BEAT_W = 5;
 
   // generators below x^L, bit k holds the coefficient of x^(L-1-k)
   localparam [CRC_W-1:0] POLY_CRC24C = 24'he88d4d;
   localparam [CRC_W-1:0] POLY_CRC11 = 24'h000423;
   localparam [CRC_W-1:0] POLY_CRC6 = 24'h000021;
 
-  integer              i;
+  // row lfsr state
+  reg building_reg;
+  reg [A_W-1:0] rows_left_reg;
+  reg [A_W-1:0] row_index_reg;
+  reg [TAIL_W-1:0] tail_left_reg;
+  reg [CRC_W-1:0] poly_reg;
+  reg [CRC_W-1:0] power_reg;
+  reg [CRC_W-1:0] init_sum_reg;
+  reg dci_reg;
+  reg permuted_reg;
 
-  // build state
-  reg                  building_reg;
-  reg     [   A_W-1:0] rows_left_reg;
-  reg     [   A_W-1:0] row_index_reg;
-  reg     [TAIL_W-1:0] tail_left_reg;
-  reg     [ CRC_W-1:0] poly_reg;
-  reg     [ CRC_W-1:0] power_reg;
-  reg     [ CRC_W-1:0] init_sum_reg;
-  reg                  dci_reg;
-
-  reg     [ CRC_W-1:0] load_poly;
+  reg [CRC_W-1:0] load_poly;
 
   always @* begin
     case (load_crc_len)
@@ -77,6 +86,7 @@ module fsl_crc_table #(
       power_reg <= {CRC_W{1'b0}};
       init_sum_reg <= {CRC_W{1'b0}};
       dci_reg <= 1'b0;
+      permuted_reg <= 1'b0;
     end else if (load_start) begin
       building_reg <= 1'b1;
       crc_ready <= 1'b0;
@@ -87,6 +97,7 @@ module fsl_crc_table #(
       power_reg <= load_poly;
       init_sum_reg <= {CRC_W{1'b0}};
       dci_reg <= (load_mode == `FSL_MODE_DCI);
+      permuted_reg <= (load_mode == `FSL_MODE_DCI) || (load_mode == `FSL_MODE_BCH);
     end else if (row_step) begin
       rows_left_reg <= rows_left_reg - 1'b1;
       row_index_reg <= row_index_reg - 1'b1;
@@ -101,26 +112,109 @@ module fsl_crc_table #(
     end
   end
 
-  // shadow and active tables
-  reg [ROWS*NARROW_W-1:0] shadow_narrow_reg;
-  reg [WIDE_ROWS*WIDE_W-1:0] shadow_wide_reg;
-  reg [CRC_W-1:0] shadow_init_reg;
-  reg [ROWS*NARROW_W-1:0] active_narrow_reg;
-  reg [WIDE_ROWS*WIDE_W-1:0] active_wide_reg;
+  // rom scan for dci and bch, one word of eight pattern entries a cycle
+  reg scanning_reg;
+  reg [BEAT_W-1:0] scan_beat_reg;
+  reg [K_W-1:0] scan_ordinal_reg;
+  reg [PATTERN_W-1:0] threshold_reg;
 
-  genvar gr;
-  generate
-    for (gr = 0; gr < ROWS; gr = gr + 1) begin : g_narrow
-      always @(posedge clk) begin
-        if (row_step && row_index_reg == gr) begin
-          shadow_narrow_reg[gr*NARROW_W+:NARROW_W] <= power_reg[NARROW_W-1:0];
-        end
+  wire [BANKS*LANE_W-1:0] rom_data;
+  wire [PATTERN*PATTERN_W-1:0] pattern_inverse;
+
+  fsl_crc_rom u_rom (
+      .rom_addr(scan_beat_reg),
+      .rom_data(rom_data),
+      .pattern_inverse(pattern_inverse)
+  );
+
+  reg [BANKS-1:0] scan_select;
+  reg [BANKS*4-1:0] scan_below;
+  reg [3:0] scan_count;
+
+  always @* begin : scan_lanes
+    integer i;
+    reg [3:0] below;
+    below = 4'd0;
+    for (i = 0; i < BANKS; i = i + 1) begin
+      scan_select[i] = scanning_reg && ({scan_beat_reg, i[2:0]} < PATTERN[BEAT_W+2:0])
+          && (rom_data[i*LANE_W+:PATTERN_W] >= threshold_reg);
+      scan_below[i*4+:4] = below;
+      below = below + {3'd0, scan_select[i]};
+    end
+    scan_count = below;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      scanning_reg <= 1'b0;
+      scan_beat_reg <= {BEAT_W{1'b0}};
+      scan_ordinal_reg <= {K_W{1'b0}};
+      threshold_reg <= {PATTERN_W{1'b0}};
+    end else if (load_start) begin
+      scanning_reg <= (load_mode == `FSL_MODE_DCI) || (load_mode == `FSL_MODE_BCH);
+      scan_beat_reg <= {BEAT_W{1'b0}};
+      scan_ordinal_reg <= {K_W{1'b0}};
+      threshold_reg <= PATTERN[PATTERN_W-1:0] - load_k;
+    end else if (scanning_reg) begin
+      scan_beat_reg <= scan_beat_reg + 1'b1;
+      scan_ordinal_reg <= scan_ordinal_reg + {4'd0, scan_count};
+      if (scan_beat_reg == SCAN_BEATS[BEAT_W-1:0] - 1'b1) begin
+        scanning_reg <= 1'b0;
       end
     end
-    for (gr = 0; gr < WIDE_ROWS; gr = gr + 1) begin : g_wide
-      always @(posedge clk) begin
-        if (row_step && row_index_reg == gr) begin
-          shadow_wide_reg[gr*WIDE_W+:WIDE_W] <= power_reg[CRC_W-1:NARROW_W];
+  end
+
+  // bank writes: the scan window at its ordinal, or one lfsr row at its own ordinal
+  reg [BANKS-1:0] bank_we;
+  reg [BANKS*ADDR_W-1:0] bank_addr;
+  reg [BANKS*CRC_W-1:0] bank_wdata;
+
+  always @* begin : bank_write
+    integer b;
+    integer i;
+    reg [2:0] offset;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      offset = b[2:0] - scan_ordinal_reg[2:0];
+      bank_wdata[b*CRC_W+:CRC_W] = permuted_reg ? {CRC_W{1'b0}} : power_reg;
+      for (i = 0; i < BANKS; i = i + 1) begin
+        if (permuted_reg && scan_select[i] && scan_below[i*4+:4] == {1'b0, offset}) begin
+          bank_wdata[b*CRC_W+:CRC_W] = rom_data[i*LANE_W+PATTERN_W+:CRC_W];
+        end
+      end
+      if (permuted_reg) begin
+        bank_we[b] = ({1'b0, offset} < scan_count);
+        bank_addr[b*ADDR_W+:ADDR_W] = scan_ordinal_reg[K_W-1:3]
+            + {{(ADDR_W - 1) {1'b0}}, (b[2:0] < scan_ordinal_reg[2:0])};
+      end else begin
+        bank_we[b] = row_step && (row_index_reg[2:0] == b[2:0]);
+        bank_addr[b*ADDR_W+:ADDR_W] = row_index_reg[A_W-1:3];
+      end
+    end
+  end
+
+  // shadow and active tables, entry a of bank b at index a * BANKS + b
+  reg [NARROW_DEPTH*BANKS*NARROW_W-1:0] shadow_narrow_reg;
+  reg [WIDE_DEPTH*BANKS*WIDE_W-1:0] shadow_wide_reg;
+  reg [CRC_W-1:0] shadow_init_reg;
+  reg [NARROW_DEPTH*BANKS*NARROW_W-1:0] active_narrow_reg;
+  reg [WIDE_DEPTH*BANKS*WIDE_W-1:0] active_wide_reg;
+
+  genvar gb;
+  genvar ga;
+  generate
+    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
+      for (ga = 0; ga < NARROW_DEPTH; ga = ga + 1) begin : g_narrow
+        always @(posedge clk) begin
+          if (bank_we[gb] && bank_addr[gb*ADDR_W+:ADDR_W] == ga) begin
+            shadow_narrow_reg[(ga*BANKS+gb)*NARROW_W+:NARROW_W] <= bank_wdata[gb*CRC_W+:NARROW_W];
+          end
+        end
+      end
+      for (ga = 0; ga < WIDE_DEPTH; ga = ga + 1) begin : g_wide
+        always @(posedge clk) begin
+          if (bank_we[gb] && bank_addr[gb*ADDR_W+:ADDR_W] == ga) begin
+            shadow_wide_reg[(ga*BANKS+gb)*WIDE_W+:WIDE_W] <= bank_wdata[gb*CRC_W+NARROW_W+:WIDE_W];
+          end
         end
       end
     end
@@ -142,29 +236,86 @@ module fsl_crc_table #(
   // slots start from the job that dec_init is about to activate
   assign shadow_init = shadow_init_reg;
 
-  // row reads
-  function [CRC_W-1:0] read_row;
-    input [CIDX_W-1:0] index;
-    begin
-      read_row = {CRC_W{1'b0}};
-      if (index < ROWS) begin
-        read_row[NARROW_W-1:0] = active_narrow_reg[index*NARROW_W+:NARROW_W];
-      end
-      if (index < WIDE_ROWS) begin
-        read_row[CRC_W-1:NARROW_W] = active_wide_reg[index*WIDE_W+:WIDE_W];
+  // inverse table: entry p holds the ordinal of pattern value p. its pattern entry m
+  // is a constant, so the entry is written only on scan beat m / 8 from lane m mod 8.
+  reg [PATTERN*K_W-1:0] shadow_inverse_reg;
+  reg [PATTERN*K_W-1:0] active_inverse_reg;
+
+  // the last bank row has entries past the pattern, read as 0
+  wire [INVERSE_DEPTH*BANKS*K_W-1:0] inverse_padded = {
+    {((INVERSE_DEPTH * BANKS - PATTERN) * K_W) {1'b0}}, active_inverse_reg
+  };
+
+  genvar gp;
+  generate
+    for (gp = 0; gp < PATTERN; gp = gp + 1) begin : g_inverse
+      wire [PATTERN_W-1:0] entry = pattern_inverse[gp*PATTERN_W+:PATTERN_W];
+      wire [2:0] lane = entry[2:0];
+      wire write = scan_select[lane] && (scan_beat_reg == entry[PATTERN_W-1:3]);
+
+      always @(posedge clk) begin
+        if (write) begin
+          shadow_inverse_reg[gp*K_W+:K_W] <= scan_ordinal_reg + {4'd0, scan_below[lane*4+:4]};
+        end
       end
     end
-  endfunction
+  endgenerate
 
-  reg [FOLD*CRC_W-1:0] fold_row_value;
-
-  always @* begin
-    for (i = 0; i < FOLD; i = i + 1) begin
-      fold_row_value[i*CRC_W+:CRC_W] = read_row(fold_cidx[i*CIDX_W+:CIDX_W]);
+  always @(posedge clk) begin
+    if (dec_init) begin
+      active_inverse_reg <= shadow_inverse_reg;
     end
   end
 
-  assign split_row = read_row(split_cidx);
-  assign fold_row  = fold_row_value;
+  // row window: bank b holds ordinal row_ordinal + ((b - row_ordinal) mod 8)
+  reg [BANKS*CRC_W-1:0] row_value;
+
+  always @* begin : row_read
+    integer b;
+    integer i;
+    reg [ADDR_W-1:0] address;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      address = row_ordinal[K_W-1:3] + {{(ADDR_W - 1) {1'b0}}, (b[2:0] < row_ordinal[2:0])};
+      row_value[b*CRC_W+:CRC_W] = {CRC_W{1'b0}};
+      for (i = 0; i < NARROW_DEPTH; i = i + 1) begin
+        if (address == i[ADDR_W-1:0]) begin
+          row_value[b*CRC_W+:NARROW_W] = active_narrow_reg[(i*BANKS+b)*NARROW_W+:NARROW_W];
+        end
+      end
+      for (i = 0; i < WIDE_DEPTH; i = i + 1) begin
+        if (address == i[ADDR_W-1:0]) begin
+          row_value[b*CRC_W+NARROW_W+:WIDE_W] = active_wide_reg[(i*BANKS+b)*WIDE_W+:WIDE_W];
+        end
+      end
+    end
+  end
+
+  assign row_window = row_value;
+
+  // inverse window in lane order: lane i holds entry inverse_base + i
+  reg [BANKS*K_W-1:0] inverse_bank;
+  reg [BANKS*K_W-1:0] inverse_lane;
+
+  always @* begin : inverse_read
+    integer b;
+    integer i;
+    reg [ADDR_W-1:0] address;
+    reg [2:0] bank;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      address = inverse_base[K_W-1:3] + {{(ADDR_W - 1) {1'b0}}, (b[2:0] < inverse_base[2:0])};
+      inverse_bank[b*K_W+:K_W] = {K_W{1'b0}};
+      for (i = 0; i < INVERSE_DEPTH; i = i + 1) begin
+        if (address == i[ADDR_W-1:0]) begin
+          inverse_bank[b*K_W+:K_W] = inverse_padded[(i*BANKS+b)*K_W+:K_W];
+        end
+      end
+    end
+    for (i = 0; i < BANKS; i = i + 1) begin
+      bank = inverse_base[2:0] + i[2:0];
+      inverse_lane[i*K_W+:K_W] = inverse_bank[bank*K_W+:K_W];
+    end
+  end
+
+  assign inverse_window = inverse_lane;
 
 endmodule

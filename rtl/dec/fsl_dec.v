@@ -259,7 +259,6 @@ module fsl_dec #(
   reg fold_valid_reg;
   reg [`FSL_LEAF_W-1:0] fold_leaf_reg;
   reg [FOLD_W*`FSL_LEAF_TYPE_W-1:0] fold_ltype_reg;
-  reg [FOLD_W*`FSL_CIDX_W-1:0] fold_cidx_reg;
   wire [LM_W-1:0] lm_rdata = lm_bank_reg ? lm_bank_rdata[LM_W+:LM_W] : lm_bank_rdata[0+:LM_W];
 
   always @(posedge clk) begin
@@ -288,10 +287,8 @@ module fsl_dec #(
         if (((stage >= 4'd3) || (lane < (1 << stage))) && (source < FOLD_W)) begin
           fold_ltype_reg[lane*`FSL_LEAF_TYPE_W+:`FSL_LEAF_TYPE_W] <=
               lm_rdata[source*`FSL_LMAP_W+`FSL_CIDX_W+:`FSL_LEAF_TYPE_W];
-          fold_cidx_reg[lane*`FSL_CIDX_W+:`FSL_CIDX_W] <= lm_rdata[source*`FSL_LMAP_W+:`FSL_CIDX_W];
         end else begin
           fold_ltype_reg[lane*`FSL_LEAF_TYPE_W+:`FSL_LEAF_TYPE_W] <= `FSL_LEAF_FROZEN;
-          fold_cidx_reg[lane*`FSL_CIDX_W+:`FSL_CIDX_W] <= {`FSL_CIDX_W{1'b0}};
         end
       end
     end
@@ -447,7 +444,6 @@ module fsl_dec #(
       .fold_valid(fold_valid_reg),
       .fold_leaf(fold_leaf_reg),
       .fold_ltype(fold_ltype_reg),
-      .fold_cidx(fold_cidx_reg),
       .fold_u(fold_u),
       .pc_leaf(leaf),
       .pc_value(pc_value),
