@@ -144,8 +144,8 @@ clock, before placement and without wires, so these slacks are optimistic:
 | fsl_construct, DEC_N_MAX 512 | 30,738 | 4,308 | 0 | 1,149 | `make synth-construct` |
 | fsl_construct, DEC_N_MAX 1024 | 37,890 | 5,696 | 0 | 1,167 | `make synth-construct` |
 | fsl_path, L = 8 | 15,228 | 659 | 0 | 643 | `make synth-path` |
-| fsl_crc, L = 8, downlink | 153,343 | 10,793 | 0 | 885 | `make synth-crc` |
-| fsl_crc, L = 8, uplink | 156,262 | 10,838 | 0 | 640 | `make synth-crc` |
+| fsl_crc, L = 8, downlink | 89,900 | 14,870 | 0 | 729 | `make synth-crc` |
+| fsl_crc, L = 8, uplink | 92,320 | 14,915 | 0 | 601 | `make synth-crc` |
 | fsl_regs | 4,558 | 438 | 0 | 889 | `make synth-job` |
 | fsl_dma | 11,285 | 2,466 | 7 | 1,014 | `make synth-job` |
 | fsl_llr_buf | 4,243 | 221 | 24 | 726 | `make synth-job` |
@@ -183,9 +183,10 @@ clock, before placement and without wires, so these slacks are optimistic:
   the engine, the paths it is most likely to miss (the node-load cycle with
   its stage mux, crossbar and sums, and the one-cycle combine) and the full
   block are untimed. The unit figures above have no wires.
-- `fsl_crc` is large (about 154,000 cells at L = 8), mostly the eight random
-  row reads of each fold beat and the c-register writes. `fsl_sched` carries a
-  full construction unit. Both need a smaller design before layout.
+- `fsl_crc` is still about 90,000 cells at L = 8 (`make synth-crc`), with
+  about 14,900 flops, most of them in the double-buffered CRC and inverse
+  tables. `fsl_sched` carries a full construction unit. Both need a smaller
+  design before layout.
 - `fsl_dma` shows a small negative hold slack (an input port straight into a
   register-file macro) before clock tree synthesis, which hold repair in
   layout is expected to fix.
