@@ -214,8 +214,8 @@ shared build machine, given for the runs made with the current flow:
 | fsl_construct, DEC_N_MAX 512 | 30,733 | 4,308 | 0 | 1,170 | 2 min | `make synth-construct` |
 | fsl_construct, DEC_N_MAX 1024 | 37,890 | 5,696 | 0 | 1,167 | | `make synth-construct` |
 | fsl_path, L = 8 | 15,228 | 659 | 0 | 643 | | `make synth-path` |
-| fsl_crc, L = 8, downlink | 153,343 | 10,793 | 0 | 885 | | `make synth-crc` |
-| fsl_crc, L = 8, uplink | 156,262 | 10,838 | 0 | 640 | | `make synth-crc` |
+| fsl_crc, L = 8, downlink (was 153,343 cells before the ordinal-order table) | 89,900 | 14,870 | 0 | 729 | | `make synth-crc` |
+| fsl_crc, L = 8, uplink (was 156,262 cells) | 92,320 | 14,915 | 0 | 601 | | `make synth-crc` |
 | fsl_regs | 4,558 | 438 | 0 | 889 | | `make synth-job` |
 | fsl_dma, before the encode ring | 11,285 | 2,466 | 7 | 1,014 | | `make synth-job` |
 | fsl_llr_buf | 4,243 | 221 | 24 | 726 | | `make synth-job` |
@@ -279,6 +279,9 @@ shared build machine, given for the runs made with the current flow:
   (an input port straight into a register-file macro). Records are now
   registered before the result queue, but `make synth-job` has not been run
   again to confirm it.
+- `fsl_crc` is still about 90,000 cells at L = 8 (`make synth-crc`), with
+  about 14,900 flops, most of them in the double-buffered CRC and inverse
+  tables, which could move behind RAM wrappers.
 - Only `fsl_path` at list size 4 has been taken through layout, with the
   OpenROAD flow on `syn/config.mk` and `syn/fsl.sdc`. There is no `make pnr`
   target yet, and every other unit is past the flow's size for a whole-unit
