@@ -7,6 +7,7 @@ module fsl_path_chk #(
     input logic                                   rst,
     input logic                                   dec_init,
     input logic                                   upd_valid,
+    input logic [       LIST_SIZE*`FSL_PEN_W-1:0] upd_delta,
     input logic                                   split_valid,
     input logic [       LIST_SIZE*`FSL_PEN_W-1:0] split_pen0,
     input logic [       LIST_SIZE*`FSL_PEN_W-1:0] split_pen1,
@@ -113,6 +114,132 @@ module fsl_path_chk #(
     return zero_seen || live == '0;
   endfunction
 
+  // kept set: rank in (metric, candidate index) order below L
+  function automatic bit kept(int c);
+    int ahead;
+    if (!snap_live[c/2]) return 1'b0;
+    ahead = 0;
+    for (int d = 0; d < CANDS; d++) begin
+      if (snap_live[d/2] && precedes(d, c)) ahead++;
+    end
+    return ahead < LIST_SIZE;
+  endfunction
+
+  function automatic bit kept_set_ok();
+    bit chosen[CANDS];
+    for (int c = 0; c < CANDS; c++) chosen[c] = 1'b0;
+    for (int i = 0; i < LIST_SIZE; i++) begin
+      if (sel_live[i]) chosen[{sel_parent[i*SLOT_W+:SLOT_W], sel_branch[i]}] = 1'b1;
+    end
+    for (int c = 0; c < CANDS; c++) begin
+      if (chosen[c] != kept(c)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // expected slot assignment: a kept branch-0 child stays in its parent's slot, else
+  // a kept branch-1 child does; extra children in increasing candidate index take the
+  // free slots in increasing slot index
+  function automatic bit assignment_ok();
+    int want_parent[LIST_SIZE];
+    bit want_branch[LIST_SIZE];
+    bit want_live[LIST_SIZE];
+    int next_free;
+    for (int i = 0; i < LIST_SIZE; i++) begin
+      want_parent[i] = i;
+      want_branch[i] = 1'b0;
+      want_live[i] = kept(2 * i) || kept(2 * i + 1);
+      if (!kept(2 * i) && kept(2 * i + 1)) want_branch[i] = 1'b1;
+    end
+    next_free = 0;
+    for (int p = 0; p < LIST_SIZE; p++) begin
+      if (kept(2 * p) && kept(2 * p + 1)) begin
+        while (next_free < LIST_SIZE && want_live[next_free]) next_free++;
+        if (next_free == LIST_SIZE) return 1'b0;
+        want_parent[next_free] = p;
+        want_branch[next_free] = 1'b1;
+        want_live[next_free] = 1'b1;
+      end
+    end
+    for (int i = 0; i < LIST_SIZE; i++) begin
+      if (sel_live[i] != want_live[i]) return 1'b0;
+      if (int'(sel_parent[i*SLOT_W+:SLOT_W]) != want_parent[i]) return 1'b0;
+      if (sel_branch[i] != want_branch[i]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // metrics the list must hold after a selection: the chosen candidate's saturated
+  // sum less the smallest kept one
+  function automatic int kept_floor();
+    int low;
+    low = `FSL_PM_MAX;
+    for (int c = 0; c < CANDS; c++) begin
+      if (kept(c) && cand_metric(c) < low) low = cand_metric(c);
+    end
+    return low;
+  endfunction
+
+  logic sel_done;
+  logic [LIST_SIZE-1:0] sel_live_held;
+  logic [LIST_SIZE*PM_W-1:0] sel_metric_want;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sel_done <= 1'b0;
+    end else begin
+      sel_done <= sel_valid && !dec_init;
+    end
+    if (sel_valid) begin
+      sel_live_held <= sel_live;
+      for (int i = 0; i < LIST_SIZE; i++) begin
+        sel_metric_want[i*PM_W+:PM_W] <= sel_live[i] ?
+            PM_W'(cand_metric(2 * int'(sel_parent[i*SLOT_W+:SLOT_W]) + int'(sel_branch[i])) - kept_floor()) : '0;
+      end
+    end
+  end
+
+  // metric update snapshot and the list it must give two cycles later
+  logic upd_d1;
+  logic upd_d2;
+  logic [LIST_SIZE-1:0] upd_live;
+  logic [LIST_SIZE*PM_W-1:0] upd_metric;
+  logic [LIST_SIZE*PEN_W-1:0] upd_snap_delta;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      upd_d1 <= 1'b0;
+      upd_d2 <= 1'b0;
+    end else begin
+      upd_d1 <= upd_valid;
+      upd_d2 <= upd_d1 && !dec_init && !sel_valid;
+    end
+    if (upd_valid) begin
+      upd_live <= live;
+      upd_metric <= metric;
+      upd_snap_delta <= upd_delta;
+    end
+  end
+
+  function automatic int upd_sum(int i);
+    int sum;
+    sum = int'(upd_metric[i*PM_W+:PM_W]) + int'(upd_snap_delta[i*PEN_W+:PEN_W]);
+    return (sum > `FSL_PM_MAX) ? `FSL_PM_MAX : sum;
+  endfunction
+
+  function automatic bit update_ok();
+    int low;
+    low = `FSL_PM_MAX;
+    for (int i = 0; i < LIST_SIZE; i++) begin
+      if (upd_live[i] && upd_sum(i) < low) low = upd_sum(i);
+    end
+    if (live != upd_live) return 1'b0;
+    for (int i = 0; i < LIST_SIZE; i++) begin
+      if (int'(metric[i*PM_W+:PM_W]) != (upd_live[i] ? upd_sum(i) - low : 0)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // strobe spacing
   a_split_spacing :
   assert property (@(posedge clk) disable iff (rst)
@@ -143,6 +270,23 @@ module fsl_path_chk #(
       sel_live
   ));
 
+  a_sel_kept_set :
+  assert property (@(posedge clk) disable iff (rst) sel_valid |-> kept_set_ok());
+  a_sel_free_order :
+  assert property (@(posedge clk) disable iff (rst) sel_valid |-> assignment_ok());
+
+  // list values after a selection and after an update
+  a_sel_metric :
+  assert property (@(posedge clk) disable iff (rst)
+      sel_done |-> live == sel_live_held && metric == sel_metric_want)
+  else $error("metrics after a selection differ from the saturated, normalized candidates");
+  a_upd_metric :
+  assert property (@(posedge clk) disable iff (rst) upd_d2 |-> update_ok())
+  else $error("metrics after an update differ from the saturated, normalized sums");
+  a_list_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      !$past(rst) && !$past(dec_init) && !sel_done && !upd_d2 |-> $stable(live) && $stable(metric));
+
   // metric invariants
   a_normalized :
   assert property (@(posedge clk) disable iff (rst) normalized());
@@ -158,6 +302,8 @@ module fsl_path_chk #(
 
   c_full_list :
   cover property (@(posedge clk) sel_valid && sel_live == '1);
+  c_saturated :
+  cover property (@(posedge clk) sel_valid && kept_floor() == `FSL_PM_MAX);
   c_extra_child :
   cover property (@(posedge clk) sel_valid && sel_parent[SLOT_W-1:0] != '0 && sel_live[0]);
 
@@ -170,6 +316,7 @@ bind fsl_path fsl_path_chk #(
     .rst(rst),
     .dec_init(dec_init),
     .upd_valid(upd_valid),
+    .upd_delta(upd_delta),
     .split_valid(split_valid),
     .split_pen0(split_pen0),
     .split_pen1(split_pen1),
