@@ -57,11 +57,15 @@ module fsl_dec_chk (
 endmodule
 
 // sequencer checks; T_core is summed here from the instructions issued
-module fsl_dec_seq_chk (
+module fsl_dec_seq_chk #(
+    parameter int SCH_AW = 10
+) (
     input logic clk,
     input logic rst,
     input logic dec_start,
     input logic [28:0] first_instr,
+    input logic sch_rd_en,
+    input logic [SCH_AW-1:0] sch_rd_addr,
     input logic [28:0] instr_reg,
     input logic [1:0] state_reg,
     input logic consume,
@@ -168,6 +172,22 @@ module fsl_dec_seq_chk (
   a_done_due :
   assert property (@(posedge clk) disable iff (rst) (cycle == expected_done) |-> done);
 
+  // schedule words are fetched once each, in address order, from word 1 after dec_start
+  logic [SCH_AW-1:0] fetch_next;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fetch_next <= '0;
+    end else if (sch_rd_en) begin
+      fetch_next <= (dec_start ? SCH_AW'(1) : fetch_next) + SCH_AW'(1);
+    end
+  end
+
+  a_fetch_order :
+  assert property (@(posedge clk) disable iff (rst)
+      sch_rd_en |-> sch_rd_addr == (dec_start ? SCH_AW'(1) : fetch_next))
+  else $error("schedule word %0d fetched, expected %0d", sch_rd_addr, dec_start ? 1 : fetch_next);
+
   a_queue_ready :
   assert property (@(posedge clk) disable iff (rst)
       consume |-> (queue_count_reg != 2'd0 || fetch_inflight_reg))
@@ -199,11 +219,15 @@ bind fsl_dec fsl_dec_chk u_fsl_dec_chk (
     .fold_valid(fold_valid_reg)
 );
 
-bind fsl_dec_seq fsl_dec_seq_chk u_fsl_dec_seq_chk (
+bind fsl_dec_seq fsl_dec_seq_chk #(
+    .SCH_AW(SCH_AW)
+) u_fsl_dec_seq_chk (
     .clk(clk),
     .rst(rst),
     .dec_start(dec_start),
     .first_instr(first_instr),
+    .sch_rd_en(sch_rd_en),
+    .sch_rd_addr(sch_rd_addr),
     .instr_reg(instr_reg),
     .state_reg(state_reg),
     .consume(consume),
