@@ -12,11 +12,17 @@ MUTANT_TOP_CASES = $(shell grep -l '^cycle_w 32' $(addsuffix /cfg.txt,$(TOP_CASE
 .PHONY: mutants mutant-construct mutant-path mutant-dec-ue mutant-dec-gnb mutant-ratercv mutant-top
 
 # every row that was killed must still be killed; the killed rows take about 19 minutes
-# three at a time on eight shared cores
+# three at a time on eight shared cores. a row that is neither killed, proved
+# equivalent nor waived fails the target too
 mutants:
 	@ids=$$(awk -F '\t' '$$8 == "killed" { print $$1 }' $(MUTANT_TABLE)); \
+	open=$$(awk -F '\t' '$$1 ~ /^m[0-9]+$$/ && $$8 != "killed" && $$8 !~ /^equivalent \(eqy\)$$/ && \
+	  $$8 !~ /^waived: / { print $$1 }' $(MUTANT_TABLE)); \
 	test -n "$$ids" || { echo "FAIL mutants: no killed row in $(MUTANT_TABLE)"; exit 1; }; \
-	$(PYTHON) scripts/mutants.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --expect killed --run $$ids
+	$(PYTHON) scripts/mutants.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --expect killed --run $$ids; \
+	status=$$?; \
+	if [ -n "$$open" ]; then echo "FAIL mutants: no killing test or proof for" $$open; exit 1; fi; \
+	exit $$status
 
 mutant-construct: $(CONSTRUCT_DIR)/n1024/Vtb_construct $(CONSTRUCT_DIR)/cases_1024.txt
 	@log=$(CONSTRUCT_DIR)/n1024-seed1.log; \
