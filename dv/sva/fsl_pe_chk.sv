@@ -8,7 +8,6 @@ module fsl_pe_chk #(
 ) (
     input logic clk,
     input logic rst,
-    input logic dec_init,
     input logic [`FSL_N_LOG_W-1:0] n_log,
     input logic [`FSL_OP_W-1:0] op,
     input logic [3:0] stage,
@@ -21,8 +20,7 @@ module fsl_pe_chk #(
     input logic node_load,
     input logic sel_valid,
     input logic [LIST_SIZE*$clog2(LIST_SIZE)-1:0] sel_parent,
-    input logic [$clog2(DEC_N_MAX)*$clog2(LIST_SIZE)-1:0] ptr_row[LIST_SIZE],
-    input logic [$clog2(LIST_SIZE)-1:0] node_ptr[LIST_SIZE]
+    input logic [$clog2(DEC_N_MAX)*$clog2(LIST_SIZE)-1:0] ptr_row[LIST_SIZE]
 );
 
   localparam int SLOT_W = $clog2(LIST_SIZE);
@@ -84,51 +82,7 @@ module fsl_pe_chk #(
   assert property (@(posedge clk) disable iff (rst)
       (sram_write || reg_write) |-> (stage != 4'd0 && stage <= n_log));
 
-  // ancestry: which slot last wrote each stage for each slot's history
-  logic [SLOT_W-1:0] ancestor[LIST_SIZE][N_LOG_MAX];
-  logic [SLOT_W-1:0] node_ancestor[LIST_SIZE];
-
-  always_ff @(posedge clk) begin
-    if (rst || dec_init) begin
-      for (int l = 0; l < LIST_SIZE; l++) begin
-        for (int t = 0; t < N_LOG_MAX; t++) ancestor[l][t] <= SLOT_W'(l);
-        node_ancestor[l] <= SLOT_W'(l);
-      end
-    end else begin
-      for (int l = 0; l < LIST_SIZE; l++) begin
-        if (sel_valid) begin
-          for (int t = 0; t < N_LOG_MAX; t++) begin
-            ancestor[l][t] <= ancestor[sel_parent[l*SLOT_W+:SLOT_W]][t];
-          end
-          node_ancestor[l] <= node_ancestor[sel_parent[l*SLOT_W+:SLOT_W]];
-        end else if (fg_done && stage != 4'd0) begin
-          ancestor[l][stage-1] <= SLOT_W'(l);
-        end
-        if (node_load) begin
-          node_ancestor[l] <= SLOT_W'(l);
-        end
-      end
-    end
-  end
-
   for (genvar l = 0; l < LIST_SIZE; l++) begin : g_slot
-    for (genvar t = 0; t < N_LOG_MAX; t++) begin : g_stage
-      a_pointer_follows_ancestry :
-      assert property (@(posedge clk) disable iff (rst || dec_init)
-          ptr_row[l][t*SLOT_W+:SLOT_W] == ancestor[l][t])
-      else
-        $error(
-            "slot %0d stage %0d points at bank %0d, ancestry says %0d",
-            l,
-            t,
-            ptr_row[l][t*SLOT_W+:SLOT_W],
-            ancestor[l][t]
-        );
-    end
-
-    a_node_pointer_follows_ancestry :
-    assert property (@(posedge clk) disable iff (rst || dec_init) node_ptr[l] == node_ancestor[l]);
-
     a_own_stage_after_write :
     assert property (@(posedge clk) disable iff (rst)
         (fg_done && stage != 4'd0) |=> (ptr_row[l][($past(
@@ -150,7 +104,6 @@ bind fsl_pe fsl_pe_chk #(
 ) u_fsl_pe_chk (
     .clk(clk),
     .rst(rst),
-    .dec_init(dec_init),
     .n_log(n_log),
     .op(op),
     .stage(stage),
@@ -163,6 +116,169 @@ bind fsl_pe fsl_pe_chk #(
     .node_load(node_load),
     .sel_valid(sel_valid),
     .sel_parent(sel_parent),
-    .ptr_row(ptr_row),
-    .node_ptr(node_ptr)
+    .ptr_row(ptr_row)
+);
+
+// ownership shadow: every f or g writes stage s - 1 of each slot's own bank and every
+// node load fills each slot's own node registers with fresh content; a selection
+// hands each child the content its parent must see. every read of a live path
+// through the pointer tables must find that content
+module fsl_pe_owner_chk #(
+    parameter int LIST_SIZE = 8,
+    parameter int DEC_N_MAX = 512
+) (
+    input logic clk,
+    input logic rst,
+    input logic dec_start,
+    input logic [`FSL_N_LOG_W-1:0] n_log,
+    input logic [3:0] stage,
+    input logic fg_load_reg,
+    input logic fg_load_upper,
+    input logic fg_load_lower,
+    input logic fg_done,
+    input logic node_load,
+    input logic pen_issue,
+    input logic upd_issue,
+    input logic sel_valid,
+    input logic [LIST_SIZE*$clog2(LIST_SIZE)-1:0] sel_parent,
+    input logic [LIST_SIZE-1:0] live,
+    input logic [$clog2(DEC_N_MAX)*$clog2(LIST_SIZE)-1:0] ptr_row[LIST_SIZE],
+    input logic [$clog2(LIST_SIZE)-1:0] node_ptr[LIST_SIZE]
+);
+
+  localparam int SLOT_W = $clog2(LIST_SIZE);
+  localparam int N_LOG_MAX = $clog2(DEC_N_MAX);
+  localparam int UNWRITTEN = -1;
+  localparam int NOTHING = -2;
+
+  // content versions: held by bank and stage, wanted by path and stage
+  int stamp;
+  int held[LIST_SIZE][N_LOG_MAX];
+  int wanted[LIST_SIZE][N_LOG_MAX];
+  int node_held[LIST_SIZE];
+  int node_wanted[LIST_SIZE];
+
+  int next_held[LIST_SIZE][N_LOG_MAX];
+  int next_wanted[LIST_SIZE][N_LOG_MAX];
+  int written_wanted[LIST_SIZE][N_LOG_MAX];
+  int next_node_held[LIST_SIZE];
+  int next_node_wanted[LIST_SIZE];
+  int written_node_wanted[LIST_SIZE];
+
+  wire stage_write = fg_done && stage != 4'd0 && int'(stage) <= N_LOG_MAX;
+
+  always_comb begin
+    next_held = held;
+    written_wanted = wanted;
+    next_node_held = node_held;
+    written_node_wanted = node_wanted;
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      if (stage_write) begin
+        next_held[l][int'(stage)-1] = stamp * LIST_SIZE + l;
+        written_wanted[l][int'(stage)-1] = stamp * LIST_SIZE + l;
+      end
+      if (node_load) begin
+        next_node_held[l] = stamp * LIST_SIZE + l;
+        written_node_wanted[l] = stamp * LIST_SIZE + l;
+      end
+    end
+    next_wanted = written_wanted;
+    next_node_wanted = written_node_wanted;
+    if (sel_valid) begin
+      for (int l = 0; l < LIST_SIZE; l++) begin
+        next_wanted[l] = written_wanted[sel_parent[l*SLOT_W+:SLOT_W]];
+        next_node_wanted[l] = written_node_wanted[sel_parent[l*SLOT_W+:SLOT_W]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || dec_start) begin
+      stamp <= 0;
+      for (int l = 0; l < LIST_SIZE; l++) begin
+        for (int t = 0; t < N_LOG_MAX; t++) begin
+          held[l][t]   <= NOTHING;
+          wanted[l][t] <= UNWRITTEN;
+        end
+        node_held[l]   <= NOTHING;
+        node_wanted[l] <= UNWRITTEN;
+      end
+    end else begin
+      if (stage_write || node_load) stamp <= stamp + 1;
+      held <= next_held;
+      wanted <= next_wanted;
+      node_held <= next_node_held;
+      node_wanted <= next_node_wanted;
+    end
+  end
+
+  // first live path whose read misses its content, or -1
+  function automatic int stage_miss();
+    int t;
+    t = int'(stage);
+    if (t >= N_LOG_MAX) return LIST_SIZE;
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      if (live[l] && (wanted[l][t] == UNWRITTEN ||
+                      held[ptr_row[l][t*SLOT_W+:SLOT_W]][t] != wanted[l][t]))
+        return l;
+    end
+    return -1;
+  endfunction
+
+  function automatic int node_miss(bit through_pointer);
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      if (live[l] && (node_wanted[l] == UNWRITTEN ||
+                      node_held[through_pointer ? int'(node_ptr[l]) : l] != node_wanted[l]))
+        return l;
+    end
+    return -1;
+  endfunction
+
+  wire stage_read = (fg_load_reg || fg_load_upper || fg_load_lower || node_load) && stage != n_log;
+
+  a_stage_read_owner :
+  assert property (@(posedge clk) disable iff (rst || dec_start) stage_read |-> stage_miss() < 0)
+  else $error("path %0d reads stage %0d from bank %0d, which no longer holds its content",
+              stage_miss(), stage, ptr_row[stage_miss()][int'(stage)*SLOT_W+:SLOT_W]);
+
+  // split penalties read the node registers through the node pointers
+  a_node_read_owner :
+  assert property (@(posedge clk) disable iff (rst || dec_start)
+      pen_issue && !node_load |-> node_miss(1'b1) < 0)
+  else $error("path %0d reads node registers of slot %0d, which hold other content",
+              node_miss(1'b1), node_ptr[node_miss(1'b1)]);
+
+  // metric updates read each slot's own node registers
+  a_node_update_owner :
+  assert property (@(posedge clk) disable iff (rst || dec_start)
+      upd_issue && !node_load |-> node_miss(1'b0) < 0)
+  else $error("path %0d updates its metric from node registers it does not own", node_miss(1'b0));
+
+  c_foreign_stage_read :
+  cover property (@(posedge clk) stage_read && live[1] && int'(stage) < N_LOG_MAX &&
+                  ptr_row[1][int'(stage)*SLOT_W+:SLOT_W] != SLOT_W'(1));
+
+endmodule
+
+bind fsl_dec fsl_pe_owner_chk #(
+    .LIST_SIZE(LIST_SIZE),
+    .DEC_N_MAX(DEC_N_MAX)
+) u_fsl_pe_owner_chk (
+    .clk(clk),
+    .rst(rst),
+    .dec_start(dec_start),
+    .n_log(active_n_log_reg),
+    .stage(stage),
+    .fg_load_reg(fg_load_reg),
+    .fg_load_upper(fg_load_upper),
+    .fg_load_lower(fg_load_lower),
+    .fg_done(fg_done),
+    .node_load(node_load),
+    .pen_issue(pen_issue),
+    .upd_issue(upd_issue),
+    .sel_valid(sel_valid),
+    .sel_parent(sel_parent),
+    .live(live),
+    .ptr_row(u_pe.ptr_row),
+    .node_ptr(u_pe.node_ptr)
 );

@@ -188,11 +188,9 @@ clock, before placement and without wires, so these slacks are optimistic:
   target yet, and every other unit is past the flow's size for a whole-unit
   layout or has not been tried. `make synth` fails until the engine and top
   runs finish.
-- Some properties proved in `make formal` have no concurrent twin in the
-  Verilator checkers yet: metric values after a selection (saturation), the
-  ascending free-slot order, schedule fetch order, and any check of the
-  partial-sum pointer table (`fsl_psum` has no bound checker). The lazy-copy
-  proof cuts the SRAM stage banks, which do not exist at N = 32.
+- The lazy-copy proof in `make formal` cuts the SRAM stage banks, which do
+  not exist at N = 32. The ownership shadow in the engine bench's checkers
+  covers them in simulation only.
 - In RAW mode (directed engine tests only) the payload output carries the
   first 192 information bits, so a RAW test with more than 192 information
   bits cannot compare the rest.
