@@ -143,12 +143,12 @@ module fsl_path_chk #(
   function automatic bit assignment_ok();
     int want_parent[LIST_SIZE];
     bit want_branch[LIST_SIZE];
-    bit want_live[LIST_SIZE];
+    bit want_live  [LIST_SIZE];
     int next_free;
     for (int i = 0; i < LIST_SIZE; i++) begin
       want_parent[i] = i;
       want_branch[i] = 1'b0;
-      want_live[i] = kept(2 * i) || kept(2 * i + 1);
+      want_live[i]   = kept(2 * i) || kept(2 * i + 1);
       if (!kept(2 * i) && kept(2 * i + 1)) want_branch[i] = 1'b1;
     end
     next_free = 0;
@@ -158,7 +158,7 @@ module fsl_path_chk #(
         if (next_free == LIST_SIZE) return 1'b0;
         want_parent[next_free] = p;
         want_branch[next_free] = 1'b1;
-        want_live[next_free] = 1'b1;
+        want_live[next_free]   = 1'b1;
       end
     end
     for (int i = 0; i < LIST_SIZE; i++) begin
@@ -194,7 +194,8 @@ module fsl_path_chk #(
       sel_live_held <= sel_live;
       for (int i = 0; i < LIST_SIZE; i++) begin
         sel_metric_want[i*PM_W+:PM_W] <= sel_live[i] ?
-            PM_W'(cand_metric(2 * int'(sel_parent[i*SLOT_W+:SLOT_W]) + int'(sel_branch[i])) - kept_floor()) : '0;
+            PM_W'(cand_metric(2 * int'(sel_parent[i*SLOT_W+:SLOT_W]) + int'(sel_branch[i])) -
+                  kept_floor()) : '0;
       end
     end
   end
@@ -284,8 +285,15 @@ module fsl_path_chk #(
   assert property (@(posedge clk) disable iff (rst) upd_d2 |-> update_ok())
   else $error("metrics after an update differ from the saturated, normalized sums");
   a_list_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      !$past(rst) && !$past(dec_init) && !sel_done && !upd_d2 |-> $stable(live) && $stable(metric));
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && !$past(
+      dec_init
+  ) && !sel_done && !upd_d2 |-> $stable(
+      live
+  ) && $stable(
+      metric
+  ));
 
   // metric invariants
   a_normalized :

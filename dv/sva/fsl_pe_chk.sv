@@ -238,20 +238,37 @@ module fsl_pe_owner_chk #(
 
   a_stage_read_owner :
   assert property (@(posedge clk) disable iff (rst || dec_start) stage_read |-> stage_miss() < 0)
-  else $error("path %0d reads stage %0d from bank %0d, which no longer holds its content",
-              stage_miss(), stage, ptr_row[stage_miss()][int'(stage)*SLOT_W+:SLOT_W]);
+  else
+    $error(
+        "path %0d reads stage %0d from bank %0d, which no longer holds its content",
+        stage_miss(),
+        stage,
+        ptr_row[stage_miss()][int'(stage)*SLOT_W+:SLOT_W]
+    );
 
   // split penalties read the node registers through the node pointers
   a_node_read_owner :
   assert property (@(posedge clk) disable iff (rst || dec_start)
-      pen_issue && !node_load |-> node_miss(1'b1) < 0)
-  else $error("path %0d reads node registers of slot %0d, which hold other content",
-              node_miss(1'b1), node_ptr[node_miss(1'b1)]);
+      pen_issue && !node_load |-> node_miss(
+      1'b1
+  ) < 0)
+  else
+    $error(
+        "path %0d reads node registers of slot %0d, which hold other content",
+        node_miss(
+            1'b1
+        ),
+        node_ptr[node_miss(
+            1'b1
+        )]
+    );
 
   // metric updates read each slot's own node registers
   a_node_update_owner :
   assert property (@(posedge clk) disable iff (rst || dec_start)
-      upd_issue && !node_load |-> node_miss(1'b0) < 0)
+      upd_issue && !node_load |-> node_miss(
+      1'b0
+  ) < 0)
   else $error("path %0d updates its metric from node registers it does not own", node_miss(1'b0));
 
   c_foreign_stage_read :

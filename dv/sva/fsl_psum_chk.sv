@@ -164,8 +164,13 @@ module fsl_psum_chk #(
 
   a_left_owner :
   assert property (@(posedge clk) disable iff (rst || dec_start) left_read |-> owner_miss() < 0)
-  else $error("path %0d reads left partial sums of stage %0d from slot %0d, which holds other content",
-              owner_miss(), below, ptr_row[owner_miss()][int'(below)*SLOT_W+:SLOT_W]);
+  else
+    $error(
+        "path %0d reads left partial sums of stage %0d from slot %0d, which holds other content",
+        owner_miss(),
+        below,
+        ptr_row[owner_miss()][int'(below)*SLOT_W+:SLOT_W]
+    );
 
   a_left_value :
   assert property (@(posedge clk) disable iff (rst || dec_start) left_read |-> value_miss() < 0)
@@ -173,7 +178,8 @@ module fsl_psum_chk #(
 
   a_combine :
   assert property (@(posedge clk) disable iff (rst || dec_start) combine && store |-> combine_miss() < 0)
-  else $error("combine at stage %0d gives the wrong partial sums for path %0d", stage, combine_miss());
+  else
+    $error("combine at stage %0d gives the wrong partial sums for path %0d", stage, combine_miss());
 
   // g operands one cycle after their load
   logic beta_check;
