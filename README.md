@@ -152,11 +152,19 @@ clock, before placement and without wires, so these slacks are optimistic:
 ## Known issues
 
 - Four of the 30 mutants in `dv/mutants.tsv` survive their tests and have
-  neither a killing test nor an equivalence proof yet: m004 and m006 in
-  `fsl_path`, m015 in `fsl_ratercv` and m026 in `fsl_sched`. Each changes a
-  reset or idle value that looks unobservable at the ports, which only a
-  sequential equivalence proof can settle. Four more were proved equivalent
-  with eqy, and two are waived with their reasons in the table.
+  neither a killing test nor an equivalence proof yet, so `make mutants`
+  fails. m004 (`fsl_path_sel`) and m026 (`fsl_sched_launch`) change the reset
+  value of a register that is read only together with a valid flag that is
+  itself reset, and m015 (`fsl_ratercv`) repeats the setup strobe only while
+  the unit is idle, where everything it restarts is set up again by the next
+  job. None of the three changes a port value that the specification
+  defines under the stimulus it allows, and eqy, which compares each
+  register's next state, cannot prove them, so they need a sequential proof
+  from reset. m006 is a
+  dead default in a combinational block of `fsl_path`. Its eqy run proved
+  every partition but the selector's normalization floor, which had not
+  finished after an hour. Four more were proved equivalent with eqy, and two
+  are waived with their reasons in the table.
 
 - The encoder `fsl_enc` is not built. `m_axis_enc` is held idle, the encode
   ring issues no descriptor reads, and the design-review cases on encoder
