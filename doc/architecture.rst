@@ -16,9 +16,8 @@ and the instruction costs, is specified in the Felsite-SCL interface
 specification. This document describes how the block is built and gives the
 decoding arithmetic that fixes payload, status and metric bit for bit.
 
-The encoder (fsl_enc) and the coded-bit deinterleaving of uplink rate
-recovery are not built. The sections that describe them give the design they
-are to be built to.
+The encoder (fsl_enc) is not built. The section that describes it gives the
+design it is to be built to.
 
 
 Builds
@@ -115,8 +114,7 @@ Units
    * - fsl_ratercv
      - Descrambling, coded-bit deinterleaving (uplink), bit de-selection with
        repetition combining, puncturing and shortening, sub-block
-       deinterleaving, 16 LLRs per cycle. Coded-bit deinterleaving is not
-       built.
+       deinterleaving, 16 LLRs per cycle.
      - 1, shared
    * - fsl_dec
      - Engine: sequencer, channel and schedule stores, and the four units
@@ -202,10 +200,18 @@ Memories
      - fsl_ratercv
      - N x 8 bits
      - 16 LLRs per cycle.
+   * - Leaf-map cache
+     - fsl_enc_front
+     - 8 slots x 16 rows x 576 bits, nine 128 x 64 register files
+     - One row written per eight construction words, one row read per cycle.
+   * - Transform buffers
+     - fsl_enc_front
+     - 2 x 16 x 64 bits
+     - Registers, every word of a buffer updated in one cycle.
    * - Coded-bit deinterleaving store
      - fsl_ratercv
-     - 8,192 x 6 bits (gNB, not built)
-     - 16 LLRs per cycle.
+     - 16 banks x 1,024 x 7 bits (gNB only)
+     - Single port, one beat of up to 16 cells per cycle.
 
 ``SCH_DEPTH`` is 384 because the longest schedule of any legal configuration,
 found by a sweep of the model over every mode, A and E, is 370 words with END
@@ -283,10 +289,9 @@ load start as cycle 0.
        sub-block deinterleaving walk reads the combining store on cycles
        R + 8 to R + 7 + max(32, N/16). The last channel buffer write is on
        cycle T_rr - 1, and the unit takes the next job on cycle T_rr. None of
-       this depends on the data, K or descrambling. The coded-bit
-       deinterleaver, not built, is designed to add one walk of
-       sum over r = 0 to T - 1 of ceil((T - r) / 16) cycles for a triangle of
-       T rows (576 cycles at E = 8,192).
+       this depends on the data, K or descrambling. A UCI job spends R =
+       2W + 5 cycles in the coded-bit deinterleaver, as given under Rate
+       recovery, and its de-selection then ends as for any other job.
    * - T_cons
      - fsl_construct
      - Leaf-map words are written on cycles 148 to 147 + N/8, one a cycle,
@@ -635,8 +640,8 @@ bundles (x div R and the shift modulo the bundle count by restoring division,
 then one bundle a cycle inserted in increasing bundle index). It descrambles,
 de-selects the bits of 38.212 5.4.1.2 into an N-sized combining buffer, and
 sub-block deinterleaves (38.212 5.4.1.1) into the engine's shadow channel
-buffer. Uplink jobs also need coded-bit deinterleaving (38.212 5.4.1.3)
-through an E-sized banked store before de-selection, which is not built.
+buffer. UCI jobs are also coded-bit deinterleaved (38.212 5.4.1.3) through
+a banked store between descrambling and de-selection.
 
 .. list-table:: De-selection into the combining buffer
    :header-rows: 1
@@ -654,23 +659,180 @@ through an E-sized banked store before de-selection, which is not built.
    * - None (E = N)
      - y_k = e_k.
 
-The coded-bit deinterleaver is designed as follows. No skew of the
-triangular interleaver's cells over 16 banks is conflict-free for beats that
-straddle a row or a column, so the deinterleaver never lets a beat straddle
-one. Cell (r, c) is in bank (r + c) mod 16 at word
-r x 8 + c / 16, and a rotate repacks the output.
+Coded-bit deinterleaving
+------------------------
+
+The coded-bit interleaver of a UCI job writes e_0 to e_(E-1) row by row into
+a triangle of T rows, where T is the smallest integer with T(T + 1)/2 >= E
+and row r has columns 0 to T - 1 - r, and transmits it column by column. The
+last T(T + 1)/2 - E cells in row order are empty and are skipped. The
+deinterleaver, present only when ``DEC_UPLINK`` is 1, writes the received
+LLRs into a triangle store column by column and reads them back row by row.
+
+The deinterleaver is fsl_ratercv_triangle, and fsl_ratercv_rows finds T and W
+for it and for the scheduler. The store has 16 single-port banks of 1,024
+words. Cell (r, c) is in bank
+(r + c) mod 16 at word r x 8 + c / 16 (integer division). A beat holds up to
+16 cells of one column, rows 16j to 16j + 15, or of one row, columns 16j to
+16j + 15, and never straddles a row or column. No skew of the cells over 16
+banks is conflict-free for beats that straddle one, but a beat that does not
+puts its cells in 16 different banks. A column beat of column c rotates its
+lanes by c mod 16 into bank order, and bank b takes row
+16j + ((b - c) mod 16). A row beat of row r uses word r x 8 + j in every bank
+and is rotated by r mod 16 back into lane order. Cells are 7 bits because
+descrambling negates -32 to +32. The address needs no multiplier, at the
+cost of leaving about half of each bank unused.
+
+Each walk of the triangle, by columns or by rows, takes one beat a cycle,
+W = sum over r = 0 to T - 1 of ceil((T - r)/16) cycles, which is 576 at
+E = 8,192. The scheduler evaluates it as (q + 1)(8q + s) with T = 16q + s
+and 0 <= s < 16, and finds T by comparing E with the 128 triangle sizes.
+Neither walk depends on E beyond T, since empty cells take their place in
+the beats.
+
+Counting the load start as cycle 0, the unit finds T, the number of empty
+cells and the rows and columns that they shorten on cycles 1 to 3. The write
+walk runs on cycles 4 to W + 3. Each of its beats reads the beat's cells,
+which are consecutive in the job's LLR order, from the occasion buffer in
+one read, so the occasion reads are paced by the walk and overlap it.
+Descrambling takes the beat's bits from a 32-bit window of the Gold
+sequence, and the beat is written into the store three cycles after its
+read, the last on cycle W + 6. The read walk runs on cycles W + 7 to 2W + 6
+and overlaps de-selection. Its beats go through the same packer as REG
+reads, which closes the gaps at row ends, and e_k then enters the combining
+buffer as in any other job. Everything after the read walk keeps the timing
+of the Load durations table with R = 2W + 5. The two walks never overlap
+each other, the sub-block deinterleaving walk or another job, because the
+store has one port and the unit takes one job at a time.
 
 
 Encoder
 =======
 
-fsl_enc is not built. It is a pipeline, so consecutive jobs overlap. Its
-stages are payload fetch, CRC attachment with the RNTI mask (and the 24
-leading ones for DCI), input interleaving, PC bits, the polar transform at 64
-bits per cycle (G_64 within a word, then the stages across words), rate
-matching with bit selection and, for UCI, the triangular coded-bit
-interleaver. Back-pressure on ``m_axis_enc`` stalls only the encoder. Its own
-fsl_construct instance gives the frozen set and interleaver positions.
+fsl_enc is a pipeline, so consecutive jobs overlap. Its stages are payload
+fetch, CRC attachment with the RNTI mask (and the 24 leading ones for DCI),
+input interleaving, PC bits, the polar transform at 64 bits per cycle (G_64
+within a word, then the stages across words), rate matching with bit
+selection and, for UCI, the triangular coded-bit interleaver. Back-pressure on
+``m_axis_enc`` stalls only the encoder. The job queue, payload fetch and rate
+matching (fsl_enc and fsl_enc_back) are not built. The front end,
+fsl_enc_front, is built as described below.
+
+Encoder front
+-------------
+
+fsl_enc_front takes a job with its payload and gives the codeword x of the
+job's mother code as ceil(N/64) words of 64 bits, x_i in bit i mod 64 of word
+i div 64, in job order. For N = 32 the single word has bits 63 to 32 zero. It
+has its own fsl_construct, built for N up to 1024, and keeps the leaf maps it
+writes in a cache, so that a run of jobs of one configuration is constructed
+once.
+
+.. list-table:: Encoder front stages
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Stage
+     - Function
+   * - Job register
+     - Registers the job on accept.
+   * - Parity
+     - Aligns the message, forms the CRC parity bits and applies the RNTI mask.
+   * - c vector
+     - Places the parity bits after the payload.
+   * - Admit
+     - Looks the configuration up in the cache, starts a construction on a
+       miss and pushes the job into a two-entry queue.
+   * - Row read
+     - Reads one cache row of 64 leaves per cycle for the job at the head of
+       the queue.
+   * - Leaf select
+     - Maps each leaf to its bit of c.
+   * - PC
+     - Fills the parity-check leaves.
+   * - G_64
+     - Transforms the row.
+   * - Accumulate
+     - Applies the stages across words into one of two transform buffers.
+   * - Output
+     - Emits the buffer's words, one register stage with the cw handshake.
+
+The CRC is a fixed GF(2) matrix applied to an aligned message. The payload is
+reversed and shifted right by 192 - A, so that a_(A-1-i) sits at message
+position i, and for DCI 24 ones sit at positions A to A + 23. Parity bit p_k
+is the XOR of the positions i whose D^(i+L) mod g(D) has a one at D^(L-1-k).
+A constant function evaluates these columns at elaboration for CRC6, CRC11
+and CRC24C. The RNTI is XORed onto p_8 to p_23, its most significant bit on
+p_8, and c is the payload with p_0 to p_(L-1) placed from bit A on. The whole
+payload of up to 192 bits is handled in one cycle.
+
+The cache has eight slots, each keyed by mode, A and E. A slot holds the leaf
+map of one code as 16 rows of 64 leaves in nine 128 x 64 register files, so a
+whole row is read in one cycle. A leaf is kept in 9 bits: an information flag
+and ``cidx``, with ``cidx`` 1 for a PC leaf and 0 for a frozen one. The
+input interleaver is already in the leaf map, since ``cidx`` names the bit of
+c that an information leaf carries. fsl_construct writes eight leaves per
+cycle, so seven of its words wait in a staging register and the row is
+written with the eighth, or with the fourth for N = 32.
+
+A job that matches a slot's key at the admit stage is a hit, even when that
+slot is still being built. On a miss the job takes a slot that no queued job
+uses (an empty one first, then in round-robin order) and starts
+fsl_construct, which can start when it is idle or on its done cycle. A slot
+is ready when the last leaf-map word of its code is written. That is before
+the construction is done, because the encoder does not use the node schedule.
+Each slot counts the jobs that use it from admit to their last row read, and
+only a slot with no user is replaced. The admit stage waits when the job
+misses and fsl_construct is busy or every slot is in use.
+
+A PC leaf at u index t takes the XOR of the information bits at the earlier
+indices congruent to t modulo 5. This is the five-bit cyclic register of
+38.212 5.3.1.2 unrolled over a row. Within the row each PC leaf takes a fixed
+XOR of the earlier leaves of its class, and across rows a carry of five
+parities, cleared on a job's first row, is rotated by 64 mod 5 = 4 positions
+per row. Leaves 32 to 63 of an N = 32 code are zeroed before the PC stage.
+
+After G_64 within each word, word w of x is the XOR of the words w' of y
+whose index has every bit of w set. Each transform buffer holds 16 words and
+accumulates this as the rows arrive in order. Row w' loads word w' and is
+XORed into every word whose index is a proper subset of w'. After a job's
+last row the buffer holds x. Jobs alternate between the two buffers, and the
+output emits them in job order. A job may fill a buffer whose previous job is
+still being emitted. Its row w' is read only after word w' of the previous
+job has been emitted, and its last row only after the previous job has been
+emitted entirely. A row writes no word above its own index, so no word is
+overwritten before it is emitted. Back-pressure on ``cw_ready`` therefore
+stops only the output, and the rows behind it stop when they reach a word that
+has not been emitted.
+
+A reset drops every job in the front and empties the cache. ``job_ready`` is
+low while ``rst`` is high, and a job can be taken on the first cycle after it.
+
+The cycle figures below take the accept cycle as cycle 0, with M = max(1,
+N/64), a front that holds no other job, fsl_construct idle and ``cw_ready``
+held high. T_cons is
+the construction time of the decode latency table, 151 + N/8 + L_sch. They
+are measured by ``make test-enc-front``.
+
+.. list-table:: Encoder front cycle figures
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Cycles
+   * - First word, cache hit
+     - M + 9
+   * - First word, cache miss
+     - M + N/8 + 156
+   * - Accept-to-accept, one configuration back to back (hit)
+     - M when M >= 5. Otherwise M and 5 alternately, so that accepts j and
+       j + 2 are max(2M, M + 5) apart.
+   * - Accept-to-accept, every job a new configuration (miss)
+     - T_cons of the job ahead
+
+Words leave back to back while jobs of one configuration follow each other
+and M >= 5. A miss holds the jobs behind it until its slot is ready, whatever
+their configuration.
 
 
 Reference model

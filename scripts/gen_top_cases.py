@@ -2,9 +2,13 @@
 """Writes the top-level cases dv/tests/cases/top_<name>/ from the job model."""
 
 import argparse
+import math
 import sys
 
 from fslmodel import job
+from fslmodel import nr
+from fslmodel import schedule
+from fslmodel import topcase
 from fslmodel.scramble import pdcch_c_init
 from fslmodel.topcase import (CPL_BASE, DEC_BASE, ERROR_LLR_OVERFLOW, REG_STATUS, REG_CPL_FREE, REG_CPL_PROD, REG_CREDITS,
                               REG_CTRL, REG_DEC_CONS, REG_DEC_PROD, REG_ERROR, REG_ID,
@@ -44,15 +48,20 @@ def mark_last(descs):
     return descs
 
 
+def one_occasion(case, probe, size=8 * 108, rnti=UE_RNTI, es_n0_db=4.0, present=100, **program):
+    case.program(**program)
+    llrs = case.noise(size)
+    case.transmit(llrs, probe, rnti=rnti, es_n0_db=es_n0_db)
+    case.occasion(probe.occasion, llrs, present=present)
+    return llrs
+
+
 # cases
 
 def single_dci():
     case = TopCase("top_single_dci", 11)
-    case.program()
-    llrs = case.noise(8 * 108)
     desc = dci(40, 1, 2, 8, start=10, budget=20000, occasion=1, tag=0x0101, last=True)
-    case.transmit(llrs, desc, rnti=UE_RNTI, es_n0_db=4.0)
-    case.occasion(1, llrs, present=200)
+    one_occasion(case, desc, present=200)
     case.strobes_every(1000, 2000, 8, 7)
     case.submit([desc], 300)
     case.consume(1)
@@ -62,11 +71,8 @@ def single_dci():
 
 def bch_decode():
     case = TopCase("top_bch", 12)
-    case.program()
-    llrs = case.noise(1200)
     desc = bch(start=3, budget=20000, occasion=9, tag=0x0B0C, offset=101, last=True)
-    case.transmit(llrs, desc, es_n0_db=1.0)
-    case.occasion(9, llrs, present=100)
+    one_occasion(case, desc, 1200, rnti=None, es_n0_db=1.0)
     case.strobes_every(2000, 3000, 4, 2)
     case.submit([desc], 300)
     case.consume(1)
@@ -103,12 +109,9 @@ def blind_search():
 
 def deadline_boundary():
     case = TopCase("top_deadline_boundary", 14)
-    case.program()
-    llrs = case.noise(8 * 108)
     probe = dci(40, 1, 0, 8, start=0, budget=0, occasion=1, tag=0)
     exact = idle_latency(probe)
-    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
-    case.occasion(1, llrs, present=100)
+    one_occasion(case, probe)
     case.strobes_every(4000, 8000, 6, 10)
     descs = [dci(40, 1, 0, 8, start=10, budget=exact, occasion=1, tag=0x10),
              dci(40, 1, 0, 8, start=11, budget=exact - 1, occasion=1, tag=0x11),
@@ -121,12 +124,9 @@ def deadline_boundary():
 
 def refuse_then_admit():
     case = TopCase("top_refuse_then_admit", 15)
-    case.program()
-    llrs = case.noise(8 * 108)
     probe = dci(40, 1, 0, 8, start=0, budget=0, occasion=1, tag=0)
     exact = idle_latency(probe)
-    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
-    case.occasion(1, llrs, present=100)
+    one_occasion(case, probe)
     case.strobes_every(4000, 8000, 4, 10)
     # job 1 fits only when its load starts D_ADM after its own decision, not after the tick
     descs = [dci(40, 1, 0, 8, start=10, budget=exact - 1, occasion=1, tag=0x20),
@@ -183,11 +183,7 @@ def all_fail_crc():
 
 def tick_passed():
     case = TopCase("top_tick_passed", 18)
-    case.program()
-    llrs = case.noise(8 * 108)
-    probe = dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0)
-    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
-    case.occasion(1, llrs, present=100)
+    one_occasion(case, dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0))
     # slot 10 never strobes
     for cycle, slot in ((1000, 7), (9000, 8), (17000, 9), (25000, 11), (33000, 12), (41000, 13)):
         case.strobe(cycle, slot)
@@ -205,12 +201,9 @@ def idle_gap():
     bits = 16
     build = job.Build(2, 512, False, 8, bits)
     case = TopCase("top_idle_gap", 19, build, timeout=400000)
-    case.program()
-    llrs = case.noise(8 * 108)
     probe = dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0)
     exact = idle_latency(probe)
-    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
-    case.occasion(1, llrs, present=100)
+    one_occasion(case, probe)
     half = 1 << (bits - 1)
     budget = 4000
     tick = 5000
@@ -291,11 +284,8 @@ def reset_mid_search():
 
 def full_completion_ring():
     case = TopCase("top_full_cpl_ring", 21)
-    case.program(dec_size_log=4, cpl_size_log=2)
-    llrs = case.noise(8 * 108)
-    probe = dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0)
-    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
-    case.occasion(1, llrs, present=100)
+    one_occasion(case, dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0), dec_size_log=4,
+                 cpl_size_log=2)
     for cycle, slot in ((6000, 1), (8000, 2), (20000, 3), (22000, 4)):
         case.strobe(cycle, slot)
     descs = []
@@ -446,11 +436,7 @@ def random_backpressure():
 def bus_errors():
     case = TopCase("top_bus_errors", 26, allowed_errors=0x5, required_errors=0x5,
                    read_latency_min=10, read_latency_max=30)
-    case.program(dec_size_log=3)
-    llrs = case.noise(8 * 108)
-    probe = dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0)
-    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
-    case.occasion(1, llrs, present=100)
+    one_occasion(case, dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0), dec_size_log=3)
     case.strobe(8000, 1)
     case.strobe(16000, 2)
     descs = [dci(40, 1, 2, 8, start=1 if k < 2 else 2, budget=BIG_BUDGET, occasion=1, tag=0xD0 + k,
@@ -478,13 +464,556 @@ CASES = [single_dci, bch_decode, blind_search, deadline_boundary, refuse_then_ad
          bus_errors, interleaved_coreset]
 
 
+# gNB build
+
+GNB = job.GNB_BUILD
+UCI = 2
+
+
+def uci(a, e, start, budget, occasion, tag, offset=0, last=False):
+    return job.DecodeDescriptor(mode=UCI, a=a, e=e, start=start, budget=budget, occasion=occasion,
+                                tag=tag, last_of_occasion=last, llr_offset=offset)
+
+
+def figures_ready(descs, cycle, after=0):
+    """Latest cycle at which the last job has its latency figure, every job a cache miss."""
+    ready = max(cycle + topcase.READY_MARGIN, after)
+    for desc in descs:
+        code = job.check_decode(desc, GNB)[1]
+        ready += job.t_cons(code, schedule.decompose(code.leafmap)) + 5
+    return ready
+
+
+def uci_occasions(case, codes, start, budget, first_seq, tag, present=100):
+    """UCI jobs for (A, E, Es/N0) in order, packed into occasions; None sends nothing."""
+    groups = [[]]
+    used = 0
+    for a, e, es_n0_db in codes:
+        if used + e > job.OCC_BUFFER_LLRS:
+            groups.append([])
+            used = 0
+        groups[-1].append((a, e, es_n0_db, used))
+        used += e
+    descs = []
+    for number, group in enumerate(groups):
+        seq = first_seq + number
+        size = group[-1][3] + group[-1][1]
+        llrs = case.noise(-(-size // job.LLRS_PER_BEAT) * job.LLRS_PER_BEAT)
+        for a, e, es_n0_db, offset in group:
+            desc = uci(a, e, start, budget, seq, tag + len(descs), offset)
+            if es_n0_db is not None:
+                case.transmit(llrs, desc, es_n0_db=es_n0_db)
+            descs.append(desc)
+        descs[-1].last_of_occasion = True
+        case.occasion(seq, llrs, present=present)
+    return descs
+
+
+def gnb_uci_rate_matching():
+    case = TopCase("top_gnb_uci_rate_matching", 31, GNB)
+    case.program()
+    codes = [
+        # CRC11 at N = 1024: puncturing, E = N, repetition, the maximum E
+        (100, 600, 1.0), (100, 1023, 1.0), (100, 1024, 1.0), (100, 1025, 1.0), (100, 8192, -6.0),
+        # CRC11 at N = 256: shortening, E = N, repetition
+        (139, 200, 8.0), (139, 255, 6.0), (100, 256, 4.0), (100, 257, 4.0), (100, 288, 4.0),
+        # CRC6 and parity-check bits at N = 32, 64 and 256
+        (12, 24, 8.0), (12, 31, 6.0), (12, 32, 6.0), (12, 33, 6.0),
+        (12, 45, 4.0), (12, 63, 4.0), (12, 64, 4.0), (12, 65, 4.0), (12, 2000, -8.0),
+        (19, 8192, -10.0),
+    ]
+    descs = uci_occasions(case, codes, start=3, budget=BIG_BUDGET, first_seq=1, tag=0x3100)
+    ready = figures_ready(descs, 300)
+    case.strobes_every(ready + 1000, 60000, 2, 3)
+    case.submit(descs, 300, ready=(300, ready))
+    case.consume(len(descs))
+    case.finish()
+    return case
+
+
+def gnb_back_to_back():
+    case = TopCase("top_gnb_back_to_back", 32, GNB)
+    case.program()
+    payloads = (189, 150, 189, 120, 189, 100, 189, 64)
+    lengths = (1100, 1500, 2000, 3000)
+    codes = [(payloads[i % 8], lengths[i % 4], 0.0) for i in range(20)]
+    descs = uci_occasions(case, codes, start=2, budget=BIG_BUDGET, first_seq=1, tag=0x3200)
+    assert all(nr.construct(UCI, d.a, d.e).N == 1024 for d in descs)
+    ready = figures_ready(descs, 300)
+    case.strobes_every(ready + 1000, 60000, 2, 2)
+    case.submit(descs, 300, ready=(300, ready))
+    case.consume(len(descs))
+    case.measure_interval(len(descs), 3000)
+    case.finish()
+    return case
+
+
+def gnb_all_fail_crc():
+    case = TopCase("top_gnb_all_fail_crc", 63, GNB)
+    case.program()
+    llrs = case.noise(6000)
+    descs = [uci(12, 100, 4, BIG_BUDGET, 1, 0x3300, 0),
+             uci(40, 300, 4, BIG_BUDGET, 1, 0x3301, 100),
+             uci(100, 1500, 4, BIG_BUDGET, 1, 0x3302, 400),
+             uci(101, 1024, 4, BIG_BUDGET, 1, 0x3303, 1900),
+             uci(18, 2000, 4, BIG_BUDGET, 1, 0x3304, 2924, last=True)]
+    # a code one payload bit off the transmitted one
+    case.transmit(llrs, uci(100, 1024, 0, 0, 1, 0, 1900), es_n0_db=4.0)
+    case.transmit(llrs, uci(19, 2000, 0, 0, 1, 0, 2924), es_n0_db=0.0)
+    case.occasion(1, llrs, present=100)
+    ready = figures_ready(descs, 300)
+    case.strobes_every(ready + 1000, 6000, 3, 4)
+    case.submit(descs, 300, ready=(300, ready))
+    case.consume(len(descs))
+    case.finish()
+    return case
+
+
+def gnb_deadline_boundary():
+    case = TopCase("top_gnb_deadline_boundary", 34, GNB)
+    probe = uci(100, 1500, 0, 0, 1, 0)
+    exact = idle_latency(probe)
+    one_occasion(case, probe, 1504, es_n0_db=1.0)
+    case.strobes_every(5000, 6000, 4, 1)
+    descs = [uci(100, 1500, 1, exact - 1, 1, 0x3400),
+             uci(100, 1500, 2, exact, 1, 0x3401),
+             uci(100, 1500, 3, exact - 2, 1, 0x3402),
+             uci(100, 1500, 4, exact + 1, 1, 0x3403, last=True)]
+    case.submit(descs, 300)
+    case.consume(4)
+    case.finish()
+    return case
+
+
+def gnb_reset_mid_decode():
+    case = TopCase("top_gnb_reset_mid_decode", 35, GNB)
+    case.program()
+    codes = [(40, 300, 3.0), (189, 1500, 0.0), (100, 8192, -6.0)]
+    descs = uci_occasions(case, codes, start=1, budget=BIG_BUDGET, first_seq=1, tag=0x3500)
+    descs[1].start = descs[2].start = 2
+    case.strobes_every(5000, 5000, 2, 1)
+    case.submit(descs, 300)
+    case.solve()
+    results = {r.desc.tag: r.decision for r in case.records(0)}
+    decoding, walking = results[0x3501], results[0x3502]
+    # the reset hits the walk of job 2 while job 1 decodes
+    reset_at = walking.load_start + walking.t_rr // 2
+    assert decoding.dec_start < reset_at < decoding.done
+    assert walking.load_start < reset_at < walking.load_start + walking.t_rr
+    case.consume(1)
+    case.wait(reset_at)
+    case.reset(5)
+
+    # first cycle after reset: a register read and an LLR beat
+    case.expect_reg(REG_ID, ID_VALUE)
+    for address, value in ((REG_CTRL, 0), (REG_DEC_PROD, 0), (REG_DEC_CONS, 0), (REG_CPL_PROD, 0),
+                           (REG_ERROR, 0), (REG_CREDITS, CREDITS_RESET), (REG_OCC_DROPS, 0),
+                           (REG_CPL_FREE, 0)):
+        case.expect_reg(address, value)
+    again = uci(189, 1500, 2, BIG_BUDGET, 4, 0x3510, last=True)
+    llrs = case.noise(1504)
+    case.transmit(llrs, again, es_n0_db=0.0)
+    case.occasion(4, llrs, present=0)
+    case.program()
+    case.strobes_every(5000, 5000, 2, 1)
+    case.submit([again], 400)
+    case.consume(1)
+    case.finish()
+    return case
+
+
+def gnb_interleaver_banks():
+    case = TopCase("top_gnb_interleaver_banks", 36, GNB)
+    case.program(dec_size_log=7)
+    # the last triangle row starts on bank (T - 1) mod 16, so T = 16 to 31 and 112 to 127
+    # cover every bank with a full triangle and one cell short; one cell over starts a row of
+    # one cell. From T = 112 on both walks outlast construction, so T_rr sets the load time.
+    small = []
+    for T in range(16, 32):
+        full = T * (T + 1) // 2
+        small += [(12 if T % 2 else 40, full - 1, 3.0), (12 if T % 2 else 40, full, 3.0)]
+    large = []
+    for T in range(112, 128):
+        full = T * (T + 1) // 2
+        large += [(150, full - 1, -2.0), (150, full, -2.0)]
+    large += [(150, 6329, -2.0), (150, 7141, -2.0), (150, 8129, -2.0), (150, 8192, -2.0)]
+    descs = uci_occasions(case, small, start=2, budget=BIG_BUDGET, first_seq=1, tag=0x3600)
+    descs += uci_occasions(case, large, start=2, budget=BIG_BUDGET, first_seq=2, tag=0x3640)
+    # the small jobs share a tick, and every large one has its own on an idle engine; an
+    # occasion streams once the one two before it has been read
+    ticks = [descs[:len(small)]] + [[desc] for desc in descs[len(small):]]
+    tick = 0
+    busy = 0
+    for slot, group in enumerate(ticks, 2):
+        for desc in group:
+            desc.start = slot
+        ready = figures_ready(descs[:descs.index(group[-1]) + 1], 300)
+        tick = max(ready + 1000, tick + busy)
+        case.strobe(tick, slot)
+        case.submit(group, 300, ready=(300, ready))
+        busy = 100 if group[-1].last_of_occasion is False else 4000
+        for desc in group:
+            timing = job.job_timing(job.check_decode(desc, GNB)[1], desc)
+            busy += timing.t_load + timing.t_exec
+    case.consume(len(descs), timeout=1000000)
+    case.finish()
+    return case
+
+
+def gnb_random_backpressure():
+    case = TopCase("top_gnb_random_backpressure", 37, GNB, arready_percent=50, rvalid_percent=60,
+                   awready_percent=30, wready_percent=40, bvalid_percent=50, llr_percent=40,
+                   axil_percent=50, read_latency_min=2, read_latency_max=40, write_latency_min=2,
+                   write_latency_max=60)
+    case.set_stretch()
+    case.program()
+    first = uci_occasions(case, [(12, 40, 6.0), (189, 1100, 0.0), (60, 5000, -6.0), (19, 700, 0.0)],
+                          start=2, budget=BIG_BUDGET, first_seq=1, tag=0x3700, present=200)
+    second = uci_occasions(case, [(100, 1024, 1.0), (40, 130, 4.0), (150, 3000, -2.0)],
+                           start=3, budget=BIG_BUDGET, first_seq=2, tag=0x3710, present=3000)
+    ready = figures_ready(first, 300)
+    later = figures_ready(second, 4000, ready)
+    case.strobe(ready + 1000, 2)
+    case.strobe(later + 20000, 3)
+    case.submit(first, 300, ready=(300, ready))
+    case.submit(second, 4000, ready=(4000, later))
+    case.consume(len(first) + len(second))
+    case.finish()
+    return case
+
+
+def gnb_uci_random():
+    case = TopCase("top_gnb_uci_random", 39, GNB, llr_percent=70, wready_percent=70)
+    case.set_stretch()
+    case.program()
+    codes = []
+    while len(codes) < 30:
+        a = int(case.rng.integers(12, 190))
+        k = a + (6 if a <= 19 else 11)
+        if case.rng.random() < 0.3:
+            e = (1 << int(case.rng.integers(5, 11))) + int(case.rng.integers(-1, 2))
+        else:
+            e = int(round(math.exp(case.rng.uniform(math.log(k + 3), math.log(nr.E_MAX)))))
+        try:
+            nr.construct(UCI, a, e)
+        except nr.ConstructionError:
+            continue
+        codes.append((a, e, 10 * math.log10(k / e) + 4.0))
+    descs = uci_occasions(case, codes, start=2, budget=BIG_BUDGET, first_seq=1, tag=0x3900)
+    tick = 0
+    busy = 0
+    for seq in range(1, descs[-1].occasion + 1):
+        group = [d for d in descs if d.occasion == seq]
+        for desc in group:
+            desc.start = 1 + seq
+        ready = figures_ready(descs[:descs.index(group[-1]) + 1], 300)
+        tick = max(ready + 1000, tick + busy)
+        case.strobe(tick, 1 + seq)
+        case.submit(group, 300, ready=(300, ready))
+        busy = 6000
+        for desc in group:
+            timing = job.job_timing(job.check_decode(desc, GNB)[1], desc)
+            busy += timing.t_load + timing.t_exec
+    case.consume(len(descs), timeout=1000000)
+    case.finish()
+    return case
+
+
+def ue_uci_unsupported():
+    case = TopCase("top_ue_uci_unsupported", 38)
+    case.program()
+    coreset = 16
+    llrs = case.noise(coreset * 108)
+    descs = [dci(40, 2, first, coreset, start=3, budget=BIG_BUDGET, occasion=1, tag=0x3800 + first)
+             for first in range(0, coreset, 4)]
+    descs.insert(2, uci(100, 500, 3, BIG_BUDGET, 1, 0x38FF))
+    descs += [dci(64, 3, first, coreset, start=3, budget=BIG_BUDGET, occasion=1,
+                  tag=0x3810 + first) for first in (0, 8)]
+    mark_last(descs)
+    case.transmit(llrs, descs[0], rnti=UE_RNTI, es_n0_db=4.0)
+    case.transmit(llrs, descs[6], rnti=CS_RNTI, es_n0_db=4.0)
+    case.occasion(1, llrs, present=100)
+    case.strobes_every(5000, 6000, 3, 2)
+    case.submit(descs, 300)
+    case.consume(len(descs))
+    case.finish()
+    return case
+
+
+GNB_CASES = [gnb_uci_rate_matching, gnb_back_to_back, gnb_all_fail_crc, gnb_deadline_boundary,
+             gnb_reset_mid_decode, gnb_interleaver_banks, gnb_random_backpressure,
+             gnb_uci_random, ue_uci_unsupported]
+
+
+# encode cases
+
+from fslmodel import nr as nrmod
+from fslmodel.topcase import EncodeTopCase, REG_ENC_CONS
+
+FAR_START = 1_000_000
+
+
+def encode_case(name, seed, dec_size_log=6, **settings):
+    case = EncodeTopCase(name, seed, encode=1, **settings)
+    case.program(dec_size_log=dec_size_log)
+    case.program_encode()
+    return case
+
+
+def plain(case, mode, a, e, start, tag, rnti=0, latest=FAR_START, **fields):
+    return (case.enc_desc(mode, a, e, start, latest, tag, rnti, **fields), None, False)
+
+
+def enc_dci_levels():
+    case = encode_case("top_enc_dci_levels", 40, enc_ready_percent=60, arready_percent=50,
+                       rvalid_percent=60, read_latency_min=2, read_latency_max=30)
+    case.strobe(5000, 3)
+    items = []
+    rntis = (UE_RNTI, CS_RNTI, 0xFFFF, 0x0001, OTHER_RNTI, 0x8000)
+    for number, (al_log2, a) in enumerate(((0, 12), (0, 57), (1, 40), (2, 64), (3, 99),
+                                           (4, 140), (2, 12), (4, 36))):
+        items.append(plain(case, 0, a, 108 << al_log2, 3, 0xE100 + number,
+                           rnti=rntis[number % len(rntis)]))
+    items.append(plain(case, 1, 32, 864, 3, 0xE1B0))
+    case.submit_encode(items, 300)
+    case.consume_encode(len(items))
+    case.finish_encode()
+    case.finish()
+    return case
+
+
+UCI_STRADDLE = [
+    (12, 31), (12, 32), (12, 33), (12, 63), (12, 64), (12, 65), (19, 255), (19, 256), (19, 257),
+    (110, 255), (110, 256), (110, 257), (189, 1023), (189, 1024), (189, 1025), (40, 511),
+    (12, 300), (12, 1000), (20, 40), (40, 300), (189, 8192), (100, 8127), (100, 8128),
+    (100, 8129),
+]
+
+
+def enc_uci_straddle():
+    case = encode_case("top_enc_uci_straddle", 41, enc_ready_percent=70)
+    # one strobe only: a job that reached the head after a later strobe would be LATE
+    case.strobe(5000, 3)
+    kinds = set()
+    items = []
+    for number, (a, e) in enumerate(UCI_STRADDLE):
+        code = nrmod.construct("UCI", a, e)
+        kinds.add((code.crc_len, code.rate, code.n_pc_wm))
+        items.append(plain(case, 2, a, e, 3, 0xE200 + number))
+    assert {(6, nrmod.RATE_SHORTENING, 0), (6, nrmod.RATE_PUNCTURING, 1),
+            (11, nrmod.RATE_SHORTENING, 0), (11, nrmod.RATE_PUNCTURING, 0),
+            (11, nrmod.RATE_REPETITION, 0), (6, nrmod.RATE_REPETITION, 0)} <= kinds
+    case.submit_encode(items, 300)
+    case.consume_encode(len(items))
+    case.finish_encode()
+    case.finish()
+    return case
+
+
+def enc_rate_32():
+    case = encode_case("top_enc_rate_32", 42)
+    case.strobe(5000, 3)
+    items = [plain(case, 0, 40, 216, 3, 0xE300 + k, rnti=(UE_RNTI, CS_RNTI)[k % 2])
+             for k in range(36)]
+    case.submit_encode(items, 300)
+    case.consume_encode(len(items))
+    # the first four fill the pipeline, the 32 after them run back to back
+    interval = job.encode_interval(nrmod.construct("DCI", 40, 216))
+    case.measure_encode(0xE304, 32, interval or 0)
+    case.finish_encode()
+    case.finish()
+    return case
+
+
+def enc_stall_blind_search():
+    case = encode_case("top_enc_stall_blind_search", 43)
+    coreset = 64
+    llrs = case.noise(coreset * 108)
+    descs = []
+    for a in (64, 136):
+        for al_log2, step in ((2, 4), (3, 8), (4, 16)):
+            limit = 48 if al_log2 == 2 else coreset
+            for first in range(0, limit, step):
+                descs.append(dci(a, al_log2, first, coreset, start=20, budget=72000, occasion=1,
+                                 tag=len(descs)))
+    mark_last(descs)
+    wanted = [d for d in descs if d.a == 64 and d.al_log2 == 3 and d.first_cce == 8][0]
+    case.transmit(llrs, wanted, rnti=UE_RNTI, es_n0_db=2.0)
+    case.occasion(1, llrs, present=100)
+    case.strobes_every(5000, 7000, 14, 19)
+    # the modulator stalls before the first encode can stream and lets go after the search
+    case.hold(200, True)
+    encodes = [plain(case, 0, 40, 432, 20, 0xE400, rnti=UE_RNTI),
+               plain(case, 2, 150, 2000, 27, 0xE401)]
+    case.submit_encode(encodes, 250)
+    case.submit(descs, 300)
+    case.solve()
+    release = max(r.decision.produced for r in case.records(0)) + 2000
+    case.consume(48)
+    case.measure(72000)
+    case.expect_reg(REG_ENC_CONS, 2)
+    case.hold(release, False)
+    case.consume_encode(2)
+    case.finish_encode()
+    case.finish()
+    return case
+
+
+def enc_full_decode_queue():
+    case = encode_case("top_enc_full_decode_queue", 44, dec_size_log=7)
+    coreset = 16
+    llrs = case.noise(coreset * 108)
+    descs = []
+    # the eight behind a full queue wait for result credits, so they start on the next tick
+    for number, a in enumerate((12, 20, 28, 36, 12)):
+        for first in range(coreset if number < 4 else 8):
+            descs.append(dci(a, 0, first, coreset, start=5 if number < 4 else 6,
+                             budget=BIG_BUDGET, occasion=1, tag=0x4400 + len(descs)))
+    mark_last(descs)
+    case.transmit(llrs, descs[5], rnti=UE_RNTI, es_n0_db=6.0)
+    case.occasion(1, llrs, present=100)
+    case.strobes_every(5000, 6000, 12, 5)
+    case.submit(descs, 300)
+    # decode queue full with eight more descriptors waiting: the encode must still start near its tick
+    case.poll(REG_CREDITS, 0, 0xFF)
+    case.submit_encode([plain(case, 0, 64, 432, 6, 0xE500, rnti=CS_RNTI, latest=600)], 3000,
+                       ready=(3000, 6000))
+    case.consume_encode(1)
+    case.consume(72)
+    case.finish_encode()
+    case.finish()
+    return case
+
+
+def enc_late():
+    case = encode_case("top_enc_late", 45)
+    case.strobes_every(5000, 10000, 6, 5)
+    case.hold(4000, True)
+    # the first job holds the encoder, the second cannot start by its latest start
+    items = [plain(case, 2, 189, 8192, 5, 0xE600),
+             plain(case, 0, 40, 216, 5, 0xE601, rnti=UE_RNTI, latest=2000),
+             plain(case, 1, 32, 864, 5, 0xE602, latest=40000)]
+    case.submit_encode(items, 300)
+    case.hold(12000, False)
+    case.consume_encode(3)
+    # slot 6 strobed at 15000: a job for slot 5 at the head now is LATE there, one for slot 6
+    # within its latest start still streams
+    case.submit_encode([plain(case, 0, 12, 108, 5, 0xE603, rnti=UE_RNTI),
+                        plain(case, 0, 12, 108, 6, 0xE604, rnti=UE_RNTI, latest=20000)], 16000,
+                       ready=(16000, 19000))
+    case.consume_encode(5)
+    case.finish_encode()
+    case.finish()
+    return case
+
+
+def enc_bad_and_bus_error():
+    case = encode_case("top_enc_bad_and_bus_error", 46, read_latency_min=5, read_latency_max=25)
+    case.strobes_every(5000, 6000, 4, 3)
+    bad = [
+        dict(mode=0, a=40, e=216, opcode=0x01),
+        dict(mode=3, a=40, e=216),
+        dict(mode=0, a=11, e=216),
+        dict(mode=0, a=141, e=432),
+        dict(mode=0, a=40, e=60),
+        dict(mode=1, a=31, e=864),
+        dict(mode=2, a=12, e=20),
+        dict(mode=2, a=190, e=1000),
+        dict(mode=2, a=100, e=8193),
+        dict(mode=0, a=40, e=216, address=PAYLOAD_SLOT_MISALIGNED),
+    ]
+    items = []
+    for number, fields in enumerate(bad):
+        mode, a, e = fields.pop("mode"), fields.pop("a"), fields.pop("e")
+        desc = case.enc_desc(mode, a, e, 3, FAR_START, 0xE700 + number, UE_RNTI, **fields)
+        assert job.check_encode(desc)[0] == job.BAD_DESCRIPTOR
+        items.append((desc, None, False))
+    failing = case.enc_desc(0, 40, 216, 3, FAR_START, 0xE70A, UE_RNTI)
+    items.append((failing, None, True))
+    items.append(plain(case, 0, 40, 216, 3, 0xE70B, rnti=UE_RNTI))
+    items.append(plain(case, 2, 19, 300, 3, 0xE70C))
+    case.submit_encode(items, 300)
+    case.consume_encode(len(items))
+    case.finish_encode()
+    case.finish()
+    return case
+
+
+PAYLOAD_SLOT_MISALIGNED = 0x0004_F010
+
+
+def enc_reset_mid_stream():
+    case = encode_case("top_enc_reset_mid_stream", 47, enc_ready_percent=50, reset_in_stream=1)
+    case.strobes_every(3000, 6000, 3, 3)
+    case.submit_encode([plain(case, 2, 189, 8192, 3, 0xE800),
+                        plain(case, 0, 40, 216, 3, 0xE801, rnti=UE_RNTI)], 300)
+    case.fw.append("V 40 60000")
+    case.reset(5)
+
+    # first cycle after reset: a register read, an LLR beat and a ready modulator
+    case.expect_reg(REG_ID, ID_VALUE)
+    for address, value in ((REG_CTRL, 0), (REG_ENC_CONS, 0), (REG_CPL_PROD, 0), (REG_ERROR, 0),
+                           (REG_CREDITS, CREDITS_RESET)):
+        case.expect_reg(address, value)
+    llrs = case.noise(8 * 108)
+    desc = dci(40, 1, 2, 8, start=2, budget=BIG_BUDGET, occasion=5, tag=0x7800, last=True)
+    case.transmit(llrs, desc, rnti=UE_RNTI, es_n0_db=4.0)
+    case.occasion(5, llrs, present=0)
+    case.program()
+    case.program_encode()
+    case.strobes_every(5000, 6000, 3, 1)
+    case.submit([desc], 400)
+    case.submit_encode([plain(case, 2, 189, 8192, 1, 0xE810),
+                        plain(case, 0, 40, 216, 2, 0xE811, rnti=CS_RNTI)], 500)
+    case.consume(1)
+    case.consume_encode(2)
+    case.finish_encode()
+    case.finish()
+    return case
+
+
+def enc_loopback():
+    case = encode_case("top_enc_loopback", 48)
+    case.strobes_every(3000, 10000, 4, 3)
+    dci_payload = case.random_bits(40)
+    bch_payload = case.random_bits(32)
+    sent_dci = case.enc_desc(0, 40, 432, 3, FAR_START, 0xE900, CS_RNTI)
+    sent_bch = case.enc_desc(1, 32, 864, 3, FAR_START, 0xE901)
+    case.submit_encode([(sent_dci, case.payload(dci_payload), False),
+                        (sent_bch, case.payload(bch_payload), False)], 300)
+    # the bench turns each job's coded bits into noiseless LLRs and streams them back
+    case.loopback(3, 0xE900, sent_dci, magnitude=20, offset=0)
+    case.loopback(4, 0xE901, sent_bch, magnitude=31, offset=37, length=37 + 864 + 11)
+    back_dci = job.DecodeDescriptor(mode=0, a=40, e=432, start=5, budget=BIG_BUDGET, occasion=3,
+                                    tag=0x7900, last_of_occasion=True, rnti_count=2,
+                                    rntis=(UE_RNTI, CS_RNTI, 0, 0))
+    back_bch = bch(start=5, budget=BIG_BUDGET, occasion=4, tag=0x7901, offset=37, last=True)
+    case.submit([back_dci, back_bch], 300)
+    case.consume_encode(2)
+    case.consume(2)
+    case.finish_encode()
+    case.finish()
+    case.solve()
+    expected = {r.desc.tag: r.record for r in case.records(0)}
+    assert expected[0x7900].status == job.FOUND and expected[0x7900].rnti_index == 1
+    assert expected[0x7900].payload == sum(b << j for j, b in enumerate(dci_payload))
+    assert expected[0x7901].status == job.FOUND
+    assert expected[0x7901].payload == sum(b << j for j, b in enumerate(bch_payload))
+    return case
+
+
+CASES += [enc_dci_levels, enc_uci_straddle, enc_rate_32, enc_stall_blind_search,
+          enc_full_decode_queue, enc_late, enc_bad_and_bus_error, enc_reset_mid_stream,
+          enc_loopback]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="dv/tests/cases")
     parser.add_argument("names", nargs="*", help="case names (default: all)")
     args = parser.parse_args()
     failed = 0
-    for build in CASES:
+    for build in CASES + GNB_CASES:
         if args.names and "top_" + build.__name__ not in args.names and build.__name__ not in args.names:
             continue
         case = build()

@@ -49,14 +49,17 @@ Built and tested:
   buffers with release by watermark, PDCCH descrambling and rate recovery in
   REG order at 16 LLRs per cycle, and the scheduler with start-tick gating,
   decision cadence, LATE and DEADLINE refusals, engine choice and timestamps.
+- Coded-bit deinterleaving of UCI jobs in the gNB build
+  (`fsl_ratercv_triangle`): a 16-bank triangle store written by columns and
+  read by rows, one beat of up to 16 cells a cycle, ahead of de-selection with
+  repetition combining, puncturing and shortening. The scheduler admits UCI
+  jobs in the gNB build and counts both walks of the triangle in T_rr.
 - A Python fixed-point reference model (`dv/model/fslmodel`) that gives
   payload, status, metric and every cycle figure, and generates the test
   vectors in `dv/tests/cases`.
 
 Not built yet (see the known issues): the encoder `fsl_enc` (`m_axis_enc` is
-held idle and the encode ring issues no reads), and uplink coded-bit
-deinterleaving, so UCI jobs are refused `UNSUPPORTED` at the top level in both
-builds. The gNB build lints and elaborates.
+held idle and the encode ring issues no reads).
 
 ## Layout
 
@@ -130,6 +133,7 @@ RNTI mask, so it cannot serve as the reference for these codes.
 | engine against the model on 2,000 random frames (seed 1) | 2,012 of 2,012 jobs equal | equal | `make test-dec-frames` |
 | decode time T_core + T_out, DCI A = 136 (K = 160), N = 512 | 1,354 cycles | | `make sweep` |
 | decode time T_core + T_out, UCI A = 189 (K = 200), N = 1024 | 1,676 cycles | 3,000 per decode | `make sweep` (model only, see known issues) |
+| gNB back-to-back UCI decodes, 20 at N = 1024 with K up to 200, longest interval between consecutive completions with the record channel unstalled | 1,676 cycles | 3,000 | `make test-top` (case `top_gnb_back_to_back`, gNB bench) |
 | longest schedule over every legal configuration | 370 words (store 384) | | `make test-construct` |
 
 Synthesis and static timing on ASAP7 at the slow corner (RVT), 2,083 ps
@@ -148,33 +152,37 @@ clock, before placement and without wires, so these slacks are optimistic:
 | fsl_sched, UE | 92,609 | 15,045 | 25 | 497 | `make synth-job` |
 | fsl_ratercv, UE | 41,835 | 6,125 | 0 | 618 | `make synth-job` |
 | fsl_ratercv, gNB | 20,128 | 1,906 | 2 | 588 | `make synth-job` |
+| fsl_enc_front | 92,033 | 10,159 | 9 | 776 | `make synth-enc` |
 
 ## Known issues
 
-- Four of the 30 mutants in `dv/mutants.tsv` survive their tests and have
+- Five of the 34 mutants in `dv/mutants.tsv` survive their tests and have
   neither a killing test nor an equivalence proof yet, so `make mutants`
-  fails. m004 (`fsl_path_sel`) and m026 (`fsl_sched_launch`) change the reset
-  value of a register that is read only together with a valid flag that is
-  itself reset, and m015 (`fsl_ratercv`) repeats the setup strobe only while
-  the unit is idle, where everything it restarts is set up again by the next
-  job. None of the three changes a port value that the specification
-  defines under the stimulus it allows, and eqy, which compares each
-  register's next state, cannot prove them, so they need a sequential proof
-  from reset. m006 is a
-  dead default in a combinational block of `fsl_path`. Its eqy run proved
-  every partition but the selector's normalization floor, which had not
-  finished after an hour. Four more were proved equivalent with eqy, and two
-  are waived with their reasons in the table.
+  fails. m004 (`fsl_path_sel`), m026 (`fsl_sched_launch`) and m034
+  (`fsl_ratercv_triangle`) change the reset value of a register that is
+  rewritten before it is read, and m015 (`fsl_ratercv`) repeats the setup
+  strobe only while the unit is idle, where everything it restarts is set up
+  again by the next job. None of them changes a port value that the
+  specification defines under the stimulus it allows, and eqy, which compares
+  each register's next state, cannot prove them, so they need a sequential
+  proof from reset. m006 is a dead default in a combinational block of
+  `fsl_path`. Its eqy run proved every partition but the selector's
+  normalization floor, which had not finished after an hour. Four more were
+  proved equivalent with eqy, and two are waived with their reasons in the
+  table.
 
-- The encoder `fsl_enc` is not built. `m_axis_enc` is held idle, the encode
-  ring issues no descriptor reads, and the design-review cases on encoder
-  back-pressure, late encode starts and coded-bit interleaver banking have no
-  test yet.
-- Uplink coded-bit deinterleaving is not built, so UCI jobs are refused
-  `UNSUPPORTED` by the scheduler in both builds. The engine decodes UCI codes
-  with CRC6, parity-check bits and CRC11 at N = 1024 in `make test-dec`, but the
-  gNB throughput target is a model figure only and has not been measured at
-  the top level.
+- The encoder `fsl_enc` is not built. `m_axis_enc` is held idle and the
+  encode ring issues no descriptor reads, so the nine `top_enc_*` cases of
+  `make test-top` fail. They are listed in `dv/tests/known_failures.txt`,
+  which `make test-top` reports without failing. The specification states no
+  closed-form encode interval yet, so `top_enc_rate_32` has nothing to check
+  its measurement against.
+- The eight `top_gnb_*` cases of `make test-top` (a `build gnb` line in
+  `cfg.txt`) need the bench built for the gNB build (`+define+TB_GNB` with
+  `rtl/fsl_gnb.f`), which the make rule does not build yet, so they fail on
+  the UE bench. Built by hand, that bench runs all eight to PASS.
+- The `fsl_ratercv, gNB` synthesis figure was measured before the coded-bit
+  deinterleaver was added and has not been run again.
 - The FER target (within 0.25 dB of the floating-point list decoder at FER
   1e-2) has not been measured at 20,000 frames a point. Only short smoke runs
   of `make fer` have been made.
