@@ -17,7 +17,7 @@ MUTANT_TOP_CASES = $(shell grep -l '^cycle_w 32' $(addsuffix /cfg.txt,$(TOP_CASE
 # equivalent nor waived fails the target too
 mutants:
 	@ids=$$(awk -F '\t' '$$8 == "killed" { print $$1 }' $(MUTANT_TABLE)); \
-	open=$$(awk -F '\t' '$$1 ~ /^m[0-9]+$$/ && $$8 != "killed" && $$8 !~ /^equivalent \(eqy\)$$/ && \
+	open=$$(awk -F '\t' '$$1 ~ /^m[0-9]+$$/ && $$8 != "killed" && $$8 !~ /^equivalent \((eqy|sby miter.*)\)$$/ && \
 	  $$8 !~ /^waived: / { print $$1 }' $(MUTANT_TABLE)); \
 	test -n "$$ids" || { echo "FAIL mutants: no killed row in $(MUTANT_TABLE)"; exit 1; }; \
 	$(PYTHON) scripts/mutants.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --expect killed --run $$ids; \

@@ -6,11 +6,13 @@ control lines) and appends a row per line to dv/mutants.tsv.  --run applies
 rows to a copy of the tree under build/mutants/<id>/ and runs each row's test
 there.  A build error or a wall-clock time-out is not a kill.  --eqy proves a
 surviving row's module equivalent to the unchanged one, at default parameters.
+--miter proves it equivalent from reset with SymbiYosys, where eqy cannot.
 """
 
 import argparse
 import glob
 import hashlib
+import json
 import os
 import re
 import shutil
@@ -344,6 +346,128 @@ def prove(args):
     return 1 if failed else 0
 
 
+# per row: module under proof when it is not the row's own, parameters, outputs compared
+# only while their valid is high (every reader samples them only then), and assumptions
+# on the inputs from the unit's own checker, written on the miter's ports
+MITERS = {
+    "m004": {"top": "fsl_path", "hold": {"sel_live": "sel_valid"}},
+    "m006": {"top": "fsl_path"},
+    "m015": {"assume": ["!start || !gold_busy"]},
+    "m026": {},
+    "m034": {"hold": {"rd_addr": "rd_en"}},
+}
+
+MITER_READ = """read_slang -Wno-range-oob -I {tree}/rtl {files} --top {top}{params}
+hierarchy -top {top}
+proc
+flatten
+rename -top {name}
+hierarchy -top {name}
+"""
+
+SBY = """[options]
+mode prove
+timeout {timeout}
+
+[engines]
+{engine}
+
+[script]
+{gold}design -stash gold
+{gate}design -copy-from gold -as gold gold
+read_verilog -formal {wrapper}
+prep -top miter
+flatten
+memory_map
+setundef -zero -init
+"""
+
+
+def ports(tree, top, params, out):
+    """Direction and width of each port of the elaborated top."""
+    files = " ".join(os.path.join(tree, f) for f in sorted(glob.glob("rtl/**/*.v", recursive=True)))
+    script = MITER_READ.format(tree=tree, files=files, top=top, params=params, name=top)
+    subprocess.run(["yosys", "-q", "-p", script + "write_json " + out], check=True,
+                   stdout=subprocess.DEVNULL)
+    with open(out) as handle:
+        module = json.load(handle)["modules"][top]
+    return [(name, port["direction"], len(port["bits"])) for name, port in module["ports"].items()]
+
+
+def wrapper(spec, port_list):
+    """Both copies on the same inputs, reset in the first cycle, outputs compared after it."""
+    lines = ["module miter ("]
+    inputs = [(n, w) for n, d, w in port_list if d == "input"]
+    outputs = [(n, w) for n, d, w in port_list if d == "output"]
+    lines.append(",\n".join("    input [%d:0] %s" % (w - 1, n) for n, w in inputs))
+    lines.append(");")
+    for n, w in outputs:
+        lines.append("  wire [%d:0] gold_%s;" % (w - 1, n))
+        lines.append("  wire [%d:0] gate_%s;" % (w - 1, n))
+    for copy in ("gold", "gate"):
+        pins = ["." + n + "(" + n + ")" for n, w in inputs]
+        pins += [".%s(%s_%s)" % (n, copy, n) for n, w in outputs]
+        lines.append("  %s %s (\n      %s\n  );" % (copy, copy, ",\n      ".join(pins)))
+    lines.append("  reg init = 1'b1;")
+    lines.append("  always @(posedge clk) init <= 1'b0;")
+    lines.append("  always @* begin")
+    lines.append("    if (init) assume (rst);")
+    for text in spec.get("assume", []):
+        lines.append("    if (!rst) assume (%s);" % text)
+    lines.append("    if (!init) begin")
+    for n, w in outputs:
+        valid = spec.get("hold", {}).get(n)
+        guard = "!gold_%s || " % valid if valid else ""
+        lines.append("      assert (%s(gold_%s == gate_%s));" % (guard, n, n))
+    lines.append("    end")
+    lines.append("  end")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def miter(args):
+    """Sequential equivalence from reset of each row's module with and without its fault."""
+    rows = {row["id"]: row for row in read_table()}
+    failed = 0
+    for ident in args.miter:
+        row, spec = rows[ident], MITERS.get(ident, {})
+        copy = plant(row, "-miter")
+        if copy is None:
+            print("%s FAIL line gone" % ident)
+            failed += 1
+            continue
+        with open(row["file"]) as handle:
+            top = spec.get("top") or re.search(r"^module\s+(\w+)", handle.read(), re.M).group(1)
+        params = "".join(" -G " + p for p in args.param)
+        files = sorted(glob.glob("rtl/**/*.v", recursive=True))
+        trees = {"gold": ROOT, "gate": os.path.abspath(copy)}
+        reads = dict((name, MITER_READ.format(
+            tree=tree, top=top, params=params, name=name,
+            files=" ".join(os.path.join(tree, f) for f in files))) for name, tree in trees.items())
+        path = os.path.join(copy, "miter.sv")
+        with open(path, "w") as handle:
+            handle.write(wrapper(spec, ports(ROOT, top, params, os.path.join(copy, "ports.json"))))
+        config = os.path.join(copy, ident + ".sby")
+        with open(config, "w") as handle:
+            handle.write(SBY.format(timeout=args.timeout or 900, engine=args.engine,
+                                    gold=reads["gold"], gate=reads["gate"],
+                                    wrapper=os.path.abspath(path)))
+        began = time.time()
+        subprocess.run(["sby", "-f", "-d", os.path.join(copy, "sby"), config],
+                       stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+        seconds = int(time.time() - began)
+        try:
+            with open(os.path.join(copy, "sby", "status")) as handle:
+                status = handle.read().split()[0]
+        except (OSError, IndexError):
+            status = "ERROR"
+        setting = "%s%s" % (top, "".join(" " + p for p in args.param))
+        print("%s %s %s (%s) %ds" % (ident, "PASS" if status == "PASS" else "FAIL " + status,
+                                     setting, args.engine, seconds), flush=True)
+        failed += status != "PASS"
+    return 1 if failed else 0
+
+
 def run(args):
     rows = {row["id"]: row for row in read_table()}
     missing = [ident for ident in args.run if ident not in rows]
@@ -353,7 +477,7 @@ def run(args):
     verdicts = {}
 
     def one(ident):
-        verdict, seconds = run_one(rows[ident], args.timeout)
+        verdict, seconds = run_one(rows[ident], args.timeout or 3600)
         with lock:
             verdicts[ident] = verdict
             print("%s %s %ds" % (ident, verdict, seconds), flush=True)
@@ -382,9 +506,12 @@ def main():
     parser.add_argument("--test", nargs="+", help="make target of the drawn rows, or UNIT=TARGET")
     parser.add_argument("--seed", type=int, default=1, help="seed of shuf's random source")
     parser.add_argument("--run", nargs="+", help="mutant ids to apply and run")
-    parser.add_argument("--timeout", type=int, default=3600, help="seconds per mutant run")
+    parser.add_argument("--timeout", type=int, help="seconds per mutant run (3600) or proof (900)")
     parser.add_argument("--update", action="store_true", help="write run results to the table")
     parser.add_argument("--eqy", nargs="+", help="mutant ids to prove equivalent with eqy")
+    parser.add_argument("--miter", nargs="+", help="mutant ids to prove equivalent from reset")
+    parser.add_argument("--engine", default="abc scorr; pdr", help="engine of the miter proof")
+    parser.add_argument("--param", nargs="+", default=[], help="parameter of the miter, NAME=VALUE")
     parser.add_argument("--jobs", type=int, default=3, help="mutants run at the same time")
     parser.add_argument("--expect", help="fail unless every run row ends with this verdict")
     args = parser.parse_args()
@@ -397,6 +524,8 @@ def main():
         return run(args)
     elif args.eqy:
         return prove(args)
+    elif args.miter:
+        return miter(args)
     else:
         parser.print_help()
         return 1
