@@ -357,10 +357,15 @@ MITERS = {
     "m034": {"hold": {"rd_addr": "rd_en"}},
 }
 
-MITER_READ = """read_slang -Wno-range-oob -I {tree}/rtl {files} --top {top}{params}
+# RAM wrappers are cut at their ports: both copies get the same read data, and the
+# requests of the two copies must match whenever the RAM would act on them
+RAM_HOLD = {"we": "ce", "addr": "ce", "wdata": "we", "raddr": "re", "waddr": "we"}
+
+MITER_READ = """read_slang -Wno-range-oob -I {tree}/rtl {files} {stubs} --top {top}{params}
 hierarchy -top {top}
 proc
 flatten
+expose -evert {top}/t:fsl_ram_*
 rename -top {name}
 hierarchy -top {name}
 """
@@ -379,14 +384,33 @@ read_verilog -formal {wrapper}
 prep -top miter
 flatten
 memory_map
+techmap
+opt -fast
 setundef -zero -init
 """
 
 
-def ports(tree, top, params, out):
+def design_files(tree):
+    return " ".join(os.path.join(tree, f) for f in sorted(glob.glob("rtl/**/*.v", recursive=True))
+                    if not os.path.basename(f).startswith("fsl_ram_"))
+
+
+def ram_stubs(copy):
+    """Blackbox declarations of the RAM wrappers, from their own port lists."""
+    paths = []
+    for source in sorted(glob.glob("rtl/common/fsl_ram_*.v")):
+        with open(source) as handle:
+            text = handle.read()
+        paths.append(os.path.abspath(os.path.join(copy, os.path.basename(source))))
+        with open(paths[-1], "w") as handle:
+            handle.write("(* blackbox *)\n" + text[:text.index(");") + 2] + "\nendmodule\n")
+    return " ".join(paths)
+
+
+def ports(tree, top, params, stubs, out):
     """Direction and width of each port of the elaborated top."""
-    files = " ".join(os.path.join(tree, f) for f in sorted(glob.glob("rtl/**/*.v", recursive=True)))
-    script = MITER_READ.format(tree=tree, files=files, top=top, params=params, name=top)
+    script = MITER_READ.format(tree=tree, files=design_files(tree), stubs=stubs, top=top,
+                               params=params, name=top)
     subprocess.run(["yosys", "-q", "-p", script + "write_json " + out], check=True,
                    stdout=subprocess.DEVNULL)
     with open(out) as handle:
@@ -394,19 +418,27 @@ def ports(tree, top, params, out):
     return [(name, port["direction"], len(port["bits"])) for name, port in module["ports"].items()]
 
 
+def escaped(name):
+    return name if re.match(r"^[A-Za-z_]\w*$", name) else "\\" + name + " "
+
+
+def local(copy, name):
+    return copy + "_" + re.sub(r"\W", "_", name)
+
+
 def wrapper(spec, port_list):
     """Both copies on the same inputs, reset in the first cycle, outputs compared after it."""
     lines = ["module miter ("]
     inputs = [(n, w) for n, d, w in port_list if d == "input"]
     outputs = [(n, w) for n, d, w in port_list if d == "output"]
-    lines.append(",\n".join("    input [%d:0] %s" % (w - 1, n) for n, w in inputs))
+    lines.append(",\n".join("    input [%d:0] %s" % (w - 1, escaped(n)) for n, w in inputs))
     lines.append(");")
     for n, w in outputs:
-        lines.append("  wire [%d:0] gold_%s;" % (w - 1, n))
-        lines.append("  wire [%d:0] gate_%s;" % (w - 1, n))
+        lines.append("  wire [%d:0] %s;" % (w - 1, local("gold", n)))
+        lines.append("  wire [%d:0] %s;" % (w - 1, local("gate", n)))
     for copy in ("gold", "gate"):
-        pins = ["." + n + "(" + n + ")" for n, w in inputs]
-        pins += [".%s(%s_%s)" % (n, copy, n) for n, w in outputs]
+        pins = [".%s(%s)" % (escaped(n), escaped(n)) for n, w in inputs]
+        pins += [".%s(%s)" % (escaped(n), local(copy, n)) for n, w in outputs]
         lines.append("  %s %s (\n      %s\n  );" % (copy, copy, ",\n      ".join(pins)))
     lines.append("  reg init = 1'b1;")
     lines.append("  always @(posedge clk) init <= 1'b0;")
@@ -417,8 +449,11 @@ def wrapper(spec, port_list):
     lines.append("    if (!init) begin")
     for n, w in outputs:
         valid = spec.get("hold", {}).get(n)
-        guard = "!gold_%s || " % valid if valid else ""
-        lines.append("      assert (%s(gold_%s == gate_%s));" % (guard, n, n))
+        ram, _, pin = n.rpartition(".")
+        if ram and pin in RAM_HOLD:
+            valid = ram + "." + RAM_HOLD[pin]
+        guard = "!%s || " % local("gold", valid) if valid else ""
+        lines.append("      assert (%s(%s == %s));" % (guard, local("gold", n), local("gate", n)))
     lines.append("    end")
     lines.append("  end")
     lines.append("endmodule")
@@ -439,14 +474,15 @@ def miter(args):
         with open(row["file"]) as handle:
             top = spec.get("top") or re.search(r"^module\s+(\w+)", handle.read(), re.M).group(1)
         params = "".join(" -G " + p for p in args.param)
-        files = sorted(glob.glob("rtl/**/*.v", recursive=True))
+        stubs = ram_stubs(copy)
         trees = {"gold": ROOT, "gate": os.path.abspath(copy)}
         reads = dict((name, MITER_READ.format(
-            tree=tree, top=top, params=params, name=name,
-            files=" ".join(os.path.join(tree, f) for f in files))) for name, tree in trees.items())
+            tree=tree, top=top, params=params, name=name, stubs=stubs,
+            files=design_files(tree))) for name, tree in trees.items())
         path = os.path.join(copy, "miter.sv")
         with open(path, "w") as handle:
-            handle.write(wrapper(spec, ports(ROOT, top, params, os.path.join(copy, "ports.json"))))
+            handle.write(wrapper(spec, ports(ROOT, top, params, stubs,
+                                             os.path.join(copy, "ports.json"))))
         config = os.path.join(copy, ident + ".sby")
         with open(config, "w") as handle:
             handle.write(SBY.format(timeout=args.timeout or 900, engine=args.engine,
