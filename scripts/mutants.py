@@ -346,9 +346,9 @@ def prove(args):
     return 1 if failed else 0
 
 
-# per row: module under proof when it is not the row's own, parameters, outputs compared
-# only while their valid is high (every reader samples them only then), and assumptions
-# on the inputs from the unit's own checker, written on the miter's ports
+# per row: module under proof when it is not the row's own, outputs compared only while
+# their valid is high (every reader samples them only then), and assumptions on the
+# inputs from the unit's own checker, written on the miter's ports
 MITERS = {
     "m004": {"top": "fsl_path", "hold": {"sel_live": "sel_valid"}},
     "m006": {"top": "fsl_path"},
@@ -450,7 +450,7 @@ def wrapper(spec, port_list):
     for n, w in outputs:
         valid = spec.get("hold", {}).get(n)
         ram, _, pin = n.rpartition(".")
-        if ram and pin in RAM_HOLD:
+        if ram and ram + "." + RAM_HOLD.get(pin, "") in dict(outputs):
             valid = ram + "." + RAM_HOLD[pin]
         guard = "!%s || " % local("gold", valid) if valid else ""
         lines.append("      assert (%s(%s == %s));" % (guard, local("gold", n), local("gate", n)))
