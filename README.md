@@ -99,7 +99,7 @@ It runs every lint, test and elaboration target one by one and ends with a
 | `make sweep` | sweep every legal configuration through the model's schedule (schedule length, T_core, T_out) |
 | `make test-dec-frames` | the engine against the model on a batch of 2,000 random frames (outside CI) |
 | `make fer` | fixed-point model against the floating-point reference, 20,000 frames a point (outside CI, several CPU-hours) |
-| `make mutants` | re-runs every killed row of `dv/mutants.tsv` (deliberate one-line test bugs, each planted only in a copy of the tree) and fails if one now survives |
+| `make mutants` | re-runs every killed row of `dv/mutants.tsv` (deliberate one-line test bugs, each planted only in a copy of the tree) and fails if one now survives, or if a row is neither killed, proved equivalent nor waived. It does not re-run the proofs: m008, m016, m018 and m027 were proved with eqy (`scripts/mutants.py --eqy ID`), and m004, m006, m026 and m034 by a SymbiYosys miter from reset at default parameters (`scripts/mutants.py --miter ID`, one to two minutes each, described in the test plan) |
 | `make formal` | SymbiYosys proofs at list sizes 2 and 4: the selector keeps the L smallest, lazy-copy safety at N = 32, and completion on the predicted cycle; all unbounded by k-induction (outside CI for now, about 5 minutes with `-j4`) |
 | `make synth` | synthesis and static timing on ASAP7 (outside CI) |
 
@@ -156,20 +156,20 @@ clock, before placement and without wires, so these slacks are optimistic:
 
 ## Known issues
 
-- Five of the 34 mutants in `dv/mutants.tsv` survive their tests and have
-  neither a killing test nor an equivalence proof yet, so `make mutants`
-  fails. m004 (`fsl_path_sel`), m026 (`fsl_sched_launch`) and m034
-  (`fsl_ratercv_triangle`) change the reset value of a register that is
-  rewritten before it is read, and m015 (`fsl_ratercv`) repeats the setup
-  strobe only while the unit is idle, where everything it restarts is set up
-  again by the next job. None of them changes a port value that the
-  specification defines under the stimulus it allows, and eqy, which compares
-  each register's next state, cannot prove them, so they need a sequential
-  proof from reset. m006 is a dead default in a combinational block of
-  `fsl_path`. Its eqy run proved every partition but the selector's
-  normalization floor, which had not finished after an hour. Four more were
-  proved equivalent with eqy, and two are waived with their reasons in the
-  table.
+- One of the 34 mutants in `dv/mutants.tsv`, m015 (`fsl_ratercv`), survives
+  its test and has neither a killing test nor a proof, so `make mutants`
+  fails. It repeats the setup strobe on every idle cycle. Its row names the
+  UE bench (`mutant-ratercv`), where it survives, and its miter at the UE
+  parameters (`scripts/mutants.py --miter m015`, with starts only while idle
+  as the unit's checker requires) did not close in 900 seconds with
+  `abc scorr; pdr`, and k-induction with smtbmc failed its induction step at
+  depth 20. In the gNB build the fault is real: after a UCI job the repeated
+  strobe restarts the coded-bit deinterleaver, and the gNB bench
+  (`make mutant-ratercv-gnb` on the faulty copy) fails on `a_write_once` in
+  `fsl_ratercv_triangle_chk`. The row needs that bench as its test. m004,
+  m006, m026 and m034 were proved equivalent by the miter at default
+  parameters (`fsl_path` at L = 8 for m004 and m006). Four more were proved
+  equivalent with eqy, and two are waived with their reasons in the table.
 
 - The encoder `fsl_enc` is not built. `m_axis_enc` is held idle and the
   encode ring issues no descriptor reads, so the nine `top_enc_*` cases of
