@@ -6,11 +6,13 @@ control lines) and appends a row per line to dv/mutants.tsv.  --run applies
 rows to a copy of the tree under build/mutants/<id>/ and runs each row's test
 there.  A build error or a wall-clock time-out is not a kill.  --eqy proves a
 surviving row's module equivalent to the unchanged one, at default parameters.
+--miter proves it equivalent from reset with SymbiYosys, where eqy cannot.
 """
 
 import argparse
 import glob
 import hashlib
+import json
 import os
 import re
 import shutil
@@ -345,6 +347,164 @@ def prove(args):
     return 1 if failed else 0
 
 
+# per row: module under proof when it is not the row's own, outputs compared only while
+# their valid is high (every reader samples them only then), and assumptions on the
+# inputs from the unit's own checker, written on the miter's ports
+MITERS = {
+    "m004": {"top": "fsl_path", "hold": {"sel_live": "sel_valid"}},
+    "m006": {"top": "fsl_path"},
+    "m015": {"assume": ["!start || !gold_busy"]},
+    "m026": {},
+    "m034": {"hold": {"rd_addr": "rd_en"}},
+}
+
+# RAM wrappers are cut at their ports: both copies get the same read data, and the
+# requests of the two copies must match whenever the RAM would act on them
+RAM_HOLD = {"we": "ce", "addr": "ce", "wdata": "we", "raddr": "re", "waddr": "we"}
+
+MITER_READ = """read_slang -Wno-range-oob -I {tree}/rtl {files} {stubs} --top {top}{params}
+hierarchy -top {top}
+proc
+flatten
+expose -evert {top}/t:fsl_ram_*
+rename -top {name}
+hierarchy -top {name}
+"""
+
+SBY = """[options]
+mode prove
+timeout {timeout}
+
+[engines]
+{engine}
+
+[script]
+{gold}design -stash gold
+{gate}design -copy-from gold -as gold gold
+read_verilog -formal {wrapper}
+prep -top miter
+flatten
+memory_map
+techmap
+opt -fast
+setundef -zero -init
+"""
+
+
+def design_files(tree):
+    return " ".join(os.path.join(tree, f) for f in sorted(glob.glob("rtl/**/*.v", recursive=True))
+                    if not os.path.basename(f).startswith("fsl_ram_"))
+
+
+def ram_stubs(copy):
+    """Blackbox declarations of the RAM wrappers, from their own port lists."""
+    paths = []
+    for source in sorted(glob.glob("rtl/common/fsl_ram_*.v")):
+        with open(source) as handle:
+            text = handle.read()
+        paths.append(os.path.abspath(os.path.join(copy, os.path.basename(source))))
+        with open(paths[-1], "w") as handle:
+            handle.write("(* blackbox *)\n" + text[:text.index(");") + 2] + "\nendmodule\n")
+    return " ".join(paths)
+
+
+def ports(tree, top, params, stubs, out):
+    """Direction and width of each port of the elaborated top."""
+    script = MITER_READ.format(tree=tree, files=design_files(tree), stubs=stubs, top=top,
+                               params=params, name=top)
+    subprocess.run(["yosys", "-q", "-p", script + "write_json " + out], check=True,
+                   stdout=subprocess.DEVNULL)
+    with open(out) as handle:
+        module = json.load(handle)["modules"][top]
+    return [(name, port["direction"], len(port["bits"])) for name, port in module["ports"].items()]
+
+
+def escaped(name):
+    return name if re.match(r"^[A-Za-z_]\w*$", name) else "\\" + name + " "
+
+
+def local(copy, name):
+    return copy + "_" + re.sub(r"\W", "_", name)
+
+
+def wrapper(spec, port_list):
+    """Both copies on the same inputs, reset in the first cycle, outputs compared after it."""
+    lines = ["module miter ("]
+    inputs = [(n, w) for n, d, w in port_list if d == "input"]
+    outputs = [(n, w) for n, d, w in port_list if d == "output"]
+    lines.append(",\n".join("    input [%d:0] %s" % (w - 1, escaped(n)) for n, w in inputs))
+    lines.append(");")
+    for n, w in outputs:
+        lines.append("  wire [%d:0] %s;" % (w - 1, local("gold", n)))
+        lines.append("  wire [%d:0] %s;" % (w - 1, local("gate", n)))
+    for copy in ("gold", "gate"):
+        pins = [".%s(%s)" % (escaped(n), escaped(n)) for n, w in inputs]
+        pins += [".%s(%s)" % (escaped(n), local(copy, n)) for n, w in outputs]
+        lines.append("  %s %s (\n      %s\n  );" % (copy, copy, ",\n      ".join(pins)))
+    lines.append("  reg init = 1'b1;")
+    lines.append("  always @(posedge clk) init <= 1'b0;")
+    lines.append("  always @* begin")
+    lines.append("    if (init) assume (rst);")
+    for text in spec.get("assume", []):
+        lines.append("    if (!rst) assume (%s);" % text)
+    lines.append("    if (!init) begin")
+    for n, w in outputs:
+        valid = spec.get("hold", {}).get(n)
+        ram, _, pin = n.rpartition(".")
+        if ram and ram + "." + RAM_HOLD.get(pin, "") in dict(outputs):
+            valid = ram + "." + RAM_HOLD[pin]
+        guard = "!%s || " % local("gold", valid) if valid else ""
+        lines.append("      assert (%s(%s == %s));" % (guard, local("gold", n), local("gate", n)))
+    lines.append("    end")
+    lines.append("  end")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def miter(args):
+    """Sequential equivalence from reset of each row's module with and without its fault."""
+    rows = {row["id"]: row for row in read_table()}
+    failed = 0
+    for ident in args.miter:
+        row, spec = rows[ident], MITERS.get(ident, {})
+        copy = plant(row, "-miter")
+        if copy is None:
+            print("%s FAIL line gone" % ident)
+            failed += 1
+            continue
+        with open(row["file"]) as handle:
+            top = spec.get("top") or re.search(r"^module\s+(\w+)", handle.read(), re.M).group(1)
+        params = "".join(" -G " + p for p in args.param)
+        stubs = ram_stubs(copy)
+        trees = {"gold": ROOT, "gate": os.path.abspath(copy)}
+        reads = dict((name, MITER_READ.format(
+            tree=tree, top=top, params=params, name=name, stubs=stubs,
+            files=design_files(tree))) for name, tree in trees.items())
+        path = os.path.join(copy, "miter.sv")
+        with open(path, "w") as handle:
+            handle.write(wrapper(spec, ports(ROOT, top, params, stubs,
+                                             os.path.join(copy, "ports.json"))))
+        config = os.path.join(copy, ident + ".sby")
+        with open(config, "w") as handle:
+            handle.write(SBY.format(timeout=args.timeout or 900, engine=args.engine,
+                                    gold=reads["gold"], gate=reads["gate"],
+                                    wrapper=os.path.abspath(path)))
+        began = time.time()
+        subprocess.run(["sby", "-f", "-d", os.path.join(copy, "sby"), config],
+                       stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+        seconds = int(time.time() - began)
+        try:
+            with open(os.path.join(copy, "sby", "status")) as handle:
+                status = handle.read().split()[0]
+        except (OSError, IndexError):
+            status = "ERROR"
+        setting = "%s%s" % (top, "".join(" " + p for p in args.param))
+        print("%s %s %s (%s) %ds" % (ident, "PASS" if status == "PASS" else "FAIL " + status,
+                                     setting, args.engine, seconds), flush=True)
+        failed += status != "PASS"
+    return 1 if failed else 0
+
+
 def run(args):
     rows = {row["id"]: row for row in read_table()}
     missing = [ident for ident in args.run if ident not in rows]
@@ -355,7 +515,7 @@ def run(args):
     cores = max(1, len(os.sched_getaffinity(0)) // args.jobs)
 
     def one(ident):
-        verdict, seconds = run_one(rows[ident], args.timeout, cores)
+        verdict, seconds = run_one(rows[ident], args.timeout or 3600, cores)
         with lock:
             verdicts[ident] = verdict
             print("%s %s %ds" % (ident, verdict, seconds), flush=True)
@@ -384,9 +544,12 @@ def main():
     parser.add_argument("--test", nargs="+", help="make target of the drawn rows, or UNIT=TARGET")
     parser.add_argument("--seed", type=int, default=1, help="seed of shuf's random source")
     parser.add_argument("--run", nargs="+", help="mutant ids to apply and run")
-    parser.add_argument("--timeout", type=int, default=3600, help="seconds per mutant run")
+    parser.add_argument("--timeout", type=int, help="seconds per mutant run (3600) or proof (900)")
     parser.add_argument("--update", action="store_true", help="write run results to the table")
     parser.add_argument("--eqy", nargs="+", help="mutant ids to prove equivalent with eqy")
+    parser.add_argument("--miter", nargs="+", help="mutant ids to prove equivalent from reset")
+    parser.add_argument("--engine", default="abc scorr; pdr", help="engine of the miter proof")
+    parser.add_argument("--param", nargs="+", default=[], help="parameter of the miter, NAME=VALUE")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
                         help="mutants run at the same time (default: the usable cores)")
     parser.add_argument("--expect", help="fail unless every run row ends with this verdict")
@@ -400,6 +563,8 @@ def main():
         return run(args)
     elif args.eqy:
         return prove(args)
+    elif args.miter:
+        return miter(args)
     else:
         parser.print_help()
         return 1

@@ -229,16 +229,20 @@ shared build machine, given for the runs made with the current flow:
 
 ## Known issues
 
-- Five of the 34 mutants in `dv/mutants.tsv` survive their tests and have
-  neither a killing test nor an equivalence proof yet: m004 and m006 in
-  `fsl_path`, m015 in `fsl_ratercv`, m026 in `fsl_sched` and m034 in
-  `fsl_ratercv_triangle`. Each changes a
-  reset or idle value that looks unobservable at the ports, which only a
-  sequential equivalence proof can settle. Four more were proved equivalent
-  with eqy, and two are waived with their reasons in the table. m024 in
-  `fsl_dma_fetch` now survives as well: with the encoder built it stops only
-  the encode ring's descriptor reads, and no top-level case has an encode job
-  yet.
+- One of the 34 mutants in `dv/mutants.tsv`, m015 (`fsl_ratercv`), survives
+  its test and has neither a killing test nor a proof, so `make mutants`
+  fails. It repeats the setup strobe on every idle cycle. Its row names the
+  UE bench (`mutant-ratercv`), where it survives, and its miter at the UE
+  parameters (`scripts/mutants.py --miter m015`, with starts only while idle
+  as the unit's checker requires) did not close in 900 seconds with
+  `abc scorr; pdr`, and k-induction with smtbmc failed its induction step at
+  depth 20. In the gNB build the fault is real: after a UCI job the repeated
+  strobe restarts the coded-bit deinterleaver, and the gNB bench
+  (`make mutant-ratercv-gnb` on the faulty copy) fails on `a_write_once` in
+  `fsl_ratercv_triangle_chk`. The row needs that bench as its test. m004,
+  m006, m026 and m034 were proved equivalent by the miter at default
+  parameters (`fsl_path` at L = 8 for m004 and m006). Four more were proved
+  equivalent with eqy, and two are waived with their reasons in the table.
 
 - The `fsl_ratercv, gNB` synthesis figure was measured before the coded-bit
   deinterleaver was added and has not been run again.
@@ -327,11 +331,9 @@ shared build machine, given for the runs made with the current flow:
   (`fsl_top_completion_chk`, `fsl_top_ring_chk`) are bound into the
   top-level bench and pass on all 17 top-level cases (`top_idle_gap` on the
   16-bit counter bench, the others on the 32-bit one).
-- Some properties proved in `make formal` have no concurrent twin in the
-  Verilator checkers yet: metric values after a selection (saturation), the
-  ascending free-slot order, schedule fetch order, and any check of the
-  partial-sum pointer table (`fsl_psum` has no bound checker). The lazy-copy
-  proof cuts the SRAM stage banks, which do not exist at N = 32.
+- The lazy-copy proof in `make formal` cuts the SRAM stage banks, which do
+  not exist at N = 32. The ownership shadow in the engine bench's checkers
+  covers them in simulation only.
 - In RAW mode (directed engine tests only) the payload output carries the
   first 192 information bits, so a RAW test with more than 192 information
   bits cannot compare the rest.
