@@ -71,8 +71,7 @@ case, or says why there is none.
      - high
      - Each ring has its own queue and credits, and decodes never wait on
        the encoder. Its test stalls ``m_axis_enc`` during a blind search.
-     - ``top_enc_stall_blind_search`` in ``make test-top``, a known failure
-       until the encoder is built.
+     - ``top_enc_stall_blind_search`` in ``make test-top``.
    * - Occasion 21 overflows, so all its jobs end ``INPUT_ERROR``, the one
        flagged last included. Its buffer is never released, the next occasion
        is missed as well, and the LLR stream stays back-pressured until
@@ -107,8 +106,7 @@ case, or says why there is none.
      - A descriptor read is issued only after a job-queue entry is reserved
        for it, and read data is never stalled. Its test fills the decode
        queue during an encode job.
-     - ``top_enc_full_decode_queue`` in ``make test-top``, a known failure
-       until the encoder is built. ``top_64_one_tick`` fills the decode
+     - ``top_enc_full_decode_queue`` in ``make test-top``. ``top_64_one_tick`` fills the decode
        queue under the reservation rule, without an encode job.
    * - The modulator stalls for 80 us. A UCI encode job for symbol 3 then
        starts two symbols late and reports ``DONE``, so its bits land in the
@@ -118,8 +116,7 @@ case, or says why there is none.
        then is refused ``LATE`` without streaming, and records carry the
        observed start. Its test stalls the stream across a job's latest
        start.
-     - ``top_enc_late`` in ``make test-top``, a known failure until the
-       encoder is built, and the encode timing tests of ``test_job.py`` in
+     - ``top_enc_late`` in ``make test-top``, and the encode timing tests of ``test_job.py`` in
        ``make test-model``.
    * - At E = 8,192 (a triangle of 128 rows) either natural bank skew lets
        beats that straddle a row or column of the coded-bit interleaver hit
