@@ -484,6 +484,14 @@ def figures_ready(descs, cycle, after=0):
     return ready
 
 
+def submit_when_ready(case, descs, period, count, first_slot):
+    """Strobes from after the last latency figure can be ready, then the jobs at cycle 300."""
+    ready = figures_ready(descs, 300)
+    case.strobes_every(ready + 1000, period, count, first_slot)
+    case.submit(descs, 300, ready=(300, ready))
+    case.consume(len(descs))
+
+
 def uci_occasions(case, codes, start, budget, first_seq, tag, present=100):
     """UCI jobs for (A, E, Es/N0) in order, packed into occasions; None sends nothing."""
     groups = [[]]
@@ -523,10 +531,7 @@ def gnb_uci_rate_matching():
         (19, 8192, -10.0),
     ]
     descs = uci_occasions(case, codes, start=3, budget=BIG_BUDGET, first_seq=1, tag=0x3100)
-    ready = figures_ready(descs, 300)
-    case.strobes_every(ready + 1000, 60000, 2, 3)
-    case.submit(descs, 300, ready=(300, ready))
-    case.consume(len(descs))
+    submit_when_ready(case, descs, 60000, 2, 3)
     case.finish()
     return case
 
@@ -539,10 +544,7 @@ def gnb_back_to_back():
     codes = [(payloads[i % 8], lengths[i % 4], 0.0) for i in range(20)]
     descs = uci_occasions(case, codes, start=2, budget=BIG_BUDGET, first_seq=1, tag=0x3200)
     assert all(nr.construct(UCI, d.a, d.e).N == 1024 for d in descs)
-    ready = figures_ready(descs, 300)
-    case.strobes_every(ready + 1000, 60000, 2, 2)
-    case.submit(descs, 300, ready=(300, ready))
-    case.consume(len(descs))
+    submit_when_ready(case, descs, 60000, 2, 2)
     case.measure_interval(len(descs), 3000)
     case.finish()
     return case
@@ -561,10 +563,7 @@ def gnb_all_fail_crc():
     case.transmit(llrs, uci(100, 1024, 0, 0, 1, 0, 1900), es_n0_db=4.0)
     case.transmit(llrs, uci(19, 2000, 0, 0, 1, 0, 2924), es_n0_db=0.0)
     case.occasion(1, llrs, present=100)
-    ready = figures_ready(descs, 300)
-    case.strobes_every(ready + 1000, 6000, 3, 4)
-    case.submit(descs, 300, ready=(300, ready))
-    case.consume(len(descs))
+    submit_when_ready(case, descs, 6000, 3, 4)
     case.finish()
     return case
 
