@@ -11,10 +11,10 @@ ENC_VFLAGS    := --binary --quiet-build -j 2 --timing --assert --x-assign unique
 .PHONY: test-enc test-enc-back test-enc-unit
 
 # lint of the RTL belongs to the lint target; every flop starts from a random value per seed
-$(ENC_DIR)/back/Vtb_enc_back: rtl/enc/fsl_enc_back.v rtl/fsl_defs.vh $(ENC_BACK_TB)
+$(ENC_DIR)/back/Vtb_enc_back: rtl/job/fsl_ratercv_rows.v rtl/enc/fsl_enc_back.v rtl/fsl_defs.vh $(ENC_BACK_TB)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(ENC_VFLAGS) --top-module tb_enc_back -Mdir $(@D) +incdir+rtl \
-	  rtl/enc/fsl_enc_back.v $(ENC_BACK_TB) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+	  rtl/job/fsl_ratercv_rows.v rtl/enc/fsl_enc_back.v $(ENC_BACK_TB) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
 $(ENC_DIR)/unit/Vtb_enc: $(ENC_RTL) $(ENC_TB) $(ENC_F)
 	@mkdir -p $(@D)

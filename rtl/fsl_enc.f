@@ -17,5 +17,6 @@ rtl/enc/fsl_enc_cache.v
 rtl/enc/fsl_enc_rows.v
 rtl/enc/fsl_enc_xform.v
 rtl/enc/fsl_enc_front.v
+rtl/job/fsl_ratercv_rows.v
 rtl/enc/fsl_enc_back.v
 rtl/enc/fsl_enc.v

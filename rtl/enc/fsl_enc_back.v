@@ -254,22 +254,17 @@ module fsl_enc_back (
   reg [2:0] group_reg;
   reg [IDX_W-1:0] row_base_reg[0:ROWS-1];
 
-  // Triangle side T, the smallest with T(T+1)/2 >= E. The compares form a thermometer
-  // code, so T is the one place where it ends, found by OR rather than by counting.
-  reg [ROWS:0] below;
-  reg [TRI_W-1:0] tri_size;
+  // triangle side T, the smallest with T(T+1)/2 >= E, as rate recovery finds it
+  wire [TRI_W-1:0] tri_size;
+  wire [`FSL_E_W-1:0] tri_cells_unused;
+  wire [9:0] tri_walk_unused;
 
-  always @* begin
-    below[0] = 1'b1;
-    below[ROWS] = 1'b0;
-    for (i = 1; i < ROWS; i = i + 1) begin
-      below[i] = (i * (i + 1) / 2 < job_e);
-    end
-    tri_size = {TRI_W{1'b0}};
-    for (i = 1; i <= ROWS; i = i + 1) begin
-      if (below[i-1] && !below[i]) tri_size = tri_size | i[TRI_W-1:0];
-    end
-  end
+  fsl_ratercv_rows u_rows (
+      .e(job_e),
+      .rows(tri_size),
+      .size(tri_cells_unused),
+      .walk(tri_walk_unused)
+  );
 
   wire [`FSL_E_W-1:0] e_last = e_reg - 1'b1;
   wire row_filled = (row_start_reg <= e_last);
