@@ -1028,11 +1028,16 @@ last beat are three record sources, so records of one cycle need no
 arbitration.
 
 fsl_dma keeps the kind of every read in flight (decode descriptor, encode
-descriptor or payload) in its issue-order queue and counts two beats for a
-payload read and four for a descriptor. Payload beats go to fsl_enc as they
-arrive. A payload read is issued whenever the address register is free and
-fewer than eight reads are outstanding, without the three-cycle spacing of
-descriptor reads, and blocks a descriptor read on the same cycle. Records are
+descriptor or payload) in its issue-order queue and counts four beats for a
+decode descriptor and two for an encode descriptor or a payload, since an
+encode descriptor has no field past byte 0x1B. Payload beats go to fsl_enc as
+they arrive. The read address register takes the next read on the cycle its
+current one is accepted. A payload read is issued whenever that register is
+free and fewer than eight reads are outstanding, without the three-cycle
+spacing of descriptor reads, and blocks a descriptor read on the same cycle.
+An encode job thus moves four beats on the read data channel, which bounds a
+run whose descriptors are read while it streams to one job every four
+cycles. Records are
 registered in fsl_dma before the result queue, so that no input drives the
 queue's register-file macro directly.
 

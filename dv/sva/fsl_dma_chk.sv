@@ -66,7 +66,7 @@ module fsl_dma_chk (
       m_axi_wlast
   ));
 
-  // 64-byte descriptors and 32-byte payloads at aligned addresses never cross 4 KB
+  // 64-byte and 32-byte reads at aligned addresses never cross 4 KB
   a_read_aligned :
   assert property (@(posedge clk) disable iff (rst) m_axi_arvalid
       |-> (m_axi_araddr[5:0] == 6'd0 && m_axi_arlen == 8'd3)
@@ -102,6 +102,9 @@ module fsl_dma_chk (
   int descriptors_open;
   logic [127:0] expected_beats[$];
   int burst_beats[$];
+  // kind of each read from its issue: 0 decode descriptor, 1 encode descriptor, 2 payload
+  int issued_kind[$];
+  bit burst_payload[$];
 
   wire read_address = m_axi_arvalid && m_axi_arready;
   wire read_data = m_axi_rvalid && m_axi_rready && reads_open != 0;
@@ -121,15 +124,37 @@ module fsl_dma_chk (
       descriptors_open <= 0;
       expected_beats.delete();
       burst_beats.delete();
+      issued_kind.delete();
+      burst_payload.delete();
     end else begin
       // payload beats are handed to the encoder as they arrive
       a_payload_beat :
-      assert (pay_beat == (read_data && burst_beats.size() != 0 && burst_beats[0] == 2))
+      assert (pay_beat == (read_data && burst_payload.size() != 0 && burst_payload[0]))
       else $error("fsl_dma payload beat routing differs from the burst in flight");
       reads_open <= reads_open + int'(read_address) - int'(read_last);
-      if (read_address) burst_beats.push_back(int'(m_axi_arlen) + 1);
+      if (pay_issue) issued_kind.push_back(2);
+      else if (enc_reserve) issued_kind.push_back(1);
+      else if (dec_reserve) issued_kind.push_back(0);
+
+      // four beats a decode descriptor, two an encode descriptor or a payload
+      if (read_address) begin
+        a_read_issued :
+        assert (issued_kind.size() != 0)
+        else $error("fsl_dma read address with no read issued");
+        if (issued_kind.size() != 0) begin
+          a_read_length :
+          assert (m_axi_arlen == (issued_kind[0] == 0 ? 8'd3 : 8'd1))
+          else $error("fsl_dma read length %0d for a read of kind %0d", m_axi_arlen, issued_kind[0]);
+          burst_payload.push_back(issued_kind[0] == 2);
+          void'(issued_kind.pop_front());
+        end
+        burst_beats.push_back(int'(m_axi_arlen) + 1);
+      end
       if (read_data) read_beat <= read_last ? 0 : read_beat + 1;
-      if (read_last) void'(burst_beats.pop_front());
+      if (read_last) begin
+        void'(burst_beats.pop_front());
+        if (burst_payload.size() != 0) void'(burst_payload.pop_front());
+      end
       writes_open <= writes_open + int'(write_address) - int'(write_response);
       write_addresses <= write_addresses + int'(write_address);
       if (write_data) begin

@@ -6,6 +6,7 @@ module fsl_top_ring_chk (
     input logic clk,
     input logic rst,
     input logic [63:0] m_axi_araddr,
+    input logic [7:0] m_axi_arlen,
     input logic m_axi_arvalid,
     input logic m_axi_arready,
     input logic [1:0] m_axi_rresp,
@@ -31,9 +32,10 @@ module fsl_top_ring_chk (
     input logic [511:0] dec_rec_data
 );
 
-  // reads complete in issue order, four beats each
+  // reads complete in issue order
   logic [63:0] read_addr[$];
-  logic [1:0] read_beat;
+  logic [7:0] read_len[$];
+  logic [7:0] read_beat;
   logic read_error;
   logic [63:0] last_addr;
   logic last_error;
@@ -52,6 +54,7 @@ module fsl_top_ring_chk (
   always_ff @(posedge clk) begin
     if (rst) begin
       read_addr.delete();
+      read_len.delete();
       read_beat <= '0;
       read_error <= 1'b0;
       last_error <= 1'b1;
@@ -59,14 +62,18 @@ module fsl_top_ring_chk (
       write_beat <= '0;
       writes_out <= 0;
     end else begin
-      if (ar_take) read_addr.push_back(m_axi_araddr);
-      if (r_take) begin
-        read_beat <= read_beat + 2'd1;
-        read_error <= (read_beat != 2'd3) && (read_error || m_axi_rresp != 2'b00);
-        if (read_beat == 2'd3 && read_addr.size() != 0) begin
+      if (ar_take) begin
+        read_addr.push_back(m_axi_araddr);
+        read_len.push_back(m_axi_arlen);
+      end
+      if (r_take && read_len.size() != 0) begin
+        read_beat <= (read_beat == read_len[0]) ? 8'd0 : read_beat + 8'd1;
+        read_error <= (read_beat != read_len[0]) && (read_error || m_axi_rresp != 2'b00);
+        if (read_beat == read_len[0]) begin
           last_addr <= read_addr[0];
           last_error <= read_error || m_axi_rresp != 2'b00;
           void'(read_addr.pop_front());
+          void'(read_len.pop_front());
         end
       end
       if (dec_rec_valid) produced.push_back(dec_rec_data[127:0]);
@@ -107,6 +114,7 @@ bind fsl_top fsl_top_ring_chk u_fsl_top_ring_chk (
     .clk(clk),
     .rst(rst),
     .m_axi_araddr(m_axi_araddr),
+    .m_axi_arlen(m_axi_arlen),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
     .m_axi_rresp(m_axi_rresp),

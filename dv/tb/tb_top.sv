@@ -390,6 +390,15 @@ module tb_top;
 
   burst_t read_queue[$];
   longint enc_response_cycle[longint unsigned];
+
+  // encode descriptors are read in two beats, like payloads, so reads inside the encode
+  // ring, as programmed through the register port, are told apart by address
+  longint unsigned enc_ring_base;
+  int enc_ring_size_log;
+
+  function automatic bit in_enc_ring(longint unsigned address);
+    return address >= enc_ring_base && address < enc_ring_base + (64 << enc_ring_size_log);
+  endfunction
   int read_beat;
   bit read_pending;
   int reads_outstanding;
@@ -474,8 +483,8 @@ module tb_top;
           if (trace)
             $display("tb_top trace cycle %0d: R last %h resp %0d", cyc, read_queue[0].address,
                      m_axi_rresp);
-          // payload reads are the only two-beat bursts
-          if (read_queue[0].beats == 2 && !enc_response_cycle.exists(read_queue[0].address))
+          if (read_queue[0].beats == 2 && !in_enc_ring(read_queue[0].address) &&
+              !enc_response_cycle.exists(read_queue[0].address))
             enc_response_cycle[read_queue[0].address] = cyc;
           void'(read_queue.pop_front());
           read_beat = 0;
@@ -594,6 +603,12 @@ module tb_top;
                             output bit [1:0] resp);
     int waited = 0;
     int data_delay = rng_axil.chance(axil_percent) ? 0 : rng_axil.range(1, 3);
+    case (address)
+      12'h060: enc_ring_base[31:0] = {data[31:6], 6'd0};
+      12'h064: enc_ring_base[63:32] = data;
+      12'h068: enc_ring_size_log = int'(data[3:0]);
+      default: ;
+    endcase
     @(negedge clk);
     s_axil_awaddr = address;
     s_axil_awvalid = 1'b1;
@@ -1188,7 +1203,8 @@ module tb_top;
       enc_captured.delete();
     end else if (started) begin
       enc_reset_seen = 1'b0;
-      if (m_axi_arvalid && m_axi_arlen == 8'd1 && !enc_request_open) begin
+      if (m_axi_arvalid && m_axi_arlen == 8'd1 && !in_enc_ring(m_axi_araddr) &&
+          !enc_request_open) begin
         if (!enc_request_cycle.exists(m_axi_araddr)) enc_request_cycle[m_axi_araddr] = cyc;
         enc_request_open = 1'b1;
       end

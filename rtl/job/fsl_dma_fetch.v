@@ -44,6 +44,7 @@ module fsl_dma_fetch #(
   localparam [COUNT_W-1:0] COUNT_MAX = OUTSTANDING;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam [7:0] DESC_BEATS_MINUS_ONE = 8'd3;
+  localparam [7:0] ENC_DESC_BEATS_MINUS_ONE = 8'd1;
   localparam [7:0] PAY_BEATS_MINUS_ONE = 8'd1;
 
   integer r;
@@ -103,8 +104,8 @@ module fsl_dma_fetch #(
     end
   end
 
-  // issue, at most one read every three cycles so that the address pipeline and the
-  // completion-slot count in fsl_regs have caught up with the previous read
+  // issue, at most one descriptor read every three cycles so that the address pipeline
+  // and the completion-slot count in fsl_regs have caught up with the previous read
   reg [1:0] spacing_reg;
   reg address_valid_reg;
   reg last_ring_reg;
@@ -112,18 +113,21 @@ module fsl_dma_fetch #(
   reg issue;
   reg issue_ring;
 
+  // the address register takes the next read on the cycle its current one is accepted
+  wire address_free = !address_valid_reg || m_axi_arready;
+
   always @* begin
     for (r = 0; r < 2; r = r + 1) begin
       eligible[r] = ((r == 0) || (ENCODER != 0)) && ring_enable[r] && !ring_halted[r]
           && avail_reg[r] && can_reserve[r];
     end
-    issue = !address_valid_reg && (spacing_reg == 2'b00) && (total_reg != COUNT_MAX)
+    issue = address_free && (spacing_reg == 2'b00) && (total_reg != COUNT_MAX)
         && (eligible != 2'b00) && !pay_valid;
     issue_ring = (eligible == 2'b10) || ((eligible == 2'b11) && !last_ring_reg);
   end
 
   // a payload read goes ahead of a descriptor read and needs no spacing
-  assign pay_issue = pay_valid && !rst && !address_valid_reg && (total_reg != COUNT_MAX);
+  assign pay_issue = pay_valid && !rst && address_free && (total_reg != COUNT_MAX);
 
   // valid outputs are forced low while rst is high
   assign m_axi_arvalid = address_valid_reg && !rst;
@@ -146,7 +150,7 @@ module fsl_dma_fetch #(
       end else if (issue) begin
         address_valid_reg <= 1'b1;
         m_axi_araddr <= {address_reg[issue_ring], 6'd0};
-        m_axi_arlen <= DESC_BEATS_MINUS_ONE;
+        m_axi_arlen <= issue_ring ? ENC_DESC_BEATS_MINUS_ONE : DESC_BEATS_MINUS_ONE;
         spacing_reg <= 2'b11;
         last_ring_reg <= issue_ring;
       end else begin
@@ -165,7 +169,8 @@ module fsl_dma_fetch #(
   reg [PTR_W-1:0] order_tail_reg;
   reg [COUNT_W-1:0] order_count_reg;
 
-  // read data, four beats a descriptor
+  // read data, four beats a decode descriptor and two an encode descriptor, whose bytes
+  // from 0x20 on are not used
   reg [1:0] beat_reg;
   reg error_reg;
   reg [127:0] beat0_reg;
@@ -177,7 +182,8 @@ module fsl_dma_fetch #(
 
   wire beat = m_axi_rvalid && m_axi_rready && (order_count_reg != {COUNT_W{1'b0}});
   wire head_payload = order_payload_reg[order_head_reg];
-  wire last_beat = beat && (beat_reg == (head_payload ? 2'd1 : 2'd3));
+  wire head_short = head_payload || order_reg[order_head_reg];
+  wire last_beat = beat && (beat_reg == (head_short ? 2'd1 : 2'd3));
   wire desc_last_beat = last_beat && !head_payload;
   wire beat_error = (m_axi_rresp != 2'b00);
 
@@ -186,7 +192,7 @@ module fsl_dma_fetch #(
 
   assign m_axi_rready = !rst;
 
-  // bytes 0x2c onwards of a descriptor are not used
+  // bytes 0x2c onwards of a decode descriptor are not used
   always @(posedge clk) begin
     if (beat && !head_payload) begin
       case (beat_reg)
