@@ -348,10 +348,14 @@ aligned to its own size and never crosses a 4 KB boundary.
      - Bytes (beats)
      - Address
      - Use
-   * - Descriptor read
+   * - Decode descriptor read
      - 64 (4)
      - ring base + 64 x slot
-     - One descriptor of the decode or encode submission ring.
+     - One descriptor of the decode submission ring.
+   * - Encode descriptor read
+     - 32 (2)
+     - ring base + 64 x slot
+     - Bytes 0x00 to 0x1F of one descriptor of the encode submission ring.
    * - Payload read
      - 32 (2)
      - descriptor ``PAYLOAD`` field, 32-byte aligned
@@ -726,7 +730,7 @@ After reset every ring is disabled. Firmware programs each ring's base and
 size, sets ``CPL_EN`` and then ``DEC_EN`` and ``ENC_EN``. To submit, it writes
 descriptors into the slots from the producer index on and then writes the new
 producer index (the doorbell). The block reads descriptors in ring order. It
-advances the consumer index past a descriptor on the cycle after the fourth
+advances the consumer index past a descriptor on the cycle after the last
 beat of its read is accepted, and from then on firmware may overwrite that
 slot.
 
@@ -793,11 +797,11 @@ Halt on a read error
 --------------------
 
 A descriptor read that returns an error on any beat halts its ring. The error
-is acted on when the read's fourth beat has been accepted. On the next cycle
+is acted on when the read's last beat has been accepted. On the next cycle
 the ring's ``*_FETCH`` error and ``*_HALTED`` status are set, the ring issues
 no more reads, and the failed read's credits are returned. The consumer index
 stays at the failed descriptor. Every later read of that ring that was issued
-by then is discarded on the cycle after its own fourth beat, whatever its
+by then is discarded on the cycle after its own last beat, whatever its
 response, and its credits are returned on that cycle. Those descriptors are
 read again on restart. Jobs fetched before the error run normally.
 
@@ -1033,7 +1037,8 @@ are used as they are.
 Encode descriptor
 =================
 
-An encode descriptor is 64 bytes. Bytes 0x1C to 0x3F are ignored.
+An encode descriptor is 64 bytes, of which bytes 0x00 to 0x1F are read. Bytes
+0x1C to 0x3F are ignored.
 
 .. list-table:: Encode descriptor fields
    :header-rows: 1
@@ -1455,7 +1460,7 @@ Encode timing
 -------------
 
 Encode jobs are taken in encode-ring order, each after the one ahead of it. A
-descriptor enters the encode job queue two cycles after the fourth beat of its
+descriptor enters the encode job queue two cycles after the second beat of its
 read is accepted. Let h_k be the first cycle on which job k is at the head of
 the queue. That is the cycle after the job ahead of it left the head, or the
 second cycle after job k entered an empty queue. Job k leaves the queue, and
@@ -1500,24 +1505,37 @@ refused ``LATE`` has no payload read and no beat, and ``LATEST_START`` below 2
 always refuses it. The ``DONE`` record is produced when the last beat is
 accepted. The encoder has no latency commitment beyond these rules.
 
-Jobs of one configuration submitted back to back stream at a fixed interval.
+Jobs of one configuration submitted back to back stream at an interval with a
+closed form.
 With W = ceil(N/64) and B = ceil(E/64) for DCI and BCH, the first beats of jobs
-k and k + 2 are 2I cycles apart, where
+k and k + 2 are at most 2I cycles apart, where
 
 .. code-block:: text
 
-   2I = max(2W, W + 5, 2B)
+   2I = max(2W, W + 5, 2B, 2R)
 
 For UCI, B is replaced by the coded-bit interleaver's cost T + S + 2. T is the
 side of its triangle, the smallest T with T(T + 1)/2 >= E, and
 S is the sum over its columns c = 0 to T - 1 of ceil(L_c / 16), where L_c is
-the number of coded bits in column c. The interval holds when the jobs' ticks
-have passed, their descriptors are queued, ``m_axis_enc`` is not stalled, and
-each payload read returns its first beat two cycles after its address. The
-term W + 5 applies to codewords of up to four words, which the encoder's front
-end takes at turns of W and 5 cycles. The first job of a run of a new
-configuration also waits for the construction of its code in the front end,
-whose time the architecture document gives.
+the number of coded bits in column c. R = 4 is the number of read data beats
+of one job on ``m_axi``, two for its descriptor and two for its payload, so
+the term 2R is the read data channel's limit in a run whose descriptors are
+read while it streams. The term W + 5 applies to codewords of up to four
+words, which the encoder's front end takes at turns of W and 5 cycles. When
+the read data channel carries only the payloads of a run, because its
+descriptors were read before its tick, the first beats follow at the
+encoder's own pace, exactly max(2W, W + 5, 2B) cycles for jobs k and k + 2.
+
+The interval holds when the jobs' ticks have passed, ``m_axis_enc`` is not
+stalled, no decode descriptor is read during the run, and each read returns
+its first beat two cycles after its address. It also depends on how soon
+memory answers record writes. With at most four writes outstanding, the
+record writer keeps up with one record every I cycles only while each write
+is answered within 4I cycles of its address handshake. Each job also holds
+one of the 16 encode result credits from its descriptor read until its record
+write is answered, and that span must be at most 16I cycles. The first job of
+a run of a new configuration also waits for the construction of its code in
+the front end, whose time the architecture document gives.
 
 
 Occasion buffers

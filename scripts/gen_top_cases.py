@@ -824,6 +824,21 @@ def enc_rate_32():
     return case
 
 
+def enc_rate_n64():
+    # at N = 64 the encoder's own pace is 6 cycles a pair, so the read data channel's 2R paces
+    # a run whose descriptors are read while it streams
+    case = encode_case("top_enc_rate_n64", 49, read_latency_min=2, read_latency_max=2)
+    case.strobe(5000, 3)
+    items = [plain(case, 0, 12, 60, 3, 0xE500 + k, rnti=(UE_RNTI, CS_RNTI)[k % 2])
+             for k in range(40)]
+    case.submit_encode(items, 300)
+    case.consume_encode(len(items))
+    case.measure_encode(0xE504, 36, job.encode_interval(nrmod.construct("DCI", 12, 60)))
+    case.finish_encode()
+    case.finish()
+    return case
+
+
 def enc_stall_blind_search():
     case = encode_case("top_enc_stall_blind_search", 43)
     coreset = 64
@@ -1006,7 +1021,7 @@ def enc_loopback():
     return case
 
 
-CASES += [enc_dci_levels, enc_uci_straddle, enc_rate_32, enc_stall_blind_search,
+CASES += [enc_dci_levels, enc_uci_straddle, enc_rate_32, enc_rate_n64, enc_stall_blind_search,
           enc_full_decode_queue, enc_late, enc_bad_and_bus_error, enc_reset_mid_stream,
           enc_loopback]
 

@@ -454,8 +454,9 @@ module tb_enc;
     return a.mode == b.mode && a.a == b.a && a.e == b.e;
   endfunction
 
-  // the specified interval of a run, over two jobs: max(2W, W + 5, 2B) with W = ceil(N/64)
-  // and B = ceil(E/64), or for UCI B = T + S + 2, S the column segments of 16 cells
+  // the encoder's own pace over two jobs, exact when only payloads use the read channel as
+  // here: max(2W, W + 5, 2B) with W = ceil(N/64) and B = ceil(E/64), or for UCI B = T + S + 2,
+  // S the column segments of 16 cells; the top level adds the read data channel's 2R
   function automatic int pair_interval(input int index);
     int words = ((1 << pool[index].n_log) + 63) / 64;
     int beats = pool[index].beats.size();

@@ -995,14 +995,25 @@ def uci_interleaver_cost(e):
     return side + sum(-(-length // 16) for length in lengths) + 2
 
 
-def encode_interval(code):
-    """2I, the cycles between the first beats of back-to-back encode jobs k and k + 2."""
+# R of Encode timing: read data beats of one encode job, a two-beat descriptor
+# and a two-beat payload
+ENC_READ_BEATS = 4
+
+
+def encoder_pace(code):
+    """max(2W, W + 5, 2B), the encoder's own cycles between the first beats of jobs k and k + 2."""
     words = -(-code.N // ENC_BEAT_BITS)
     if code.mode == nr.Mode.UCI:
         beats = uci_interleaver_cost(code.E)
     else:
         beats = -(-code.E // ENC_BEAT_BITS)
     return max(2 * words, words + 5, 2 * beats)
+
+
+def encode_interval(code):
+    """2I = max(2W, W + 5, 2B, 2R), the most cycles between the first beats of back-to-back
+    encode jobs k and k + 2 when the run's descriptors share the read data channel."""
+    return max(encoder_pace(code), 2 * ENC_READ_BEATS)
 
 
 def enc_beats(e):

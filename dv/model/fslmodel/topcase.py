@@ -391,7 +391,8 @@ class EncodeTopCase(TopCase):
         self.fw.append(f"E {count} {timeout}")
 
     def measure_encode(self, first_tag, count, target):
-        """Intervals between the last beats of count jobs from first_tag on, each at most target."""
+        """Cycles between the first beats of jobs k and k + 2 of count jobs from first_tag on,
+        each at most target."""
         self.fw.append(f"G {first_tag:x} {count} {target}")
 
     def loopback(self, seq, tag, desc, magnitude=20, offset=0, length=None):

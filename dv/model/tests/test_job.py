@@ -524,10 +524,13 @@ def test_encode_behind_one_held_job_depends_on_the_encoder():
 
 
 def test_encode_interval_by_hand():
-    # DCI N = 256, E = 216: W = 4, B = 4
+    # DCI N = 256, E = 216: W = 4, B = 4, R = 4
     assert job.encode_interval(nr.construct(0, 40, 216)) == 9
     # BCH N = 512, E = 864: W = 8, B = 14
     assert job.encode_interval(nr.construct(1, 32, 864)) == 28
+    # DCI N = 64, E = 60: W = 1, B = 1, so the read data channel's 2R = 8 paces the run
+    assert job.encoder_pace(nr.construct(0, 12, 60)) == 6
+    assert job.encode_interval(nr.construct(0, 12, 60)) == 8
     # triangles of side 2 (columns of 2 and 1 bits) and 3 (2, 1 and 1 bits)
     assert job.uci_interleaver_cost(3) == 2 + 2 + 2
     assert job.uci_interleaver_cost(4) == 3 + 3 + 2

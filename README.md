@@ -187,7 +187,8 @@ RNTI mask, so it cannot serve as the reference for these codes.
 | engine done cycle, payload, status and metric against the model, every `dec_*` case in five builds | exact | exact | `make test-dec` |
 | engine against the model on 2,000 random frames (seed 1), after the last engine change | 2,012 of 2,012 jobs equal | equal | `make test-dec-frames` |
 | encoder streams against the model at the top level: DCI at every aggregation level, BCH, UCI with CRC6, PC bits and CRC11 across repetition, puncturing and shortening, loopback through the decoder | exact | exact | `make test-top` (`top_enc_*`, and `top_gnb_enc_*` in the gNB build) |
-| encoder interval, first beats of DCI jobs k and k + 2 in a run of 36 on one tick (A = 40, E = 216, N = 256) | 10 cycles on average, 16 at most | 2I = 9 (interface specification, Encode timing) | `make test-top` (case `top_enc_rate_32`, a known failure) |
+| encoder interval, first beats of DCI jobs k and k + 2 over 32 back-to-back jobs of a run of 36 on one tick (A = 40, E = 216, N = 256), every pair checked | 9 cycles at most, 8.97 on average | 2I = max(2W, W + 5, 2B, 2R) = 9 (interface specification, Encode timing) | `make test-top` (case `top_enc_rate_32`) |
+| encoder interval as above over 36 jobs of a run of 40 at N = 64 (A = 12, E = 60), where the read data channel's 2R is the largest term | 8 cycles at most, 6.97 on average | 2I = 8 | `make test-top` (case `top_enc_rate_n64`) |
 | encoder interval in back-to-back runs of one configuration with descriptors queued, unit bench | 20 of 20 pairs equal to the closed form | equal | `make test-enc` (`tb_enc`) |
 | encoder start offset of a job waiting for its tick at an idle encoder | 2 cycles | | `make test-enc` (`tb_enc`) |
 | decode time T_core + T_out, DCI A = 136 (K = 160), N = 512 | 1,354 cycles | | `make sweep` |
@@ -236,15 +237,16 @@ shared build machine, given for the runs made with the current flow:
 
 ## Known issues
 
-- The encoder does not meet its stated interval in a long run.
-  `top_enc_rate_32` measures 10 cycles on average and 16 at most between the
-  first beats of jobs k and k + 2, against 2I = 9. The likely cause, read
-  from the specification alone: each encode job moves six
-  beats on the shared read data channel (a four-beat descriptor and a
-  two-beat payload), so a run longer than the 16-entry encode queue cannot
-  keep its descriptors queued at 4.5 cycles a job, and the closed form of
-  Encode timing says nothing of that limit. The case stays in
-  `dv/tests/known_failures.txt`.
+- The encoder's interval in a long run holds only while memory answers
+  record writes soon enough, a condition that Encode timing states. Trial
+  runs of 60 DCI jobs at N = 256 (not committed cases) met 2I = 9 on every
+  pair with write responses up to 12 cycles after the last data beat, and
+  measured 10.55, 12.15 and 16.15 cycles on average (12, 16 and 26 at most)
+  with 16, 20 and 30 cycles. Those figures follow the record writer's four
+  outstanding writes, about (L + 5)/4 cycles a record for a write response
+  time of L, rather than the 16 encode result credits. Memory slower than
+  about 13 cycles to answer a write therefore paces a long encode run, and
+  more outstanding record writes would be needed to meet 2I there.
 - The engine misses the clock (`make synth-dec`, DEC_N_MAX 512, worst setup
   slack -1,044 ps before placement). Every failing path is in `fsl_pe`, and
   each one is a single-cycle step whose length the specification fixes
