@@ -29,15 +29,25 @@ module fsl_sched_record #(
 
   // Up to ENGINES + 4 records arrive on one cycle and one leaves. Sixteen entries cover
   // the encoder's jobs already past its head finishing together with a run of refusals.
+  // Records of one cycle take consecutive places, so with at least as many banks as
+  // sources each bank takes one write a cycle at most.
   localparam DEPTH = 16;
   localparam PTR_W = 4;
+  localparam BANK_W = (SOURCES <= 4) ? 2 : 3;
+  localparam BANKS = 1 << BANK_W;
+  localparam ROW_W = PTR_W - BANK_W;
+  localparam ROWS = DEPTH / BANKS;
   localparam FIELDS_W = `FSL_STATUS_W + 2 + `FSL_RNTI_IDX_W + 2 + 16 + `FSL_PM_W + 32 * 5 + `FSL_A_MAX;
 
-  reg [FIELDS_W-1:0] slot_reg[0:DEPTH-1];
   reg [PTR_W:0] write_ptr_reg;
   reg [PTR_W:0] read_ptr_reg;
   reg [PTR_W-1:0] place[0:SOURCES-1];
   reg [FIELDS_W-1:0] fields[0:SOURCES-1];
+  reg bank_write[0:BANKS-1];
+  reg [ROW_W-1:0] bank_row[0:BANKS-1];
+  reg [FIELDS_W-1:0] bank_data[0:BANKS-1];
+  wire [FIELDS_W-1:0] bank_head[0:BANKS-1];
+  integer b;
   integer s;
 
   wire [PTR_W:0] held = write_ptr_reg - read_ptr_reg;
@@ -73,16 +83,44 @@ module fsl_sched_record #(
     end
   end
 
-  always @(posedge clk) begin
-    for (s = 0; s < SOURCES; s = s + 1) begin
-      if (src_valid[s]) begin
-        slot_reg[place[s]] <= fields[s];
+  // source to bank
+  always @(*) begin
+    for (b = 0; b < BANKS; b = b + 1) begin
+      bank_write[b] = 1'b0;
+      bank_row[b]   = {ROW_W{1'b0}};
+      bank_data[b]  = {FIELDS_W{1'b0}};
+      for (s = 0; s < SOURCES; s = s + 1) begin
+        if (src_valid[s] && (place[s][BANK_W-1:0] == b[BANK_W-1:0])) begin
+          bank_write[b] = 1'b1;
+          bank_row[b]   = bank_row[b] | place[s][PTR_W-1:BANK_W];
+          bank_data[b]  = bank_data[b] | fields[s];
+        end
       end
     end
   end
 
+  genvar g;
+  generate
+    // more than eight sources would share a bank
+    if (SOURCES > BANKS) begin : g_too_many_sources
+      fsl_sched_record_sources_over_eight u_unsupported ();
+    end
+
+    for (g = 0; g < BANKS; g = g + 1) begin : g_bank
+      reg [FIELDS_W-1:0] entry_reg[0:ROWS-1];
+
+      always @(posedge clk) begin
+        if (bank_write[g]) begin
+          entry_reg[bank_row[g]] <= bank_data[g];
+        end
+      end
+
+      assign bank_head[g] = entry_reg[read_ptr_reg[PTR_W-1:BANK_W]];
+    end
+  endgenerate
+
   // record image, byte j at [8j +: 8]
-  wire [FIELDS_W-1:0] head = slot_reg[read_ptr_reg[PTR_W-1:0]];
+  wire [FIELDS_W-1:0] head = bank_head[read_ptr_reg[BANK_W-1:0]];
   wire [`FSL_STATUS_W-1:0] head_status;
   wire head_kind;
   wire head_crc_ok;
