@@ -9,6 +9,7 @@ module fsl_top_ring_chk (
     input logic m_axi_arvalid,
     input logic m_axi_arready,
     input logic [1:0] m_axi_rresp,
+    input logic m_axi_rlast,
     input logic m_axi_rvalid,
     input logic m_axi_rready,
     input logic [63:0] m_axi_awaddr,
@@ -31,9 +32,8 @@ module fsl_top_ring_chk (
     input logic [511:0] dec_rec_data
 );
 
-  // reads complete in issue order, four beats each
+  // reads complete in issue order, descriptor reads of four beats and payload reads of two
   logic [63:0] read_addr[$];
-  logic [1:0] read_beat;
   logic read_error;
   logic [63:0] last_addr;
   logic last_error;
@@ -52,7 +52,6 @@ module fsl_top_ring_chk (
   always_ff @(posedge clk) begin
     if (rst) begin
       read_addr.delete();
-      read_beat <= '0;
       read_error <= 1'b0;
       last_error <= 1'b1;
       produced.delete();
@@ -61,9 +60,8 @@ module fsl_top_ring_chk (
     end else begin
       if (ar_take) read_addr.push_back(m_axi_araddr);
       if (r_take) begin
-        read_beat <= read_beat + 2'd1;
-        read_error <= (read_beat != 2'd3) && (read_error || m_axi_rresp != 2'b00);
-        if (read_beat == 2'd3 && read_addr.size() != 0) begin
+        read_error <= !m_axi_rlast && (read_error || m_axi_rresp != 2'b00);
+        if (m_axi_rlast && read_addr.size() != 0) begin
           last_addr <= read_addr[0];
           last_error <= read_error || m_axi_rresp != 2'b00;
           void'(read_addr.pop_front());
@@ -110,6 +108,7 @@ bind fsl_top fsl_top_ring_chk u_fsl_top_ring_chk (
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
     .m_axi_rresp(m_axi_rresp),
+    .m_axi_rlast(m_axi_rlast),
     .m_axi_rvalid(m_axi_rvalid),
     .m_axi_rready(m_axi_rready),
     .m_axi_awaddr(m_axi_awaddr),
