@@ -979,6 +979,10 @@ ENC_PIPELINE_MAX = 400
 # been accepted
 ENC_IN_FLIGHT = 12
 
+# A job whose tick is seen on cycle c starts (presents its payload read address)
+# on c + 2 at the earliest, so a LATEST_START below 2 always refuses it
+ENC_START_DELAY = 2
+
 
 def uci_interleaver_cost(e):
     """T + S + 2 of the coded-bit interleaver (Encode timing)."""
@@ -1123,11 +1127,12 @@ def encode_run(jobs, strobes, read_latency=(4, 4), stall=(), ready_percent=100):
             if strobe is None or strobe[1] != desc.start:
                 raise ValueError(f"encode job {k}: START {desc.start} is never strobed")
             tick = strobe[0]
+            # start is the cycle the encoder takes the job, ENC_START_DELAY before its start
             start = max(tick, head, encoder_free)
             if not slow and len(done) >= ENC_IN_FLIGHT:
-                start = max(start, done[-ENC_IN_FLIGHT] + 1)
-            if start > tick + desc.latest_start:
-                produced = max(head, tick + desc.latest_start + 1)
+                start = max(start, done[-ENC_IN_FLIGHT] + 1 - ENC_START_DELAY)
+            if start + ENC_START_DELAY > tick + desc.latest_start:
+                produced = max(head + 1, tick + desc.latest_start + 1)
                 outcome.append((LATE, produced, produced))
                 queue_free = produced + 1
                 continue

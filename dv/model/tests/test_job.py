@@ -536,10 +536,14 @@ def test_encode_interval_by_hand():
 
 
 def test_encode_start_exactly_at_latest_start_streams():
-    at_tick = job.EncodeInput(enc(latest=0), b"", (100, 1000))
+    # a job waiting at the head for its tick starts two cycles after it at the earliest
+    at_tick = job.EncodeInput(enc(latest=2), b"", (100, 1000))
     assert encode_outcomes([at_tick], [(1000, 5)])[0][0] == "DONE"
-    after = job.EncodeInput(enc(latest=0), b"", (1001, 1001))
-    assert encode_outcomes([after], [(1000, 5)]) == [("LATE", (1001, 1001))]
+    for latest in (0, 1):
+        short = job.EncodeInput(enc(latest=latest), b"", (100, 1000))
+        assert encode_outcomes([short], [(1000, 5)]) == [("LATE", (1001 + latest,) * 2)]
+    after = job.EncodeInput(enc(latest=2), b"", (1001, 1001))
+    assert encode_outcomes([after], [(1000, 5)]) == [("LATE", (1003, 1003))]
 
 
 def test_encode_start_behind_latest_strobe_is_late_at_head():
