@@ -591,14 +591,14 @@ module tb_top;
   endtask
 
   task automatic axil_write(input bit [11:0] address, input bit [31:0] data,
-                            output bit [1:0] resp);
+                            output bit [1:0] resp, input bit [3:0] strobes = 4'hF);
     int waited = 0;
     int data_delay = rng_axil.chance(axil_percent) ? 0 : rng_axil.range(1, 3);
     @(negedge clk);
     s_axil_awaddr = address;
     s_axil_awvalid = 1'b1;
     s_axil_wdata = data;
-    s_axil_wstrb = 4'hF;
+    s_axil_wstrb = strobes;
     s_axil_wvalid = data_delay == 0;
     forever begin
       @(posedge clk);
@@ -912,6 +912,20 @@ module tb_top;
           if (resp != 2'(count))
             fail($sformatf("register write %h got response %0d, expected %0d", address, resp,
                            count));
+        end
+        "U": begin
+          void'($fscanf(fd, "%h %h %h %d", address, data, mask, count));
+          axil_write(address[11:0], data, resp, mask[3:0]);
+          if (resp != 2'(count))
+            fail($sformatf("register write %h strobes %h got response %0d, expected %0d", address,
+                           mask[3:0], resp, count));
+        end
+        "A": begin
+          void'($fscanf(fd, "%h %h %h %d", address, data, mask, count));
+          axil_read(address[11:0], value, resp);
+          if (resp != 2'(count) || (value & mask) != data)
+            fail($sformatf("register read %h got %h response %0d, expected %h response %0d",
+                           address, value, resp, data, count));
         end
         "R": begin
           void'($fscanf(fd, "%h %h %h", address, data, mask));
