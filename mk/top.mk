@@ -15,7 +15,7 @@ TOP_VFLAGS := $(BENCH_VFLAGS) --assert --x-assign unique --x-initial unique \
 TOP_BENCH_OF = build=$$(sed -n "s/^build //p" $$case/cfg.txt); \
   width=$$(sed -n "s/^cycle_w //p" $$case/cfg.txt); bench=$${build:-ue}_w$$width
 
-.PHONY: test-top top-cases
+.PHONY: test-top top-cases top-random-cases
 
 # one bench per build and counter width; the gnb bench is the gNB file list with TB_GNB
 $(TOP_DIR)/%/Vtb_top: rtl/fsl_ue.f rtl/fsl_gnb.f $(TOP_RTL) $(TOP_SVA) $(TOP_TB)
@@ -59,6 +59,10 @@ test-top:
 # the committed cases, written again from the model
 top-cases:
 	$(PYTHON) scripts/gen_top_cases.py --out dv/tests/cases
+
+# the seeded random mixed-traffic cases, top_random_<build>_<seed>, written again from the model
+top-random-cases:
+	$(PYTHON) scripts/gen_top_random.py --out dv/tests/cases
 
 ifneq ($(and $(wildcard rtl/fsl_ue.f),$(wildcard rtl/fsl_top.v)),)
 TEST_TARGETS += test-top

@@ -1,0 +1,788 @@
+#!/usr/bin/env python3
+"""Writes the seeded random top-level cases dv/tests/cases/top_random_<build>_<seed>/ from the job model."""
+
+import argparse
+import copy
+import math
+import re
+import sys
+from dataclasses import dataclass, field
+from typing import List
+
+
+from fslmodel import job
+from fslmodel import nr
+from fslmodel.scramble import pdcch_c_init
+from fslmodel.topcase import (CPL_BASE, CREDITS_RESET, ENC_BASE, ID_VALUE,
+                              READY_MARGIN, REG_BUILD, REG_CPL_FREE, REG_CPL_PROD, REG_CPL_SIZE,
+                              REG_CREDITS, REG_CTRL, REG_DEC_BASE_LO, REG_DEC_CONS, REG_DEC_PROD,
+                              REG_DEC_SIZE, REG_ENC_BASE_LO, REG_ENC_PROD, REG_ENC_SIZE, REG_ERROR,
+                              REG_ID, REG_IRQ_COUNT, REG_IRQ_ENABLE, REG_IRQ_TIMEOUT,
+                              REG_OCC_DROPS, REG_OCC_RELEASE, REG_OCC_STATUS, REG_OCC_WATERMARK,
+                              REG_STATUS, DEC_BASE, REG_ENC_CONS, EncodeTopCase, build_register)
+from gen_top_cases import BIG_BUDGET, FAR_START, PAYLOAD_SLOT_MISALIGNED, bch, dci, uci
+
+SEEDS = {"ue": (1101, 1102, 1103, 1104, 1105), "gnb": (2101, 2102, 2103)}
+BUILDS = {"ue": job.UE_BUILD, "gnb": job.GNB_BUILD}
+
+DCI, BCH, UCI = 0, 1, 2
+REG_SLOT_TIME = 0x0C0
+REG_STROBE_CYCLE = 0x0C4
+ERROR_RECORD_WRITE = 1 << 2
+ERROR_DOORBELL = 1 << 3
+REG_CPL_CONS = 0x090
+SLVERR = 2
+DECERR = 3
+
+# the firmware's write lands a few cycles after its wait; the model must not care where
+RELEASE_SLACK = 200
+# the bench's demapper may start an occasion this late (cycles) after its turn
+FIRST_BEAT_DELAY = 60
+# registers that hold what firmware wrote, with their values after programming
+STABLE = {REG_ID: ID_VALUE, REG_CTRL: 7, REG_DEC_BASE_LO: DEC_BASE, REG_DEC_SIZE: 6,
+          REG_CPL_SIZE: 7, REG_ENC_BASE_LO: ENC_BASE, REG_ENC_SIZE: 6, REG_IRQ_ENABLE: 3}
+UNMAPPED = (0x02C, 0x030, 0x054, 0x074, 0x0B4, 0x0CC, 0x100, 0x800, 0xFFC)
+
+
+def chance(rng, probability):
+    return rng.random() < probability
+
+
+def draw(rng, low, high):
+    return int(rng.integers(low, high + 1))
+
+
+def pick(rng, values):
+    return values[int(rng.integers(0, len(values)))]
+
+
+def legal(mode, a, e):
+    try:
+        nr.construct(mode, a, e)
+    except nr.ConstructionError:
+        return False
+    return True
+
+
+def rnti(rng):
+    return draw(rng, 1, 0xFFFE)
+
+
+@dataclass
+class Batch:
+    cycle: int
+    descs: list
+    ready: int
+
+
+@dataclass
+class EncodeBatch:
+    cycle: int
+    items: list
+
+
+@dataclass
+class Plan:
+    strobes: List[tuple] = field(default_factory=list)
+    batches: List[Batch] = field(default_factory=list)
+    occasions: list = field(default_factory=list)
+    releases: List[tuple] = field(default_factory=list)
+    enc_batches: List[EncodeBatch] = field(default_factory=list)
+    holds: List[tuple] = field(default_factory=list)
+    registers: List[tuple] = field(default_factory=list)
+    record_errors: List[int] = field(default_factory=list)
+    cpl_pauses: List[tuple] = field(default_factory=list)
+
+
+class RandomCase:
+    def __init__(self, build_name, seed):
+        self.build_name = build_name
+        self.build = BUILDS[build_name]
+        self.seed = seed
+        self.case = EncodeTopCase(f"top_random_{build_name}_{seed}", seed, self.build, encode=1)
+        self.rng = rng = self.case.rng
+        self.settings = dict(
+            arready_percent=draw(rng, 40, 100), rvalid_percent=draw(rng, 40, 100),
+            awready_percent=draw(rng, 30, 100), wready_percent=draw(rng, 30, 100),
+            bvalid_percent=draw(rng, 30, 100), llr_percent=draw(rng, 40, 100),
+            axil_percent=draw(rng, 40, 100), enc_ready_percent=draw(rng, 40, 100),
+            read_latency_min=draw(rng, 2, 6), read_latency_max=draw(rng, 8, 40),
+            write_latency_min=draw(rng, 2, 6), write_latency_max=draw(rng, 8, 60))
+        self.case.cfg.update(self.settings)
+        self.case.set_stretch()
+        self.plan = Plan()
+        self.next_seq = draw(self.rng, 1, 200)
+        self.tag = 0
+        self.irq_count = pick(self.rng, (1, 1, 2, 3, 5))
+        self.irq_timeout = 0 if self.irq_count == 1 else draw(self.rng, 1, 2)
+
+    # model
+    def slow_stretch(self):
+        return self.case.stretch[1]
+
+    def decide(self, end=1):
+        """Decisions of every planned decode job, and occasion fates at the slow end of the stream."""
+        checked = []
+        for batch in self.plan.batches:
+            for desc in batch.descs:
+                status, code = job.check_decode(desc, self.build)
+                timing = job.job_timing(code, desc) if status is None else job.Timing()
+                checked.append((desc, status, timing, (batch.cycle, batch.ready)[end]))
+        decisions = job.decide_all(checked, job.Timer(self.plan.strobes), self.build.engines,
+                                   self.build.cycle_bits)
+        for decision, item in zip(decisions, checked):
+            decision.t_rr = item[2].t_rr
+        fates, status = job.simulate_occasions(self.plan.occasions, decisions,
+                                               [item[0] for item in checked], self.plan.releases,
+                                               self.slow_stretch(), FIRST_BEAT_DELAY)
+        return decisions, fates, status
+
+    def new_tag(self, base):
+        self.tag += 1
+        return base | self.tag
+
+    def new_seq(self):
+        seq = self.next_seq
+        self.next_seq = (self.next_seq + draw(self.rng, 1, 2)) % (1 << 16)
+        return seq
+
+    # decode jobs
+    def figure_cost(self, desc):
+        status, code = job.check_decode(desc, self.build)
+        if status == job.BAD_DESCRIPTOR:
+            return 4 + 3
+        if code.N > self.build.n_max:
+            return 14 + 3
+        program = job.sch.decompose(code.leafmap)
+        # an interleaved candidate needs its highest bundle first
+        extra = 100 if desc.pdcch and desc.interleaved else 0
+        return job.t_cons(code, program) + 5 + extra + 3
+
+    def coreset(self, offset, seq, start, llrs):
+        """A blind search over one CORESET of the occasion, with up to four DCIs sent in it."""
+        rng = self.rng
+        cces = pick(rng, (8, 12, 16, 16, 24, 32))
+        while cces > 8 and offset + 108 * cces > job.OCC_BUFFER_LLRS:
+            cces -= 4
+        duration = pick(rng, (1, 1, 2, 3))
+        mapping = {}
+        if chance(rng, 0.35):
+            bundles = (1, 2) if duration == 3 else (0, 2)
+            options = [(b, r) for b in bundles for r in (0, 1, 2)
+                       if (6 * cces) % (job.SIZE_CODES[b] * job.SIZE_CODES[r]) == 0]
+            bundle, rows = pick(rng, options)
+            mapping = dict(interleaved=True, bundle=bundle, il_size=rows, shift=draw(rng, 0, 274))
+        rntis = [rnti(rng) for _ in range(draw(rng, 1, 4))]
+        if len(rntis) > 1 and chance(rng, 0.15):
+            rntis[-1] = rntis[0]
+        descramble = chance(rng, 0.9)
+        c_init = (pdcch_c_init(rntis[0], draw(rng, 0, 1007)) if chance(rng, 0.7)
+                  else draw(rng, 0, (1 << 31) - 1))
+        sizes = sorted({draw(rng, 12, 140) for _ in range(draw(rng, 1, 2))})
+        levels = [level for level in range(5) if (1 << level) <= cces]
+        levels = sorted(set(pick(rng, levels) for _ in range(draw(rng, 2, 4))))
+        descs = []
+        for level in levels:
+            positions = list(range(0, cces, 1 << level))
+            count = min(len(positions), draw(rng, 1, 4))
+            firsts = sorted(int(p) for p in rng.choice(positions, count, replace=False))
+            for first in firsts:
+                for a in sizes:
+                    if not legal(DCI, a, 108 << level):
+                        continue
+                    desc = dci(a, level, first, cces, start=start, budget=BIG_BUDGET,
+                               occasion=seq, tag=self.new_tag(0x1000), duration=duration,
+                               offset=offset, rntis=rntis, c_init=c_init, **mapping)
+                    desc.descramble = descramble
+                    descs.append(desc)
+        if not descs:
+            return [], offset
+        rng.shuffle(descs)
+        used = set()
+        for desc in descs[:draw(rng, 1, 4)]:
+            cover = set(range(desc.first_cce, desc.first_cce + (1 << desc.al_log2)))
+            if cover & used:
+                continue
+            used |= cover
+            sent = pick(rng, rntis) if chance(rng, 0.85) else rnti(rng)
+            self.case.transmit(llrs, desc, rnti=sent, es_n0_db=float(rng.uniform(1.0, 9.0)))
+        return descs, offset + 108 * cces
+
+    def uci_group(self, offset, seq, start, llrs, count):
+        rng = self.rng
+        descs = []
+        for _ in range(count):
+            while True:
+                a = draw(rng, 12, 189)
+                k = a + (6 if a <= 19 else 11)
+                if chance(rng, 0.15):
+                    e = (1 << draw(rng, 6, 10)) + draw(rng, -1, 1)
+                else:
+                    e = int(round(math.exp(rng.uniform(math.log(k + 3), math.log(3000)))))
+                if legal(UCI, a, e) and offset + e <= len(llrs):
+                    break
+            desc = uci(a, e, start, BIG_BUDGET, seq, self.new_tag(0x2000), offset)
+            if chance(rng, 0.85):
+                es_n0 = 10 * math.log10(k / e) + float(rng.uniform(0.0, 7.0))
+                self.case.transmit(llrs, desc, es_n0_db=es_n0)
+            descs.append(desc)
+            offset += e + draw(rng, 0, 40)
+        return descs, offset
+
+    def bad_descriptor(self, template):
+        """A copy of a valid job that fails one of the descriptor checks."""
+        rng = self.rng
+        while True:
+            desc = copy.copy(template)
+            desc.tag = self.new_tag(0x3000)
+            kind = draw(rng, 0, 12)
+            if kind == 0:
+                desc.opcode = pick(rng, (0x00, 0x02, 0x81, 0xFF))
+            elif kind == 1:
+                desc.mode = 3
+            elif kind == 2:
+                desc.a = pick(rng, (0, 11, 141, 255)) if desc.mode == DCI else 31
+            elif kind == 3:
+                desc.rnti_count = pick(rng, (0, 5, 7))
+            elif kind == 4 and desc.pdcch:
+                desc.first_cce = desc.coreset_cces - (1 << desc.al_log2) + 1
+            elif kind == 5 and desc.pdcch:
+                desc.e += pick(rng, (-108, 1, 108))
+            elif kind == 6 and desc.pdcch:
+                desc.al_log2 = draw(rng, 5, 7)
+            elif kind == 7 and desc.pdcch:
+                desc.duration = 0
+            elif kind == 8 and desc.pdcch:
+                desc.llr_offset = job.OCC_BUFFER_LLRS - 108 * desc.coreset_cces + draw(rng, 1, 200)
+            elif kind == 9 and desc.pdcch:
+                desc.interleaved = True
+                desc.bundle, desc.il_size, desc.shift = pick(
+                    rng, ((3, 0, 0), (0, 3, 0), (2, 0, 275), (2, 0, 511), (1 if desc.duration < 3 else 0, 0, 0)))
+            elif kind == 10:
+                desc.pdcch = False
+                desc.llr_offset = job.OCC_BUFFER_LLRS - desc.e + draw(rng, 1, 100)
+            elif kind == 11 and desc.pdcch:
+                desc.mode = BCH
+                desc.a = 32
+            elif kind == 12:
+                desc.e = 8193 + draw(rng, 0, 100)
+            if job.check_decode(desc, self.build)[0] == job.BAD_DESCRIPTOR:
+                return desc
+
+    def budgets(self, descs, first_index):
+        """Budgets at, one short of, below and above each job's predicted latency, in ring order."""
+        rng = self.rng
+        for number, desc in enumerate(descs):
+            if job.check_decode(desc, self.build)[0] is not None:
+                continue
+            kind = pick(rng, ("big", "big", "big", "exact", "short", "below", "above"))
+            if kind == "big":
+                continue
+            decision = self.decide()[0][first_index + number]
+            if decision.tick is None or decision.done is None:
+                continue
+            exact = decision.done - decision.tick
+            desc.budget = {"exact": exact, "short": exact - 1,
+                           "below": max(0, exact - draw(rng, 2, exact)),
+                           "above": exact + draw(rng, 1, 3000)}[kind]
+
+    def occasion_llrs(self, size):
+        return self.case.noise(-(-size // job.LLRS_PER_BEAT) * job.LLRS_PER_BEAT)
+
+    def slot_jobs(self, seq, start):
+        """Decode jobs of one tick and the LLRs of their occasion."""
+        rng = self.rng
+        llrs = self.occasion_llrs(job.OCC_BUFFER_LLRS)
+        descs = []
+        offset = draw(rng, 0, 40)
+        if self.build.uplink:
+            group, offset = self.uci_group(offset, seq, start, llrs, draw(rng, 2, 5))
+            descs += group
+            if chance(rng, 0.5):
+                search, offset = self.coreset(offset, seq, start, llrs)
+                descs += search[:draw(rng, 2, 6)]
+        else:
+            search, offset = self.coreset(offset, seq, start, llrs)
+            descs += search[:draw(rng, 5, 14)]
+        if chance(rng, 0.4):
+            e = 864 if chance(rng, 0.7) else draw(rng, 56, 1500)
+            if not legal(BCH, 32, e) or offset + e > job.OCC_BUFFER_LLRS - 100:
+                e = 864
+            desc = bch(start=start, budget=BIG_BUDGET, occasion=seq, tag=self.new_tag(0x4000),
+                       offset=offset)
+            desc.e = e
+            self.case.transmit(llrs, desc, es_n0_db=float(rng.uniform(-2.0, 4.0)))
+            descs.insert(draw(rng, 0, len(descs)), desc)
+            offset += e
+        if not self.build.uplink and chance(rng, 0.4):
+            descs.insert(draw(rng, 1, len(descs)),
+                         uci(100, 500, start, BIG_BUDGET, seq, self.new_tag(0x5000)))
+        for _ in range(draw(rng, 0, 2)):
+            descs.insert(draw(rng, 1, len(descs)), self.bad_descriptor(pick(rng, descs)))
+        if chance(rng, 0.2):
+            missing = copy.copy(pick(rng, [d for d in descs if job.check_decode(d, self.build)[0] is None]))
+            missing.tag = self.new_tag(0x6000)
+            missing.occasion = (seq + 0x4000) % (1 << 16)
+            missing.last_of_occasion = False
+            descs.insert(draw(rng, 1, len(descs)), missing)
+        length = offset + draw(rng, 0, 100)
+        if chance(rng, 0.15):
+            # a short occasion: the jobs that read past its end are INPUT_ERROR
+            length = draw(rng, length // 3, length)
+        length = max(length, job.LLRS_PER_BEAT)
+        return descs, llrs[:-(-length // job.LLRS_PER_BEAT) * job.LLRS_PER_BEAT]
+
+    # timeline
+    def place_slots(self):
+        rng = self.rng
+        plan = self.plan
+        slots = draw(rng, 4, 5) if not self.build.uplink else draw(rng, 3, 4)
+        slot_value = draw(rng, 1, 50)
+        tick = 0
+        submit = 600
+        last_produced = 0
+        self.slot_values = []
+        self.slot_occasions = []
+        for number in range(slots):
+            late = []
+            if number > 0 and chance(rng, 0.5):
+                # jobs whose tick has passed, fetched while every engine is idle, so that their
+                # LATE records cannot fall between other records
+                previous = self.slot_values[-1]
+                submit = max(submit, last_produced + draw(rng, 100, 600))
+                # one only: a second one would be decided C_ADM after the first, in time
+                template = next(d for b in reversed(plan.batches) for d in b.descs
+                                if job.check_decode(d, self.build)[0] is None)
+                desc = copy.copy(template)
+                desc.tag = self.new_tag(0x7000)
+                desc.last_of_occasion = False
+                desc.start = previous
+                late.append(desc)
+            slot_value += 1 if chance(rng, 0.7) else 2
+            seq = self.new_seq()
+            descs, llrs = self.slot_jobs(seq, slot_value)
+            if chance(rng, 0.25) and self.slot_values:
+                # a START that is never strobed: LATE at the next tick
+                skipped = copy.copy(descs[0])
+                skipped.tag = self.new_tag(0x8000)
+                skipped.start = slot_value - 1 if slot_value - 1 > self.slot_values[-1] else slot_value
+                skipped.last_of_occasion = False
+                if skipped.start != slot_value:
+                    descs.insert(0, skipped)
+            release = "fw" if chance(rng, 0.35) else "last"
+            if release == "last":
+                # a bad descriptor moves no watermark, so the flag goes on a job that passes
+                passing = [d for d in descs if d.occasion == seq
+                           and job.check_decode(d, self.build)[0] != job.BAD_DESCRIPTOR]
+                passing[-1].last_of_occasion = True
+                if chance(rng, 0.3):
+                    bad = self.bad_descriptor(passing[-1])
+                    descs.insert(descs.index(passing[-1]), bad)
+            ready = submit + READY_MARGIN
+            previous_ready = plan.batches[-1].ready if plan.batches else 0
+            for desc in late + descs:
+                ready = max(ready, previous_ready) + self.figure_cost(desc)
+                previous_ready = ready
+            batch = Batch(submit, late + descs, ready)
+            plan.batches.append(batch)
+            occasion = job.Occasion(seq, llrs, present=submit)
+            plan.occasions.append(occasion)
+            self.slot_occasions.append(occasion)
+            tick = max(tick + draw(rng, 6000, 16000), ready + draw(rng, 300, 1500))
+            plan.strobes.append((tick, slot_value))
+            # the occasion must be in its buffer before the first load, at the slowest stream
+            for _ in range(20):
+                fates = self.decide()[1]
+                fate = [f for f in fates if f.seq == seq][-1]
+                if fate.last_beat is not None and fate.last_beat + 20 < tick:
+                    break
+                tick = (fate.last_beat if fate.last_beat is not None else tick) + draw(rng, 500, 2000)
+                plan.strobes[-1] = (tick, slot_value)
+            else:
+                raise ValueError(f"{self.case.name}: occasion {seq} never finds a buffer")
+            self.slot_values.append(slot_value)
+            first_index = sum(len(b.descs) for b in plan.batches[:-1])
+            self.budgets(batch.descs, first_index)
+            decisions = self.decide()[0]
+            mine = decisions[first_index:]
+            if release == "fw":
+                decided = max(d.decision for d, desc in zip(mine, batch.descs) if desc.occasion == seq)
+                plan.releases.append((decided + draw(rng, 100, 3000), seq))
+            if chance(rng, 0.2) and number > 0:
+                # the previous occasion again, once it is below the watermark: dropped
+                prior = self.slot_occasions[-2]
+                marks = [c for c, q in plan.releases if q == prior.seq]
+                marks += [d.decision + job.D_ADM for d, desc in zip(decisions, self.all_descs())
+                          if desc.occasion == prior.seq and desc.last_of_occasion
+                          and d.status != job.BAD_DESCRIPTOR]
+                if marks:
+                    plan.occasions.append(job.Occasion(prior.seq, self.case.noise(320),
+                                                       present=max(marks) + RELEASE_SLACK + 100))
+            last_produced = max(d.produced for d in decisions)
+            submit = tick + draw(rng, 50, 3000)
+        self.end = max(last_produced, tick) + 2000
+
+    def all_descs(self):
+        return [d for b in self.plan.batches for d in b.descs]
+
+    # encode jobs
+    def encode_job(self, start, latest):
+        rng = self.rng
+        case = self.case
+        mode = pick(rng, (DCI, DCI, BCH, UCI, UCI))
+        while True:
+            if mode == DCI:
+                a = draw(rng, 12, 140)
+                e = 108 << draw(rng, 0, 4) if chance(rng, 0.6) else draw(rng, a + 24, 1800)
+            elif mode == BCH:
+                a = 32
+                e = 864 if chance(rng, 0.6) else draw(rng, 56, 2000)
+            else:
+                a = draw(rng, 12, 189)
+                k = a + (6 if a <= 19 else 11)
+                e = int(round(math.exp(rng.uniform(math.log(k + 3), math.log(8192)))))
+            if legal(mode, a, e):
+                break
+        desc = case.enc_desc(mode, a, e, start, latest, self.new_tag(0x9000),
+                             rnti(rng) if mode == DCI else 0)
+        if chance(rng, 0.08):
+            kind = draw(rng, 0, 4)
+            if kind == 0:
+                desc.opcode = pick(rng, (0x00, 0x01, 0x42))
+            elif kind == 1:
+                desc.mode = 3
+            elif kind == 2:
+                desc.a = {DCI: 141, BCH: 33, UCI: 190}[mode]
+            elif kind == 3:
+                desc.e = draw(rng, 1, a + 5) if mode != BCH else 55
+            else:
+                desc.payload_address = PAYLOAD_SLOT_MISALIGNED + 16 * draw(rng, 0, 1) + draw(rng, 0, 3) * 4
+            if job.check_encode(desc)[0] != job.BAD_DESCRIPTOR:
+                desc.opcode = 0x01
+        data = case.payload(case.random_bits(max(desc.a, 1)))
+        return [desc, data, chance(rng, 0.07) and job.check_encode(desc)[0] is None]
+
+    def place_encodes(self):
+        rng = self.rng
+        ticks = [c for c, _ in self.plan.strobes]
+        previous_top = None
+        for number, (tick, slot) in enumerate(self.plan.strobes):
+            low = 400 if number == 0 else ticks[number - 1] + 100
+            high = tick - READY_MARGIN - 600
+            if high < low:
+                continue
+            cycle = draw(rng, low, high)
+            items = []
+            if number > 0:
+                passed = self.slot_values[number - 1]
+                if number > 1 and previous_top is not None and previous_top <= self.slot_values[number - 2] \
+                        and chance(rng, 0.6):
+                    items.append(self.encode_job(self.slot_values[number - 2], FAR_START))
+                for _ in range(draw(rng, 0, 3)):
+                    latest = pick(rng, (FAR_START, FAR_START, 0, 1, draw(rng, 2, 30000)))
+                    items.append(self.encode_job(passed, latest))
+            future = draw(rng, 1, 6) if chance(rng, 0.8) else 0
+            for _ in range(future):
+                latest = pick(rng, (FAR_START, FAR_START, FAR_START, 0, 1, draw(rng, 2, 20000)))
+                items.append(self.encode_job(slot, latest))
+            if not items:
+                continue
+            self.plan.enc_batches.append(EncodeBatch(cycle, items))
+            previous_top = max(item[0].start for item in items)
+        span = ticks[-1] + 3000
+        for _ in range(draw(rng, 0, 2)):
+            first = draw(rng, 1000, span)
+            length = draw(rng, 300, 5000)
+            if all(first > b + 100 or first + length + 100 < a for a, b in self.plan.holds):
+                self.plan.holds.append((first, first + length))
+        self.plan.holds.sort()
+
+    def encode_inputs(self):
+        inputs = []
+        for batch in self.plan.enc_batches:
+            for desc, data, read_error in batch.items:
+                inputs.append(job.EncodeInput(desc, bytes(data),
+                                              (batch.cycle, batch.cycle + READY_MARGIN), read_error))
+        return inputs
+
+    def settle_encodes(self):
+        """Give a job whose LATE refusal depends on the encoder's speed an unbounded latest start."""
+        latency = (self.settings["read_latency_min"], self.settings["read_latency_max"])
+        for _ in range(100):
+            try:
+                return job.encode_run(self.encode_inputs(), self.plan.strobes, latency,
+                                      self.plan.holds, self.settings["enc_ready_percent"])
+            except ValueError as error:
+                found = re.search(r"tag (0x[0-9a-f]+)", str(error))
+                if not found or "strobe falls" in str(error):
+                    raise
+                tag = int(found.group(1), 16)
+                for batch in self.plan.enc_batches:
+                    for item in batch.items:
+                        if item[0].tag == tag:
+                            item[0].latest_start = FAR_START
+        raise ValueError(f"{self.case.name}: encode jobs do not settle")
+
+    # registers
+    def free_cycle(self, low, high, events):
+        for _ in range(50):
+            cycle = draw(self.rng, low, high)
+            if all(abs(cycle - other) > 200 for other in events):
+                return cycle
+        return None
+
+    def place_cpl_pause(self, submissions, events):
+        """CPL_EN cleared for a while between fetches: the records wait in the result queue."""
+        rng = self.rng
+        edges = sorted(submissions) + [self.end]
+        gaps = [(a + READY_MARGIN + 500, b - 300) for a, b in zip(edges, edges[1:])
+                if b - 300 - (a + READY_MARGIN + 500) > 2000]
+        if not gaps:
+            return
+        low, high = pick(rng, gaps)
+        first = draw(rng, low, high - 1500)
+        last = min(high, first + draw(rng, 1500, 15000))
+        self.plan.cpl_pauses.append((first, last))
+        events += [first, last]
+
+    def ctrl_at(self, cycle):
+        paused = any(first <= cycle <= last + 200 for first, last in self.plan.cpl_pauses)
+        return 3 if paused else 7
+
+    def place_registers(self, events, submissions):
+        rng = self.rng
+        ticks = sorted(self.plan.strobes)
+        first_seq = min(o.seq for o in self.plan.occasions)
+        for _ in range(draw(rng, 8, 16)):
+            cycle = self.free_cycle(300, ticks[-1][0], events)
+            if cycle is None:
+                continue
+            kind = draw(rng, 0, 10)
+            if kind == 10 and any(cycle < other < cycle + 4000 for other in events):
+                kind = 0
+            events.append(cycle)
+            if kind == 8:
+                self.case.cfg["allowed_errors"] |= ERROR_DOORBELL
+                self.case.cfg["required_errors"] |= ERROR_DOORBELL
+            if kind == 9:
+                # a release of a number below every occasion changes nothing
+                self.plan.releases.append((cycle, (first_seq - draw(rng, 1, 40)) % (1 << 16)))
+            self.plan.registers.append((cycle, kind, draw(rng, 0, 1 << 20)))
+
+    def register_commands(self, cycle, kind, value):
+        """fw.txt lines of one random register access, checked against the state at cycle."""
+        case = self.case
+        rng_value = value
+        ticks = sorted(self.plan.strobes)
+        before = [t for t in ticks if t[0] < cycle]
+        after = [t for t in ticks if t[0] >= cycle]
+        stable = dict(STABLE)
+        stable[REG_CTRL] = self.ctrl_at(cycle)
+        if kind == 0:
+            address = sorted(stable)[rng_value % len(stable)]
+            case.expect_reg(address, stable[address])
+        elif kind == 1:
+            if after and after[0][0] < cycle + 1500:
+                case.wait(after[0][0] + 20)
+                before, after = before + after[:1], after[1:]
+            slot, strobe = (before[-1][1], before[-1][0]) if before else (0, 0)
+            case.expect_reg(REG_SLOT_TIME, slot)
+            case.expect_reg(REG_STROBE_CYCLE, strobe)
+            case.expect_reg(REG_STATUS, 0x20 if before else 0, 0x23)
+        elif kind == 2:
+            address = UNMAPPED[rng_value % len(UNMAPPED)]
+            case.fw.append(f"A {address:03x} 0 ffffffff {SLVERR}")
+            case.fw.append(f"U {address:03x} {rng_value:x} f {SLVERR}")
+        elif kind == 3:
+            # a write without all four strobes changes nothing
+            address = pick(self.rng, (REG_IRQ_ENABLE, REG_CTRL, REG_DEC_SIZE))
+            strobes = draw(self.rng, 0, 14)
+            case.fw.append(f"U {address:03x} 0 {strobes:x} {SLVERR}")
+            case.expect_reg(address, stable[address])
+        elif kind == 4:
+            # base, size and consumer index of an enabled ring ignore writes
+            case.write(REG_DEC_BASE_LO, 0x0009_0000)
+            case.write(REG_ENC_SIZE, 2)
+            case.write(REG_DEC_CONS, rng_value & 0xFFFF)
+            case.expect_reg(REG_DEC_BASE_LO, DEC_BASE)
+            case.expect_reg(REG_ENC_SIZE, 6)
+        elif kind == 5:
+            case.write(REG_ID, rng_value)
+            case.write(REG_BUILD, rng_value)
+            case.expect_reg(REG_ID, ID_VALUE)
+            case.expect_reg(REG_BUILD, build_register(self.build))
+            case.fw.append(f"A {REG_OCC_RELEASE:03x} 0 ffffffff 0")
+        elif kind == 6:
+            case.expect_reg(REG_DEC_PROD, case.producer)
+            case.expect_reg(REG_ENC_PROD, case.enc_producer)
+            case.expect_reg(REG_IRQ_COUNT, self.irq_count)
+            case.expect_reg(REG_IRQ_TIMEOUT, self.irq_timeout)
+        elif kind == 7:
+            case.expect_reg(REG_ERROR, 0, ~case.cfg["allowed_errors"] & 0xFFFFFFFF)
+            case.expect_reg(REG_CPL_CONS, 0)
+        elif kind == 8:
+            # doorbells past the ring size and a consumer index past the producer are ignored
+            case.write(REG_DEC_PROD, case.producer + 65 + rng_value % 1000)
+            case.write(REG_ENC_PROD, case.enc_producer + 65 + rng_value % 1000)
+            # a disabled completion ring takes any consumer index while it is idle
+            if stable[REG_CTRL] & 4:
+                case.write(REG_CPL_CONS, 0xFFFF - rng_value % 100)
+            case.expect_reg(REG_DEC_PROD, case.producer)
+            case.expect_reg(REG_ENC_PROD, case.enc_producer)
+            case.expect_reg(REG_CPL_CONS, 0)
+            case.expect_reg(REG_ERROR, ERROR_DOORBELL, ERROR_DOORBELL)
+        elif kind == 9:
+            # the stale release is in the plan's releases
+            pass
+        else:
+            # every descriptor written so far is fetched
+            case.poll(REG_DEC_CONS, case.producer, timeout=3000)
+            case.poll(REG_ENC_CONS, case.enc_producer, timeout=3000)
+
+    # case
+    def generate(self):
+        case = self.case
+        plan = self.plan
+        self.place_slots()
+        self.place_encodes()
+        self.settle_encodes()
+        decode_count = len(self.all_descs())
+        encode_count = len(self.encode_inputs())
+        if decode_count > 1 << 6:
+            raise ValueError(f"{case.name}: {decode_count} decode jobs overflow the decode ring")
+        if decode_count + encode_count > 120:
+            raise ValueError(f"{case.name}: {decode_count + encode_count} records overflow the "
+                             "completion ring before firmware collects them")
+        if chance(self.rng, 0.5):
+            slot = draw(self.rng, 0, decode_count + encode_count - 1)
+            plan.record_errors.append(CPL_BASE + 64 * slot)
+            case.cfg["allowed_errors"] = ERROR_RECORD_WRITE
+            case.cfg["required_errors"] = ERROR_RECORD_WRITE
+
+        submissions = [b.cycle for b in plan.batches] + [b.cycle for b in plan.enc_batches]
+        events = submissions + [c for c, _ in plan.releases] + [c for h in plan.holds for c in h]
+        if chance(self.rng, 0.6):
+            self.place_cpl_pause(submissions, events)
+        self.place_registers(events, submissions)
+
+        # firmware program in time order
+        case.program(irq_count=self.irq_count)
+        if self.irq_timeout:
+            case.write(REG_IRQ_TIMEOUT, self.irq_timeout)
+        case.program_encode()
+        for address in plan.record_errors:
+            case.fw.append(f"J w {address:x} {DECERR}")
+        timeline = [(b.cycle, 0, "decode", b) for b in plan.batches]
+        timeline += [(b.cycle, 1, "encode", b) for b in plan.enc_batches]
+        timeline += [(c, 2, "release", q) for c, q in plan.releases]
+        timeline += [(h[0], 3, "hold", True) for h in plan.holds]
+        timeline += [(h[1], 3, "hold", False) for h in plan.holds]
+        timeline += [(c, 4, "register", (k, v)) for c, k, v in plan.registers]
+        timeline += [(c, 5, "ctrl", value) for pause in plan.cpl_pauses
+                     for c, value in zip(pause, (3, 7))]
+        for cycle, _, what, item in sorted(timeline, key=lambda entry: entry[:2]):
+            if what == "decode":
+                case.submit(item.descs, cycle, ready=(cycle, item.ready))
+            elif what == "encode":
+                case.submit_encode(item.items, cycle)
+            elif what == "release":
+                case.release(cycle, item)
+            elif what == "hold":
+                case.hold(cycle, item)
+            elif what == "ctrl":
+                case.wait(cycle)
+                case.write(REG_CTRL, item)
+            else:
+                case.wait(cycle)
+                self.register_commands(cycle, *item)
+        case.phase.strobes = list(plan.strobes)
+        case.phase.occasions = list(plan.occasions)
+
+        # records, then the state once everything has drained
+        encode_results = self.settle_encodes()
+        finished = max([self.end] + [max(r.produced) for r in encode_results if r.produced])
+        if self.irq_timeout:
+            # the coalescing timer counts strobes, so a few more follow the last record
+            for number in range(3 * self.irq_timeout + 3):
+                case.phase.strobes.append((finished + 2000 * (number + 1), 60000 + number))
+            finished += 2000 * (3 * self.irq_timeout + 4)
+        case.consume(decode_count, timeout=finished + 100000)
+        case.consume_encode(encode_count, timeout=100000)
+        top = max(o.seq for o in plan.occasions)
+        case.release(finished, top)
+        case.poll(REG_OCC_STATUS, 0)
+        case.expect_reg(REG_OCC_WATERMARK, 0x80000000 | top)
+        case.expect_reg(REG_CPL_PROD, decode_count + encode_count)
+        case.poll(REG_CREDITS, CREDITS_RESET)
+        case.poll(REG_CPL_FREE, 1 << 7)
+        case.poll(REG_STATUS, 0x20, 0x3F)
+        case.finish_encode()
+        case.solve()
+        self.check_release_slack()
+        case.expect_reg(REG_OCC_DROPS, job.occasion_drops(case.phase.fates))
+        case.finish()
+        case.cfg["timeout"] = finished + 300000
+        return case
+
+    def check_release_slack(self):
+        """Firmware releases land a few cycles after their wait, and no record may depend on it."""
+        case = self.case
+        phase = case.phase
+        late = [(cycle + RELEASE_SLACK, q) for cycle, q in phase.releases]
+        for end in (0, 1):
+            jobs = [job.JobInput(s.desc, s.ready[end]) for s in phase.submissions]
+            outcomes = []
+            for releases in (phase.releases, late):
+                results, fates = job.run(jobs, phase.strobes, phase.occasions, self.build, releases,
+                                         case.stretch, (0, FIRST_BEAT_DELAY), False)
+                outcomes.append(([r.record.words() for r in results],
+                                 [(f.seq, f.stored) for f in fates]))
+            if outcomes[0] != outcomes[1]:
+                raise ValueError(f"{case.name}: records depend on when a release lands")
+
+    def write(self, root):
+        directory = self.case.write_files(root)
+        summary = f"{directory}/summary.txt"
+        with open(summary) as handle:
+            lines = handle.read().splitlines(True)
+        lines[0] = (f"# generated by scripts/gen_top_random.py, build {self.build_name}, "
+                    f"seed {self.seed}\n")
+        with open(summary, "w") as handle:
+            handle.writelines(lines)
+        return directory
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", default="dv/tests/cases")
+    parser.add_argument("--build", choices=sorted(BUILDS), help="one build only")
+    parser.add_argument("--seed", type=int, action="append", help="these seeds instead of the listed ones")
+    args = parser.parse_args()
+    failed = 0
+    for build_name, seeds in SEEDS.items():
+        if args.build and build_name != args.build:
+            continue
+        for seed in args.seed or seeds:
+            generator = RandomCase(build_name, seed)
+            try:
+                case = generator.generate()
+            except ValueError as error:
+                print(f"top_random_{build_name}_{seed}: {error}", file=sys.stderr)
+                failed += 1
+                continue
+            directory = generator.write(args.out)
+            statuses = {}
+            for phase in case.phases:
+                for result in phase.results:
+                    name = job.STATUS_NAMES[result.status]
+                    statuses[name] = statuses.get(name, 0) + 1
+            for phase in case.enc_phases:
+                for result in phase.results:
+                    name = "enc " + job.STATUS_NAMES[result.record.status]
+                    statuses[name] = statuses.get(name, 0) + 1
+            print(f"{directory}: " + ", ".join(f"{k} {v}" for k, v in sorted(statuses.items())))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
