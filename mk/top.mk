@@ -57,7 +57,7 @@ test-top:
 	echo "test-top: $$passed passed, $$failed failed, $$known known failures"; [ $$failed -eq 0 ]
 
 # the committed cases, written again from the model
-top-cases:
+top-cases: top-random-cases
 	$(PYTHON) scripts/gen_top_cases.py --out dv/tests/cases
 
 # the seeded random mixed-traffic cases, top_random_<build>_<seed>, written again from the model
