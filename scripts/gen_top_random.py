@@ -22,8 +22,9 @@ from fslmodel.topcase import (CPL_BASE, CREDITS_RESET, ENC_BASE, ID_VALUE,
                               REG_STATUS, DEC_BASE, REG_ENC_CONS, EncodeTopCase, build_register)
 from gen_top_cases import BIG_BUDGET, FAR_START, PAYLOAD_SLOT_MISALIGNED, bch, dci, uci
 
-SEEDS = {"ue": (1101, 1102, 1103, 1104, 1105), "gnb": (2101, 2102, 2103)}
-BUILDS = {"ue": job.UE_BUILD, "gnb": job.GNB_BUILD}
+SEEDS = {"ue": (1101, 1102, 1103, 1104), "ue_w16": (1201,), "gnb": (2101, 2102, 2103)}
+# ue_w16 is the UE build with the 16-bit cycle counter of the test parameter CYCLE_W
+BUILDS = {"ue": job.UE_BUILD, "ue_w16": job.Build(2, 512, False, 8, 16), "gnb": job.GNB_BUILD}
 
 DCI, BCH, UCI = 0, 1, 2
 REG_SLOT_TIME = 0x0C0
@@ -98,13 +99,17 @@ class RandomCase:
     def __init__(self, build_name, seed):
         self.build_name = build_name
         self.build = BUILDS[build_name]
+        # budgets and latest starts stay below 2^(CYCLE_W - 2)
+        limit = (1 << (self.build.cycle_bits - 2)) - 1
+        self.big = min(BIG_BUDGET, limit)
+        self.far = min(FAR_START, limit)
         self.seed = seed
         self.case = EncodeTopCase(f"top_random_{build_name}_{seed}", seed, self.build, encode=1)
         self.rng = rng = self.case.rng
         self.settings = dict(
-            arready_percent=draw(rng, 40, 100), rvalid_percent=draw(rng, 40, 100),
-            awready_percent=draw(rng, 30, 100), wready_percent=draw(rng, 30, 100),
-            bvalid_percent=draw(rng, 30, 100), llr_percent=draw(rng, 40, 100),
+            arready_percent=draw(rng, 20, 100), rvalid_percent=draw(rng, 20, 100),
+            awready_percent=draw(rng, 15, 100), wready_percent=draw(rng, 15, 100),
+            bvalid_percent=draw(rng, 15, 100), llr_percent=draw(rng, 40, 100),
             axil_percent=draw(rng, 40, 100), enc_ready_percent=draw(rng, 40, 100),
             read_latency_min=draw(rng, 2, 6), read_latency_max=draw(rng, 8, 40),
             write_latency_min=draw(rng, 2, 6), write_latency_max=draw(rng, 8, 60))
@@ -190,7 +195,7 @@ class RandomCase:
                 for a in sizes:
                     if not legal(DCI, a, 108 << level):
                         continue
-                    desc = dci(a, level, first, cces, start=start, budget=BIG_BUDGET,
+                    desc = dci(a, level, first, cces, start=start, budget=self.big,
                                occasion=seq, tag=self.new_tag(0x1000), duration=duration,
                                offset=offset, rntis=rntis, c_init=c_init, **mapping)
                     desc.descramble = descramble
@@ -221,7 +226,7 @@ class RandomCase:
                     e = int(round(math.exp(rng.uniform(math.log(k + 3), math.log(3000)))))
                 if legal(UCI, a, e) and offset + e <= len(llrs):
                     break
-            desc = uci(a, e, start, BIG_BUDGET, seq, self.new_tag(0x2000), offset)
+            desc = uci(a, e, start, self.big, seq, self.new_tag(0x2000), offset)
             if chance(rng, 0.85):
                 es_n0 = 10 * math.log10(k / e) + float(rng.uniform(0.0, 7.0))
                 self.case.transmit(llrs, desc, es_n0_db=es_n0)
@@ -282,9 +287,9 @@ class RandomCase:
             if decision.tick is None or decision.done is None:
                 continue
             exact = decision.done - decision.tick
-            desc.budget = {"exact": exact, "short": exact - 1,
+            desc.budget = min(self.big, {"exact": exact, "short": exact - 1,
                            "below": max(0, exact - draw(rng, 2, exact)),
-                           "above": exact + draw(rng, 1, 3000)}[kind]
+                           "above": exact + draw(rng, 1, 3000)}[kind])
 
     def occasion_llrs(self, size):
         return self.case.noise(-(-size // job.LLRS_PER_BEAT) * job.LLRS_PER_BEAT)
@@ -308,7 +313,7 @@ class RandomCase:
             e = 864 if chance(rng, 0.7) else draw(rng, 56, 1500)
             if not legal(BCH, 32, e) or offset + e > job.OCC_BUFFER_LLRS - 100:
                 e = 864
-            desc = bch(start=start, budget=BIG_BUDGET, occasion=seq, tag=self.new_tag(0x4000),
+            desc = bch(start=start, budget=self.big, occasion=seq, tag=self.new_tag(0x4000),
                        offset=offset)
             desc.e = e
             self.case.transmit(llrs, desc, es_n0_db=float(rng.uniform(-2.0, 4.0)))
@@ -316,7 +321,7 @@ class RandomCase:
             offset += e
         if not self.build.uplink and chance(rng, 0.4):
             descs.insert(draw(rng, 1, len(descs)),
-                         uci(100, 500, start, BIG_BUDGET, seq, self.new_tag(0x5000)))
+                         uci(100, 500, start, self.big, seq, self.new_tag(0x5000)))
         for _ in range(draw(rng, 0, 2)):
             descs.insert(draw(rng, 1, len(descs)), self.bad_descriptor(pick(rng, descs)))
         if chance(rng, 0.2):
@@ -345,11 +350,14 @@ class RandomCase:
         self.slot_occasions = []
         for number in range(slots):
             late = []
-            if number > 0 and chance(rng, 0.5):
+            # a tick is compared in CYCLE_W-bit serial order, so a job must reach the head
+            # well within half the counter range of it
+            late_submit = max(submit, last_produced + draw(rng, 100, 600))
+            if number > 0 and chance(rng, 0.5) and late_submit + READY_MARGIN - tick < self.far:
                 # jobs whose tick has passed, fetched while every engine is idle, so that their
                 # LATE records cannot fall between other records
                 previous = self.slot_values[-1]
-                submit = max(submit, last_produced + draw(rng, 100, 600))
+                submit = late_submit
                 # one only: a second one would be decided C_ADM after the first, in time
                 template = next(d for b in reversed(plan.batches) for d in b.descs
                                 if job.check_decode(d, self.build)[0] is None)
@@ -388,7 +396,11 @@ class RandomCase:
             occasion = job.Occasion(seq, llrs, present=submit)
             plan.occasions.append(occasion)
             self.slot_occasions.append(occasion)
-            tick = max(tick + draw(rng, 6000, 16000), ready + draw(rng, 300, 1500))
+            gap = draw(rng, 6000, 16000)
+            if self.build.cycle_bits < 32 and number > 0 and chance(rng, 0.5):
+                # an idle gap of about half the counter range
+                gap = (1 << (self.build.cycle_bits - 1)) + draw(rng, -3000, 3000)
+            tick = max(tick + gap, ready + draw(rng, 300, 1500))
             plan.strobes.append((tick, slot_value))
             # the occasion must be in its buffer before the first load, at the slowest stream
             for _ in range(20):
@@ -473,17 +485,17 @@ class RandomCase:
                 continue
             cycle = draw(rng, low, high)
             items = []
-            if number > 0:
+            if number > 0 and cycle + READY_MARGIN - ticks[number - 1] < self.far:
                 passed = self.slot_values[number - 1]
                 if number > 1 and previous_top is not None and previous_top <= self.slot_values[number - 2] \
                         and chance(rng, 0.6):
-                    items.append(self.encode_job(self.slot_values[number - 2], FAR_START))
+                    items.append(self.encode_job(self.slot_values[number - 2], self.far))
                 for _ in range(draw(rng, 0, 3)):
-                    latest = pick(rng, (FAR_START, FAR_START, 0, 1, draw(rng, 2, 30000)))
+                    latest = pick(rng, (self.far, self.far, 0, 1, draw(rng, 2, min(30000, self.far))))
                     items.append(self.encode_job(passed, latest))
             future = draw(rng, 1, 6) if chance(rng, 0.8) else 0
             for _ in range(future):
-                latest = pick(rng, (FAR_START, FAR_START, FAR_START, 0, 1, draw(rng, 2, 20000)))
+                latest = pick(rng, (self.far, self.far, self.far, 0, 1, draw(rng, 2, min(20000, self.far))))
                 items.append(self.encode_job(slot, latest))
             if not items:
                 continue
@@ -520,7 +532,7 @@ class RandomCase:
                 for batch in self.plan.enc_batches:
                     for item in batch.items:
                         if item[0].tag == tag:
-                            item[0].latest_start = FAR_START
+                            item[0].latest_start = self.far
         raise ValueError(f"{self.case.name}: encode jobs do not settle")
 
     # registers
@@ -587,7 +599,7 @@ class RandomCase:
                 before, after = before + after[:1], after[1:]
             slot, strobe = (before[-1][1], before[-1][0]) if before else (0, 0)
             case.expect_reg(REG_SLOT_TIME, slot)
-            case.expect_reg(REG_STROBE_CYCLE, strobe)
+            case.expect_reg(REG_STROBE_CYCLE, strobe % (1 << self.build.cycle_bits))
             case.expect_reg(REG_STATUS, 0x20 if before else 0, 0x23)
         elif kind == 2:
             address = UNMAPPED[rng_value % len(UNMAPPED)]
