@@ -561,7 +561,7 @@ class RandomCase:
         paused = any(first <= cycle <= last + 200 for first, last in self.plan.cpl_pauses)
         return 3 if paused else 7
 
-    def place_registers(self, events, submissions):
+    def place_registers(self, events):
         rng = self.rng
         ticks = sorted(self.plan.strobes)
         first_seq = min(o.seq for o in self.plan.occasions)
@@ -584,14 +584,13 @@ class RandomCase:
     def register_commands(self, cycle, kind, value):
         """fw.txt lines of one random register access, checked against the state at cycle."""
         case = self.case
-        rng_value = value
         ticks = sorted(self.plan.strobes)
         before = [t for t in ticks if t[0] < cycle]
         after = [t for t in ticks if t[0] >= cycle]
         stable = dict(STABLE)
         stable[REG_CTRL] = self.ctrl_at(cycle)
         if kind == 0:
-            address = sorted(stable)[rng_value % len(stable)]
+            address = sorted(stable)[value % len(stable)]
             case.expect_reg(address, stable[address])
         elif kind == 1:
             if after and after[0][0] < cycle + 1500:
@@ -602,9 +601,9 @@ class RandomCase:
             case.expect_reg(REG_STROBE_CYCLE, strobe % (1 << self.build.cycle_bits))
             case.expect_reg(REG_STATUS, 0x20 if before else 0, 0x23)
         elif kind == 2:
-            address = UNMAPPED[rng_value % len(UNMAPPED)]
+            address = UNMAPPED[value % len(UNMAPPED)]
             case.fw.append(f"A {address:03x} 0 ffffffff {SLVERR}")
-            case.fw.append(f"U {address:03x} {rng_value:x} f {SLVERR}")
+            case.fw.append(f"U {address:03x} {value:x} f {SLVERR}")
         elif kind == 3:
             # a write without all four strobes changes nothing
             address = pick(self.rng, (REG_IRQ_ENABLE, REG_CTRL, REG_DEC_SIZE))
@@ -615,12 +614,12 @@ class RandomCase:
             # base, size and consumer index of an enabled ring ignore writes
             case.write(REG_DEC_BASE_LO, 0x0009_0000)
             case.write(REG_ENC_SIZE, 2)
-            case.write(REG_DEC_CONS, rng_value & 0xFFFF)
+            case.write(REG_DEC_CONS, value & 0xFFFF)
             case.expect_reg(REG_DEC_BASE_LO, DEC_BASE)
             case.expect_reg(REG_ENC_SIZE, 6)
         elif kind == 5:
-            case.write(REG_ID, rng_value)
-            case.write(REG_BUILD, rng_value)
+            case.write(REG_ID, value)
+            case.write(REG_BUILD, value)
             case.expect_reg(REG_ID, ID_VALUE)
             case.expect_reg(REG_BUILD, build_register(self.build))
             case.fw.append(f"A {REG_OCC_RELEASE:03x} 0 ffffffff 0")
@@ -634,11 +633,11 @@ class RandomCase:
             case.expect_reg(REG_CPL_CONS, 0)
         elif kind == 8:
             # doorbells past the ring size and a consumer index past the producer are ignored
-            case.write(REG_DEC_PROD, case.producer + 65 + rng_value % 1000)
-            case.write(REG_ENC_PROD, case.enc_producer + 65 + rng_value % 1000)
+            case.write(REG_DEC_PROD, case.producer + 65 + value % 1000)
+            case.write(REG_ENC_PROD, case.enc_producer + 65 + value % 1000)
             # a disabled completion ring takes any consumer index while it is idle
             if stable[REG_CTRL] & 4:
-                case.write(REG_CPL_CONS, 0xFFFF - rng_value % 100)
+                case.write(REG_CPL_CONS, 0xFFFF - value % 100)
             case.expect_reg(REG_DEC_PROD, case.producer)
             case.expect_reg(REG_ENC_PROD, case.enc_producer)
             case.expect_reg(REG_CPL_CONS, 0)
@@ -675,7 +674,7 @@ class RandomCase:
         events = submissions + [c for c, _ in plan.releases] + [c for h in plan.holds for c in h]
         if chance(self.rng, 0.6):
             self.place_cpl_pause(submissions, events)
-        self.place_registers(events, submissions)
+        self.place_registers(events)
 
         # firmware program in time order
         case.program(irq_count=self.irq_count)
