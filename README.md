@@ -149,7 +149,7 @@ targets run one after another in Yosys.
 | `make lint` | Verilator `-Wall` and slang on every file list with a `// top:` line; waivers are in `rtl/lint_waivers.vlt`, each with its reason |
 | `make test` | model tests (`test-model`, `test-scl`), unit benches (`test-common`, `test-construct`, `test-path`, `test-ratercv`, `test-enc-front`, `test-enc`), the engine bench on every `dec_*` case (`test-dec`) and the top-level bench on every `top_*` case (`test-top`), all with assertions on and fixed seeds |
 | `make elab` | Yosys elaboration of every build: fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make cases`, `make top-cases` | regenerate the committed vectors from the model |
+| `make cases`, `make top-cases` | regenerate the committed vectors from the model (`make top-random-cases` writes only the seeded random top-level cases `top_random_*`) |
 | `make sweep` | sweep every legal configuration through the model's schedule (schedule length, T_core, T_out) |
 | `make test-dec-frames` | the engine against the model on a batch of 2,000 random frames (outside CI) |
 | `make fer` | fixed-point model against the floating-point reference, 20,000 frames a point (outside CI, several CPU-hours) |
