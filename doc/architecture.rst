@@ -194,13 +194,13 @@ Memories
      - Written at load, read during the decode.
    * - CRC table
      - fsl_crc
-     - 2 x 200 rows of 11 bits, and 13 more bits in rows 0 to 167, in eight
-       banks
-     - Built at load, read by the ordinal counter during the decode.
+     - 2 x 32 words of eight 24-bit rows, one 1R1W RAM
+     - Built at load a word at a time into the shadow side, read by the
+       ordinal counter one word ahead during the decode.
    * - Inverse table
      - fsl_crc
      - 2 x 164 x 8 bits in eight banks
-     - Built at load (DCI and BCH), read at read-out.
+     - Registers. Built at load (DCI and BCH), read at read-out.
    * - Decision store
      - fsl_crc
      - L rows of 200 bits in 12 words of 16 and one of 8, and 13 word
@@ -229,11 +229,11 @@ Memories
 
 ``SCH_DEPTH`` is 384 because the longest schedule of any legal configuration,
 found by a sweep of the model over every mode, A and E, is 370 words with END
-(DCI at N = 512, A = 135 and 140, E = 353). The CRC table keeps parity bits 11
-to 23 only for ordinals 0 to 167, since only the 24-bit CRCs use them and their
-K is at most 164. The checker of fsl_crc asserts K <= 164 whenever the CRC is
-longer than 11 bits. The tables are flat registers with their own bank logic,
-so none is inferred as a memory.
+(DCI at N = 512, A = 135 and 140, E = 353). The inverse table and the
+decision store of fsl_crc are registers with their own bank logic, so neither
+is inferred as a memory. A scan beat writes up to eight inverse entries at
+scattered addresses, and selection reads and writes the current word of all
+eight decision rows in one cycle, which one RAM port cannot serve.
 
 
 Scheduler and timing
@@ -683,8 +683,16 @@ scan beat floor(m/8) from lane m mod 8 with that lane's ordinal, when
 P >= T. Both the beat and the lane are constants of P, so no entry needs a
 write multiplexer. Entries below T are never written or read.
 
-Both tables are double-buffered. The build writes the shadow copy, and
-decode start copies it to the active one.
+Both tables are double-buffered. The row table keeps both sides in one 1R1W
+RAM, the side being the top address bit, and a word holds the rows of banks 0
+to 7 at one address. The build writes the shadow side and decode start swaps
+the sides, so every decode start must have a build of its own, and no build
+write may fall on the decode start cycle. The RAM takes whole words, so the
+rows gather in a fill register. The LFSR completes word w with row 8w, the
+scan writes a word when its window crosses into the next one, and the scan's
+last partial word is written on cycle 22. The build also keeps a copy of
+word 0. The inverse table is a pair of registers, and decode start copies the
+shadow one to the active one.
 
 Decoding by ordinal
 -------------------
@@ -697,6 +705,15 @@ holds ordinal k + ((b - k) mod 8), is valid when (b - k) mod 8 < p, and takes
 the u of the lane with q_i = (b - k) mod 8. In each slot, a valid bank whose
 u is 1 XORs its row into the crc, and every valid bank writes its u into the
 decision row. The z part is formed per lane from the leaf index as before.
+
+The window at k takes banks b >= k mod 8 from word floor(k/8) and the rest
+from word floor(k/8) + 1. The first is held in a register, and the second is
+the RAM's read data, because the RAM is read on every cycle from decode start
+to read-out at the word after the counter's next value. When the counter
+moves into the next word, the register takes the RAM's word. On the decode
+start cycle the RAM reads word 1 of the side that is about to become active,
+and the register takes word 0 from the build's copy. A decision thus sees its
+window on its issue cycle.
 
 Decision store
 --------------

@@ -285,3 +285,14 @@ case, or says why there is none.
        with a 24-bit CRC) and ``a_k_range`` (K <= 200) state that
        precondition at every load start.
      - ``a_wide_rows`` and ``a_k_range`` in every case of ``make test-dec``.
+   * - The CRC row table keeps both sides in one RAM and swaps them at decode
+       start. A decode start with no load start since the previous one
+       would decode against the rows of the job before, and a table write
+       on the decode start cycle would land in the side being activated.
+     - low
+     - No fix. Every decode start has its own load start, cancelled jobs
+       included, and no store write falls on a decode start cycle, the
+       rule that the channel and schedule stores already need. The checker
+       asserts both (``a_table_build_per_init``,
+       ``a_table_no_write_on_init``).
+     - Every case of ``make test-dec`` and ``make test-top``.

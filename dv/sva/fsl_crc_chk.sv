@@ -3,7 +3,8 @@
 module fsl_crc_chk #(
     parameter LIST_SIZE  = 8,
     parameter DEC_UPLINK = 0,
-    parameter K_MAX      = `FSL_K_MAX
+    parameter K_MAX      = `FSL_K_MAX,
+    parameter TABLE_AW   = $clog2((K_MAX + `FSL_FOLD_LEAVES - 1) / `FSL_FOLD_LEAVES + 1) + 1
 ) (
     input logic                                         clk,
     input logic                                         rst,
@@ -21,6 +22,12 @@ module fsl_crc_chk #(
     input logic [                        LIST_SIZE-1:0] pc_value,
     input logic [                         `FSL_K_W-1:0] row_ordinal,
     input logic                                         scanning,
+    input logic                                         decoding,
+    input logic                                         table_read,
+    input logic [                         TABLE_AW-1:0] table_read_addr,
+    input logic                                         table_write,
+    input logic [                         TABLE_AW-1:0] table_write_addr,
+    input logic                                         active_side,
     input logic                                         readout_start,
     input logic [                         `FSL_A_W-1:0] active_a,
     input logic [                         `FSL_K_W-1:0] active_k,
@@ -133,6 +140,44 @@ module fsl_crc_chk #(
   a_init_ready :
   assert property (@(posedge clk) disable iff (rst) dec_init |-> crc_ready);
 
+  // The row table ram holds both sides. Its read output is defined only after a read,
+  // so every decision needs a read on the cycle before, at the word after its own.
+  logic built;
+  logic read_before;
+  logic [TABLE_AW-1:0] read_addr_before;
+  logic [TABLE_AW-1:0] read_addr_expected;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      built <= 1'b0;
+    end else if (load_start) begin
+      built <= 1'b1;
+    end else if (dec_init) begin
+      built <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_before <= table_read;
+    read_addr_before <= table_read_addr;
+  end
+
+  assign read_addr_expected = {active_side, (TABLE_AW - 1)'(row_ordinal[`FSL_K_W-1:3]) + 1'b1};
+
+  a_table_build_per_init :
+  assert property (@(posedge clk) disable iff (rst) dec_init |-> built);
+  a_table_no_write_on_init :
+  assert property (@(posedge clk) disable iff (rst) dec_init |-> !table_write);
+  a_table_read_write_apart :
+  assert property (@(posedge clk) disable iff (rst)
+      table_read && table_write |-> table_read_addr != table_write_addr);
+  a_table_read_ahead :
+  assert property (@(posedge clk) disable iff (rst)
+      split_valid || fold_valid |-> read_before && decoding);
+  a_table_read_word :
+  assert property (@(posedge clk) disable iff (rst)
+      decoding && read_before |-> read_addr_before == read_addr_expected);
+
   // strobe exclusion
   a_fold_alone :
   assert property (@(posedge clk) disable iff (rst)
@@ -201,6 +246,12 @@ bind fsl_crc fsl_crc_chk #(
     .pc_value(pc_value),
     .row_ordinal(ordinal_reg),
     .scanning(u_table.scanning_reg),
+    .decoding(decoding_reg),
+    .table_read(u_table.u_rows.re),
+    .table_read_addr(u_table.u_rows.raddr),
+    .table_write(u_table.u_rows.we),
+    .table_write_addr(u_table.u_rows.waddr),
+    .active_side(u_table.active_side_reg),
     .readout_start(readout_start),
     .active_a(active_a_reg),
     .active_k(active_k_reg),

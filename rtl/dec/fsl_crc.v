@@ -129,6 +129,20 @@ module fsl_crc #(
 
   // ordinal counter, the next information leaf to decide
   reg [K_W-1:0] ordinal_reg;
+  reg [K_W-1:0] ordinal_next;
+
+  // the row table is read from decode start to read-out
+  reg decoding_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      decoding_reg <= 1'b0;
+    end else if (dec_init) begin
+      decoding_reg <= 1'b1;
+    end else if (readout_start) begin
+      decoding_reg <= 1'b0;
+    end
+  end
 
   // row table
   wire [CRC_W-1:0] shadow_init;
@@ -149,7 +163,9 @@ module fsl_crc #(
       .crc_ready(crc_ready),
       .dec_init(dec_init),
       .shadow_init(shadow_init),
+      .decoding(decoding_reg),
       .row_ordinal(ordinal_reg),
+      .row_next_word(ordinal_next[K_W-1:3]),
       .row_window(row_window),
       .inverse_base(inverse_base),
       .inverse_window(inverse_window)
@@ -241,13 +257,23 @@ module fsl_crc #(
     end
   end
 
-  always @(posedge clk) begin
-    if (rst || dec_init) begin
-      ordinal_reg <= {K_W{1'b0}};
+  always @* begin
+    if (dec_init) begin
+      ordinal_next = {K_W{1'b0}};
     end else if (split_valid && (split_payload || split_crc)) begin
-      ordinal_reg <= ordinal_reg + 1'b1;
+      ordinal_next = ordinal_reg + 1'b1;
     end else if (fold_valid) begin
-      ordinal_reg <= ordinal_reg + {4'd0, fold_count};
+      ordinal_next = ordinal_reg + {4'd0, fold_count};
+    end else begin
+      ordinal_next = ordinal_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ordinal_reg <= {K_W{1'b0}};
+    end else begin
+      ordinal_reg <= ordinal_next;
     end
   end
 

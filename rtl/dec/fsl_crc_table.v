@@ -13,7 +13,9 @@ module fsl_crc_table #(
     output reg                                      crc_ready,
     input  wire                                     dec_init,
     output wire [                 `FSL_CRC_MAX-1:0] shadow_init,
+    input  wire                                     decoding,
     input  wire [                     `FSL_K_W-1:0] row_ordinal,
+    input  wire [                     `FSL_K_W-4:0] row_next_word,
     output wire [`FSL_FOLD_LEAVES*`FSL_CRC_MAX-1:0] row_window,
     input  wire [                     `FSL_K_W-1:0] inverse_base,
     output wire [    `FSL_FOLD_LEAVES*`FSL_K_W-1:0] inverse_window
@@ -26,13 +28,9 @@ module fsl_crc_table #(
   localparam TAIL_W = 5;
   localparam [TAIL_W-1:0] TAIL_STEPS = 5'd24;
 
-  // parity bits above NARROW_W exist only for the 24-bit crcs, whose K stays at or
-  // below 164, so only the first WIDE_DEPTH entries of each bank keep them
-  localparam NARROW_W = 11;
-  localparam WIDE_W = CRC_W - NARROW_W;
-  localparam NARROW_DEPTH = (K_MAX + BANKS - 1) / BANKS;
-  localparam WIDE_DEPTH = 21;
   localparam ADDR_W = 5;
+  localparam ROW_ADDR_W = $clog2((K_MAX + BANKS - 1) / BANKS + 1);
+  localparam WORD_W = BANKS * CRC_W;
 
   // interleaver pattern and scan
   localparam PATTERN = 164;
@@ -166,7 +164,7 @@ module fsl_crc_table #(
 
   // bank writes: the scan window at its ordinal, or one lfsr row at its own ordinal
   reg [BANKS-1:0] bank_we;
-  reg [BANKS*ADDR_W-1:0] bank_addr;
+  reg [BANKS-1:0] bank_low;
   reg [BANKS*CRC_W-1:0] bank_wdata;
 
   always @* begin : bank_write
@@ -182,43 +180,54 @@ module fsl_crc_table #(
         end
       end
       if (permuted_reg) begin
-        bank_we[b] = ({1'b0, offset} < scan_count);
-        bank_addr[b*ADDR_W+:ADDR_W] = scan_ordinal_reg[K_W-1:3]
-            + {{(ADDR_W - 1) {1'b0}}, (b[2:0] < scan_ordinal_reg[2:0])};
+        bank_we[b]  = ({1'b0, offset} < scan_count);
+        bank_low[b] = (b[2:0] >= scan_ordinal_reg[2:0]);
       end else begin
-        bank_we[b] = row_step && (row_index_reg[2:0] == b[2:0]);
-        bank_addr[b*ADDR_W+:ADDR_W] = row_index_reg[A_W-1:3];
+        bank_we[b]  = row_step && (row_index_reg[2:0] == b[2:0]);
+        bank_low[b] = 1'b1;
       end
     end
   end
 
-  // shadow and active tables, entry a of bank b at index a * BANKS + b
-  reg [NARROW_DEPTH*BANKS*NARROW_W-1:0] shadow_narrow_reg;
-  reg [WIDE_DEPTH*BANKS*WIDE_W-1:0] shadow_wide_reg;
-  reg [CRC_W-1:0] shadow_init_reg;
-  reg [NARROW_DEPTH*BANKS*NARROW_W-1:0] active_narrow_reg;
-  reg [WIDE_DEPTH*BANKS*WIDE_W-1:0] active_wide_reg;
+  // The table ram is written a whole word at a time, so rows gather in the fill word.
+  // The descending lfsr completes word w with row 8w, the ascending scan completes a
+  // word when its window crosses into the next one, and the scan's last partial word
+  // is written on the cycle after the scan.
+  reg [WORD_W-1:0] fill_reg;
+  reg [WORD_W-1:0] fill_next;
+  reg [WORD_W-1:0] word_wdata;
+  reg flush_reg;
 
-  genvar gb;
-  genvar ga;
-  generate
-    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
-      for (ga = 0; ga < NARROW_DEPTH; ga = ga + 1) begin : g_narrow
-        always @(posedge clk) begin
-          if (bank_we[gb] && bank_addr[gb*ADDR_W+:ADDR_W] == ga) begin
-            shadow_narrow_reg[(ga*BANKS+gb)*NARROW_W+:NARROW_W] <= bank_wdata[gb*CRC_W+:NARROW_W];
-          end
-        end
-      end
-      for (ga = 0; ga < WIDE_DEPTH; ga = ga + 1) begin : g_wide
-        always @(posedge clk) begin
-          if (bank_we[gb] && bank_addr[gb*ADDR_W+:ADDR_W] == ga) begin
-            shadow_wide_reg[(ga*BANKS+gb)*WIDE_W+:WIDE_W] <= bank_wdata[gb*CRC_W+NARROW_W+:WIDE_W];
-          end
-        end
-      end
+  always @* begin : fill_merge
+    integer b;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      fill_next[b*CRC_W+:CRC_W] = bank_we[b] ? bank_wdata[b*CRC_W+:CRC_W]
+          : fill_reg[b*CRC_W+:CRC_W];
+      word_wdata[b*CRC_W+:CRC_W] = (bank_we[b] && bank_low[b]) ? bank_wdata[b*CRC_W+:CRC_W]
+          : fill_reg[b*CRC_W+:CRC_W];
     end
-  endgenerate
+  end
+
+  wire [3:0] scan_end = {1'b0, scan_ordinal_reg[2:0]} + scan_count;
+  wire scan_last = scanning_reg && (scan_beat_reg == SCAN_BEATS[BEAT_W-1:0] - 1'b1);
+  wire word_we = permuted_reg ? (scanning_reg && scan_end[3]) || flush_reg
+      : row_step && (row_index_reg[2:0] == 3'd0);
+  wire [ROW_ADDR_W-1:0] word_addr = permuted_reg ? scan_ordinal_reg[K_W-1:3]
+      : row_index_reg[A_W-1:3];
+
+  always @(posedge clk) begin
+    fill_reg <= fill_next;
+  end
+
+  always @(posedge clk) begin
+    if (rst || load_start) begin
+      flush_reg <= 1'b0;
+    end else begin
+      flush_reg <= scan_last && (scan_end[2:0] != 3'd0);
+    end
+  end
+
+  reg [CRC_W-1:0] shadow_init_reg;
 
   always @(posedge clk) begin
     if (build_end) begin
@@ -226,15 +235,57 @@ module fsl_crc_table #(
     end
   end
 
+  // slots start from the job that dec_init is about to activate
+  assign shadow_init = shadow_init_reg;
+
+  // Both sides of the table share one ram, the side bit on top of the address. The
+  // build writes the shadow side, and decode start swaps the sides, which needs a
+  // build before every decode start and no build write on its cycle.
+  reg active_side_reg;
+  reg [WORD_W-1:0] first_word_reg;
+
   always @(posedge clk) begin
-    if (dec_init) begin
-      active_narrow_reg <= shadow_narrow_reg;
-      active_wide_reg   <= shadow_wide_reg;
+    if (rst) begin
+      active_side_reg <= 1'b0;
+    end else if (dec_init) begin
+      active_side_reg <= !active_side_reg;
     end
   end
 
-  // slots start from the job that dec_init is about to activate
-  assign shadow_init = shadow_init_reg;
+  // word 0 is read at decode start from this copy, since the ram read is taken by word 1
+  always @(posedge clk) begin
+    if (word_we && (word_addr == {ROW_ADDR_W{1'b0}})) begin
+      first_word_reg <= word_wdata;
+    end
+  end
+
+  // The counter's word sits in the low word and the next word comes from the ram, read
+  // on every decoding cycle at the word after the counter's next value.
+  wire read_side = dec_init ? !active_side_reg : active_side_reg;
+  wire [ROW_ADDR_W-1:0] read_word = row_next_word + 1'b1;
+  wire [WORD_W-1:0] high_word;
+  reg [WORD_W-1:0] low_word_reg;
+
+  fsl_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(2 << ROW_ADDR_W)
+  ) u_rows (
+      .clk(clk),
+      .re(dec_init || decoding),
+      .raddr({read_side, read_word}),
+      .rdata(high_word),
+      .we(word_we),
+      .waddr({!active_side_reg, word_addr}),
+      .wdata(word_wdata)
+  );
+
+  always @(posedge clk) begin
+    if (dec_init) begin
+      low_word_reg <= first_word_reg;
+    end else if (row_next_word != row_ordinal[K_W-1:3]) begin
+      low_word_reg <= high_word;
+    end
+  end
 
   // inverse table: entry p holds the ordinal of pattern value p. its pattern entry m
   // is a constant, so the entry is written only on scan beat m / 8 from lane m mod 8.
@@ -272,21 +323,9 @@ module fsl_crc_table #(
 
   always @* begin : row_read
     integer b;
-    integer i;
-    reg [ADDR_W-1:0] address;
     for (b = 0; b < BANKS; b = b + 1) begin
-      address = row_ordinal[K_W-1:3] + {{(ADDR_W - 1) {1'b0}}, (b[2:0] < row_ordinal[2:0])};
-      row_value[b*CRC_W+:CRC_W] = {CRC_W{1'b0}};
-      for (i = 0; i < NARROW_DEPTH; i = i + 1) begin
-        if (address == i[ADDR_W-1:0]) begin
-          row_value[b*CRC_W+:NARROW_W] = active_narrow_reg[(i*BANKS+b)*NARROW_W+:NARROW_W];
-        end
-      end
-      for (i = 0; i < WIDE_DEPTH; i = i + 1) begin
-        if (address == i[ADDR_W-1:0]) begin
-          row_value[b*CRC_W+NARROW_W+:WIDE_W] = active_wide_reg[(i*BANKS+b)*WIDE_W+:WIDE_W];
-        end
-      end
+      row_value[b*CRC_W+:CRC_W] = (b[2:0] >= row_ordinal[2:0]) ? low_word_reg[b*CRC_W+:CRC_W]
+          : high_word[b*CRC_W+:CRC_W];
     end
   end
 
