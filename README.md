@@ -221,8 +221,8 @@ shared build machine, given for the runs made with the current flow:
 | fsl_construct, DEC_N_MAX 512 | 30,733 | 4,308 | 0 | 1,170 | 2 min | `make synth-construct` |
 | fsl_construct, DEC_N_MAX 1024 | 37,890 | 5,696 | 0 | 1,167 | | `make synth-construct` |
 | fsl_path, L = 8 | 15,228 | 659 | 0 | 643 | | `make synth-path` |
-| fsl_crc, L = 8, downlink (was 153,343 cells before the ordinal-order table) | 89,900 | 14,870 | 0 | 729 | | `make synth-crc` |
-| fsl_crc, L = 8, uplink (was 156,262 cells) | 92,320 | 14,915 | 0 | 601 | | `make synth-crc` |
+| fsl_crc, L = 8, downlink (was 153,343 cells before the ordinal-order table) | 59,278 | 6,681 | 3 | 726 | 15 min | `make synth-crc` |
+| fsl_crc, L = 8, uplink (was 156,262 cells) | 60,933 | 6,726 | 3 | 576 | 14 min | `make synth-crc` |
 | fsl_regs | 4,558 | 438 | 0 | 889 | | `make synth-job` |
 | fsl_dma, before the encode ring | 11,285 | 2,466 | 7 | 1,014 | | `make synth-job` |
 | fsl_llr_buf | 4,243 | 221 | 24 | 726 | | `make synth-job` |
@@ -261,16 +261,24 @@ shared build machine, given for the runs made with the current flow:
   sequencer) closed with at least 300 ps in that run, which was made before
   the CRC unit was rebuilt.
 - The engine is 867,368 cells at N = 512 (`fsl_pe` 431,195, `fsl_psum`
-  88,752, and `fsl_crc` about 155,000 in that run, now about 90,000 by
-  `make synth-crc` with 14,900 flops, mostly in double-buffered tables that
-  could move behind RAM wrappers). It is far past the flow's size for a
-  whole-unit layout, and its synthesis takes about 98 minutes.
+  88,752, and `fsl_crc` about 155,000 in that run, now about 60,000 by
+  `make synth-crc` with the CRC row table in a register file). It is far past
+  the flow's size for a whole-unit layout, and its synthesis takes about 98
+  minutes. Of the 6,700 flops left in `fsl_crc`, 2,624 are the
+  double-buffered inverse table and 1,912 the decision store, which stay
+  registers because of their access patterns (architecture, Memories).
 - The UE top misses the clock only inside the engines' `fsl_pe`
   (`make synth-top`). The gNB engine and top (`dec_n1024_l8_up`,
   `sched_gnb`, `top_gnb1`) and the encoder inside the top have not been
-  synthesized, so `make synth` does not complete. `fsl_sched` still holds
-  13,658 flops in the UE build. The `fsl_ratercv, gNB` and `fsl_dma` figures
-  predate the coded-bit deinterleaver and the encode ring.
+  synthesized, so `make synth` does not complete. The `fsl_ratercv, gNB` and
+  `fsl_dma` figures predate the coded-bit deinterleaver and the encode ring.
+- `make synth-job` stops at `fsl_sched` in both builds. The record merge
+  keeps 16 records of 389 bits that up to six sources write in one cycle,
+  which synthesis infers as a 6,224-bit memory, and the synthesis script
+  refuses a writable memory of that size that no macro holds. The
+  `fsl_sched` row predates the encoder's record sources. No other array of
+  the scheduler is larger than the 4,096 bits from which a RAM wrapper maps
+  to a macro.
 - `fsl_dec` shows -2.2 ps of hold slack before clock tree synthesis (an input
   port straight into a RAM macro), which hold repair in layout is expected to
   fix. `fsl_dma` now registers its records before the result queue, which
