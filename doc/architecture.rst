@@ -265,8 +265,10 @@ The engine's load start, decode start and done still come, and the engine
 decodes whatever its shadow channel buffer holds, so later commitments hold.
 Its result is replaced by the cancellation status.
 
-The decode start cycle D is an initialization cycle, at whose end the stores
-swap. Instruction 0 starts on D + 1, each instruction takes exactly its cost,
+The decode start cycle D and the cycle after it are initialization cycles. The
+stores swap at the end of D, and on D + 1 fsl_pe takes the first channel word,
+read on D, into its node registers for a root node. Instruction 0 starts on
+D + 2, each instruction takes exactly its cost,
 read-out starts on D + T_core and done is on D + T_core + T_out. Read-out
 samples the live and failed flags and the CRC states on its first cycle, the
 metrics on the second, so that the update of a final R0 or PC instruction is
@@ -421,7 +423,7 @@ The worked example of "Architectures of Polar Decoders" (N = 8, frozen set
 {0, 1, 2, 4}) is decoded in RAW mode. Its channel LLRs are multiplied by 8,
 rounded half away from zero and saturated to [-32, 31], which gives 11, -2, 7,
 0, 28, -22, -3 and -13. Its schedule is F(3) REP(2) G(3) SPC(2) C(3) END, with
-T_core = 33 and T_out = 7, and it decodes u6 = u7 = 1.
+T_core = 34 and T_out = 7, and it decodes u6 = u7 = 1.
 
 
 Node schedule
@@ -479,6 +481,26 @@ datapath. An F or G whose source is the channel buffer reads both halves in
 one cycle per beat. A source stage held in single-port RAM takes three
 cycles per beat, one to read each half and one to write. A split takes four
 cycles, and the fold of a special node handles eight leaves per cycle.
+
+Reads of the stage LLRs are pipelined so that no read sees the stage decode or
+the pointer rows in the same cycle. An F or G whose source is in registers
+loads its operands on its first step, and the bank and stage selects of that
+read are registered on the last step of the instruction before. The schedule
+fixes them. After F(s) or G(s) the next reader is F(s - 1), which reads the
+stage s - 1 LLRs that F(s) or G(s) has just written to the slot's own bank.
+After any other instruction at stage s it is G(s + 1), which reads stage
+s + 1 through the pointer rows, and neither the pointer rows nor the stage
+change on an instruction's last step. An operand from the single-port banks is
+loaded from the second step on, with the selects of the running instruction.
+The bound checker of fsl_pe asserts that the registered selects equal those
+of the running stage and pointer rows on every read.
+
+A node instruction reads no stage bank. Each slot's node registers take the
+64 results of every F or G that writes stage 6 or below, and the channel word
+of a root node on the cycle after decode start. A node below the root always
+follows the F or G that wrote its LLRs, so its registers hold exactly the
+slot's own stage-s LLRs, and the node's first step reduces them through
+balanced trees of adders and minimum selectors.
 
 
 Node semantics

@@ -1414,7 +1414,7 @@ Durations
    * - T_crc
      - CRC table build, A + 26.
    * - T_core
-     - 1 + the sum of the costs below over the job's node schedule, which
+     - 2 + the sum of the costs below over the job's node schedule, which
        is defined in the architecture document, Node schedule.
    * - T_out
      - 6 + ceil(K / 8). Winner read-out, payload extraction and CRC

@@ -20,11 +20,17 @@ module fsl_pe_chk #(
     input logic node_load,
     input logic sel_valid,
     input logic [LIST_SIZE*$clog2(LIST_SIZE)-1:0] sel_parent,
-    input logic [$clog2(DEC_N_MAX)*$clog2(LIST_SIZE)-1:0] ptr_row[LIST_SIZE]
+    input logic [$clog2(DEC_N_MAX)*$clog2(LIST_SIZE)-1:0] ptr_row[LIST_SIZE],
+    input logic [LIST_SIZE-1:0] read_bank[LIST_SIZE],
+    input logic [`FSL_NODE_LOG_MAX-1:0] read_stage[LIST_SIZE],
+    input logic [LIST_SIZE*127*`FSL_LLR_W-1:0] stage_llr,
+    input logic [`FSL_PE_COUNT*`FSL_LLR_W-1:0] node_llr[LIST_SIZE],
+    input logic [`FSL_PE_COUNT-1:0] node_valid
 );
 
   localparam int SLOT_W = $clog2(LIST_SIZE);
   localparam int N_LOG_MAX = $clog2(DEC_N_MAX);
+  localparam int LLR_W = `FSL_LLR_W;
 
   // stage held at an sram word: stage s >= 7 starts at word 2^(s-6) - 2
   function automatic int addr_stage(int address);
@@ -90,6 +96,48 @@ module fsl_pe_chk #(
     )-1)*SLOT_W+:SLOT_W] == SLOT_W'(l)));
   end
 
+  // the read selects, registered a cycle ahead, match the running stage and pointer rows
+  wire stage_fetch = fg_load_reg || sram_read;
+  wire [`FSL_PE_COUNT-1:0] stage_valid = (stage >= 4'd6) ? '1 : ~('1 << (7'd1 << stage));
+
+  // own-bank llrs of the running stage, element e
+  function automatic logic [LLR_W-1:0] own_llr(int slot, int element);
+    return stage_llr[(slot*127+(1<<int'(stage))-1+element)*LLR_W+:LLR_W];
+  endfunction
+
+  function automatic int node_llr_miss(int slot);
+    for (int e = 0; e < `FSL_PE_COUNT; e++) begin
+      if (stage_valid[e] && node_llr[slot][e*LLR_W+:LLR_W] != own_llr(slot, e)) return e;
+    end
+    return -1;
+  endfunction
+
+  a_node_valid :
+  assert property (@(posedge clk) disable iff (rst) node_load |-> node_valid == stage_valid);
+
+  for (genvar l = 0; l < LIST_SIZE; l++) begin : g_select
+    a_read_bank_predicted :
+    assert property (@(posedge clk) disable iff (rst)
+        stage_fetch && int'(stage) < N_LOG_MAX |->
+        read_bank[l] == LIST_SIZE'(1) << ptr_row[l][int'(stage)*SLOT_W+:SLOT_W])
+    else $error("slot %0d reads bank one-hot %b at stage %0d", l, read_bank[l], stage);
+
+    a_read_stage_predicted :
+    assert property (@(posedge clk) disable iff (rst)
+        fg_load_reg |-> read_stage[l] == `FSL_NODE_LOG_MAX'(1) << (stage - 4'd1))
+    else $error("slot %0d reads stage one-hot %b at stage %0d", l, read_stage[l], stage);
+
+    // a node below the root finds the llrs of its own bank in its node registers
+    a_node_llr_own :
+    assert property (@(posedge clk) disable iff (rst) node_load && stage != n_log |-> node_llr_miss(
+        l
+    ) < 0)
+    else
+      $error(
+          "slot %0d node register %0d differs from its own stage %0d", l, node_llr_miss(l), stage
+      );
+  end
+
   c_sram_stage_write :
   cover property (@(posedge clk) sram_write);
   c_clone :
@@ -116,7 +164,12 @@ bind fsl_pe fsl_pe_chk #(
     .node_load(node_load),
     .sel_valid(sel_valid),
     .sel_parent(sel_parent),
-    .ptr_row(ptr_row)
+    .ptr_row(ptr_row),
+    .read_bank(read_bank_reg),
+    .read_stage(read_stage_reg),
+    .stage_llr(stage_llr),
+    .node_llr(node_llr),
+    .node_valid(node_valid_reg)
 );
 
 // ownership shadow: every f or g writes stage s - 1 of each slot's own bank and every

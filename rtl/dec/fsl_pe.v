@@ -67,6 +67,8 @@ module fsl_pe #(
   localparam GROUPS = 8;
   localparam GROUP_W = 11;
   localparam K_W = 7;
+  localparam READ_STAGES = `FSL_NODE_LOG_MAX;
+  localparam WRITE_PARTS = (N_LOG_MAX > `FSL_NODE_LOG_MAX) ? N_LOG_MAX : `FSL_NODE_LOG_MAX + 1;
 
   function automatic [MAG_W-1:0] mag_of;
     input [LLR_W-1:0] value;
@@ -114,6 +116,8 @@ module fsl_pe #(
   reg [PTR_W-1:0] ptr_row[0:L-1];
   reg [VEC_W-1:0] operand_upper[0:L-1];
   reg [VEC_W-1:0] operand_lower[0:L-1];
+  reg [VEC_W-1:0] node_llr[0:L-1];
+  reg [PE-1:0] node_valid_reg;
   reg [PE*MAG_W-1:0] node_mag[0:L-1];
   reg [PE-1:0] node_h[0:L-1];
   reg [MAG_W-1:0] node_min_abs_reg[0:L-1];
@@ -131,60 +135,114 @@ module fsl_pe #(
 
   wire [L*VEC_W-1:0] sram_rdata;
 
-  // stage view of each bank
-  reg [VEC_W-1:0] bank_view[0:L-1];
+  // read selects, registered one cycle ahead of the read. A register-source F or G
+  // reads on its first step, so its selects are predicted from the instruction before:
+  // after F or G at stage s the next reader is F(s - 1) on the slot's own bank, and after
+  // any other instruction it is G(s + 1) through the pointer rows. Neither the pointer
+  // rows nor the stage change on the last step of an instruction. A source in the
+  // stage banks is read from the second step on, with the selects of the running stage.
+  wire is_fg_op = (op == `FSL_OP_F) || (op == `FSL_OP_G);
+  wire fg_running = is_fg_op && !fg_done;
+  wire [3:0] read_stage_next = fg_running ? stage : (is_fg_op ? stage - 4'd1 : stage + 4'd1);
+
+  reg [L-1:0] read_bank_reg[0:L-1];
+  reg [READ_STAGES-1:0] read_stage_reg[0:L-1];
+  reg [WRITE_PARTS-1:0] write_stage_reg[0:L-1];
+  reg init_reg;
+
+  always @(posedge clk) begin : b_select
+    integer slot;
+    integer part;
+    reg [SLOT_W-1:0] bank;
+    for (slot = 0; slot < L; slot = slot + 1) begin
+      bank = slot[SLOT_W-1:0];
+      if (!(is_fg_op && fg_done)) begin
+        for (part = 0; part < N_LOG_MAX; part = part + 1) begin
+          if ({28'd0, read_stage_next} == part) bank = ptr_row[slot][part*SLOT_W+:SLOT_W];
+        end
+      end
+      for (part = 0; part < L; part = part + 1) begin
+        read_bank_reg[slot][part] <= (bank == part[SLOT_W-1:0]);
+      end
+      for (part = 0; part < READ_STAGES; part = part + 1) begin
+        read_stage_reg[slot][part] <= ({28'd0, read_stage_next} == part + 1);
+      end
+      for (part = 0; part < WRITE_PARTS; part = part + 1) begin
+        write_stage_reg[slot][part] <= ({28'd0, stage} == part + 1);
+      end
+    end
+  end
+
+  // upper and lower halves of the source stage in each bank
+  reg [VEC_W-1:0] view_upper[0:L-1];
+  reg [VEC_W-1:0] view_lower[0:L-1];
 
   always @* begin : b_view
     integer bank;
     integer view_stage;
     integer element;
+    integer half;
     for (bank = 0; bank < L; bank = bank + 1) begin
-      bank_view[bank] = {VEC_W{1'b0}};
-      for (view_stage = 0; view_stage <= `FSL_NODE_LOG_MAX; view_stage = view_stage + 1) begin
-        if ({28'd0, stage} == view_stage) begin
-          for (element = 0; element < (1 << view_stage); element = element + 1) begin
-            bank_view[bank][element*LLR_W+:LLR_W] =
-                stage_llr[(bank*REG_LLRS+(1<<view_stage)-1+element)*LLR_W+:LLR_W];
-          end
+      view_upper[bank] = {VEC_W{1'b0}};
+      view_lower[bank] = {VEC_W{1'b0}};
+      for (view_stage = 1; view_stage <= READ_STAGES; view_stage = view_stage + 1) begin
+        half = 1 << (view_stage - 1);
+        for (element = 0; element < half; element = element + 1) begin
+          view_upper[bank][element*LLR_W+:LLR_W] = view_upper[bank][element*LLR_W+:LLR_W] |
+              ({LLR_W{read_stage_reg[bank][view_stage-1]}} &
+               stage_llr[(bank*REG_LLRS+(1<<view_stage)-1+element)*LLR_W+:LLR_W]);
+          view_lower[bank][element*LLR_W+:LLR_W] = view_lower[bank][element*LLR_W+:LLR_W] |
+              ({LLR_W{read_stage_reg[bank][view_stage-1]}} &
+               stage_llr[(bank*REG_LLRS+(1<<view_stage)-1+half+element)*LLR_W+:LLR_W]);
         end
       end
     end
   end
 
   // read crossbar
-  reg [SLOT_W-1:0] cur_ptr  [0:L-1];
-  reg [ VEC_W-1:0] xbar_full[0:L-1];
-  reg [ VEC_W-1:0] xbar_sram[0:L-1];
+  reg [VEC_W-1:0] xbar_upper[0:L-1];
+  reg [VEC_W-1:0] xbar_lower[0:L-1];
+  reg [VEC_W-1:0] xbar_sram [0:L-1];
 
   always @* begin : b_xbar
     integer slot;
+    integer bank;
     for (slot = 0; slot < L; slot = slot + 1) begin
-      cur_ptr[slot] = {SLOT_W{1'b0}};
-      if ({28'd0, stage} < N_LOG_MAX) begin
-        cur_ptr[slot] = ptr_row[slot][stage*SLOT_W+:SLOT_W];
+      xbar_upper[slot] = {VEC_W{1'b0}};
+      xbar_lower[slot] = {VEC_W{1'b0}};
+      xbar_sram[slot]  = {VEC_W{1'b0}};
+      for (bank = 0; bank < L; bank = bank + 1) begin
+        xbar_upper[slot] = xbar_upper[slot] | ({VEC_W{read_bank_reg[slot][bank]}} & view_upper[bank]);
+        xbar_lower[slot] = xbar_lower[slot] | ({VEC_W{read_bank_reg[slot][bank]}} & view_lower[bank]);
+        xbar_sram[slot] = xbar_sram[slot] |
+            ({VEC_W{read_bank_reg[slot][bank]}} & sram_rdata[bank*VEC_W+:VEC_W]);
       end
-      xbar_full[slot] = bank_view[cur_ptr[slot]];
-      xbar_sram[slot] = sram_rdata[cur_ptr[slot]*VEC_W+:VEC_W];
     end
   end
 
-  // node input: the channel for a root node, else the slot's stage
-  wire [3:0] half_log = stage - 1'b1;
-  wire [VEC_W-1:0] chan_node = (stage == 4'd0) ? ch_upper :
-      (ch_upper & ~({VEC_W{1'b1}} << (LLR_W << half_log))) | (ch_lower << (LLR_W << half_log));
-  wire node_from_chan = (stage == n_log);
-  wire [PE-1:0] node_valid = (stage >= 4'd6) ? {PE{1'b1}} : ~({PE{1'b1}} << (7'd1 << stage));
+  // root node input from the channel, taken on the second cycle of the decode start
+  wire [3:0] root_half_log = n_log - 1'b1;
+  wire [VEC_W-1:0] chan_node =
+      (ch_upper & ~({VEC_W{1'b1}} << (LLR_W << root_half_log))) |
+      (ch_lower << (LLR_W << root_half_log));
+  wire [PE-1:0] root_valid = (n_log >= 4'd6) ? {PE{1'b1}} : ~({PE{1'b1}} << (7'd1 << n_log));
 
+  // node registers: every node below the root takes the llrs that the f or g just
+  // before it wrote into its own bank, so those results are kept here as well
+  wire dest_reg = (stage <= 4'd7);
+  wire [PE-1:0] dest_valid = (stage >= 4'd7) ? {PE{1'b1}} :
+      ~({PE{1'b1}} << (7'd1 << (stage - 4'd1)));
   reg [VEC_W-1:0] node_in[0:L-1];
+  wire [PE-1:0] node_valid = node_valid_reg;
 
   always @* begin : b_node_in
     integer slot;
     for (slot = 0; slot < L; slot = slot + 1) begin
-      node_in[slot] = node_from_chan ? chan_node : xbar_full[slot];
+      node_in[slot] = node_llr[slot];
     end
   end
 
-  // node reductions, second half
+  // node reductions, second half, as balanced trees with the lower index winning a tie
   reg [PEN_W-1:0] sum_neg[0:L-1];
   reg [PEN_W-1:0] sum_pos[0:L-1];
   reg [8:0] min_abs[0:L-1];
@@ -194,20 +252,34 @@ module fsl_pe #(
   always @* begin : b_reduce
     integer slot;
     integer group;
+    integer node;
+    reg [PEN_W-1:0] tree_neg[1:2*GROUPS-1];
+    reg [PEN_W-1:0] tree_pos[1:2*GROUPS-1];
+    reg [8:0] tree_min[1:2*GROUPS-1];
+    reg [5:0] tree_pos_min[1:2*GROUPS-1];
     for (slot = 0; slot < L; slot = slot + 1) begin
-      sum_neg[slot] = {PEN_W{1'b0}};
-      sum_pos[slot] = {PEN_W{1'b0}};
-      min_abs[slot] = 9'h1ff;
-      min_pos[slot] = 6'd0;
-      parity[slot]  = ^red_par[slot];
       for (group = 0; group < GROUPS; group = group + 1) begin
-        sum_neg[slot] = sum_neg[slot] + {{(PEN_W - GROUP_W) {1'b0}}, red_neg[slot][group]};
-        sum_pos[slot] = sum_pos[slot] + {{(PEN_W - GROUP_W) {1'b0}}, red_pos[slot][group]};
-        if (red_min[slot][group] < min_abs[slot]) begin
-          min_abs[slot] = red_min[slot][group];
-          min_pos[slot] = {group[2:0], red_idx[slot][group]};
+        tree_neg[GROUPS+group] = {{(PEN_W - GROUP_W) {1'b0}}, red_neg[slot][group]};
+        tree_pos[GROUPS+group] = {{(PEN_W - GROUP_W) {1'b0}}, red_pos[slot][group]};
+        tree_min[GROUPS+group] = red_min[slot][group];
+        tree_pos_min[GROUPS+group] = {group[2:0], red_idx[slot][group]};
+      end
+      for (node = GROUPS - 1; node >= 1; node = node - 1) begin
+        tree_neg[node] = tree_neg[2*node] + tree_neg[2*node+1];
+        tree_pos[node] = tree_pos[2*node] + tree_pos[2*node+1];
+        if (tree_min[2*node+1] < tree_min[2*node]) begin
+          tree_min[node] = tree_min[2*node+1];
+          tree_pos_min[node] = tree_pos_min[2*node+1];
+        end else begin
+          tree_min[node] = tree_min[2*node];
+          tree_pos_min[node] = tree_pos_min[2*node];
         end
       end
+      sum_neg[slot] = tree_neg[1];
+      sum_pos[slot] = tree_pos[1];
+      min_abs[slot] = tree_min[1];
+      min_pos[slot] = tree_pos_min[1];
+      parity[slot]  = ^red_par[slot];
     end
   end
 
@@ -291,33 +363,51 @@ module fsl_pe #(
     end
   end
 
-  // operands, stage registers and results
-  wire dest_reg = (stage <= 4'd7);
-  wire [VEC_W-1:0] upper_mask = ~({VEC_W{1'b1}} << (LLR_W << half_log));
-
+  // operands, stage registers, node registers and results
   always @(posedge clk) begin : b_stage_write
     integer slot;
     integer element;
     integer write_stage;
     for (slot = 0; slot < L; slot = slot + 1) begin
       if (fg_load_reg) begin
-        operand_upper[slot] <= xbar_full[slot] & upper_mask;
-        operand_lower[slot] <= (xbar_full[slot] >> (LLR_W << half_log)) & upper_mask;
+        operand_upper[slot] <= xbar_upper[slot];
+        operand_lower[slot] <= xbar_lower[slot];
       end else if (fg_load_upper) begin
         operand_upper[slot] <= xbar_sram[slot];
       end else if (fg_load_lower) begin
         operand_lower[slot] <= xbar_sram[slot];
       end
 
-      if (fg_compute && dest_reg) begin
+      // a compute never falls on the first step, so the write stage is already registered
+      if (fg_compute) begin
         for (write_stage = 0; write_stage <= `FSL_NODE_LOG_MAX; write_stage = write_stage + 1) begin
-          if ({28'd0, stage} == write_stage + 1) begin
+          if (write_stage_reg[slot][write_stage]) begin
             for (element = 0; element < (1 << write_stage); element = element + 1) begin
               stage_llr[(slot*REG_LLRS+(1<<write_stage)-1+element)*LLR_W+:LLR_W] <=
                   pe_out[slot][element*LLR_W+:LLR_W];
             end
           end
         end
+      end
+
+      if (init_reg) begin
+        node_llr[slot] <= chan_node;
+      end else if (fg_compute && dest_reg) begin
+        node_llr[slot] <= pe_out[slot];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      init_reg <= 1'b0;
+      node_valid_reg <= {PE{1'b0}};
+    end else begin
+      init_reg <= dec_init;
+      if (init_reg) begin
+        node_valid_reg <= root_valid;
+      end else if (fg_compute && dest_reg) begin
+        node_valid_reg <= dest_valid;
       end
     end
   end
@@ -354,44 +444,74 @@ module fsl_pe #(
     end
   endgenerate
 
-  // node registers and first-level reductions
+  // first-level reductions over groups of eight node llrs
+  reg [GROUP_W-1:0] group_neg[0:L-1][0:GROUPS-1];
+  reg [GROUP_W-1:0] group_pos[0:L-1][0:GROUPS-1];
+  reg [8:0] group_min[0:L-1][0:GROUPS-1];
+  reg [2:0] group_idx[0:L-1][0:GROUPS-1];
+  reg group_par[0:L-1][0:GROUPS-1];
+
+  always @* begin : b_group
+    integer slot;
+    integer group;
+    integer lane;
+    integer node;
+    reg [LLR_W-1:0] value;
+    reg [GROUP_W-1:0] tree_neg[1:15];
+    reg [GROUP_W-1:0] tree_pos[1:15];
+    reg [8:0] tree_min[1:15];
+    reg [2:0] tree_idx[1:15];
+    reg tree_par[1:15];
+    for (slot = 0; slot < L; slot = slot + 1) begin
+      for (group = 0; group < GROUPS; group = group + 1) begin
+        for (lane = 0; lane < 8; lane = lane + 1) begin
+          value = node_in[slot][(group*8+lane)*LLR_W+:LLR_W];
+          tree_neg[8+lane] = {GROUP_W{1'b0}};
+          tree_pos[8+lane] = {GROUP_W{1'b0}};
+          tree_min[8+lane] = 9'h1ff;
+          tree_par[8+lane] = 1'b0;
+          if (node_valid[group*8+lane]) begin
+            if (value[LLR_W-1]) tree_neg[8+lane] = {{(GROUP_W - MAG_W) {1'b0}}, mag_of(value)};
+            else tree_pos[8+lane] = {{(GROUP_W - MAG_W) {1'b0}}, mag_of(value)};
+            tree_min[8+lane] = {1'b0, mag_of(value)};
+            tree_par[8+lane] = value[LLR_W-1];
+          end
+          tree_idx[8+lane] = lane[2:0];
+        end
+        for (node = 7; node >= 1; node = node - 1) begin
+          tree_neg[node] = tree_neg[2*node] + tree_neg[2*node+1];
+          tree_pos[node] = tree_pos[2*node] + tree_pos[2*node+1];
+          tree_par[node] = tree_par[2*node] ^ tree_par[2*node+1];
+          if (tree_min[2*node+1] < tree_min[2*node]) begin
+            tree_min[node] = tree_min[2*node+1];
+            tree_idx[node] = tree_idx[2*node+1];
+          end else begin
+            tree_min[node] = tree_min[2*node];
+            tree_idx[node] = tree_idx[2*node];
+          end
+        end
+        group_neg[slot][group] = tree_neg[1];
+        group_pos[slot][group] = tree_pos[1];
+        group_min[slot][group] = tree_min[1];
+        group_idx[slot][group] = tree_idx[1];
+        group_par[slot][group] = tree_par[1];
+      end
+    end
+  end
+
+  // node registers and first-level reduction registers
   always @(posedge clk) begin : b_node
     integer slot;
     integer group;
     integer element;
-    reg [MAG_W-1:0] in_mag;
-    reg in_h;
-    reg [GROUP_W-1:0] acc_neg;
-    reg [GROUP_W-1:0] acc_pos;
-    reg [8:0] acc_min;
-    reg [2:0] acc_idx;
-    reg acc_par;
     for (slot = 0; slot < L; slot = slot + 1) begin
       if (node_load) begin
         for (group = 0; group < GROUPS; group = group + 1) begin
-          acc_neg = {GROUP_W{1'b0}};
-          acc_pos = {GROUP_W{1'b0}};
-          acc_min = 9'h1ff;
-          acc_idx = 3'd0;
-          acc_par = 1'b0;
-          for (element = group * 8; element < group * 8 + 8; element = element + 1) begin
-            in_mag = mag_of(node_in[slot][element*LLR_W+:LLR_W]);
-            in_h   = node_in[slot][element*LLR_W+LLR_W-1];
-            if (node_valid[element]) begin
-              if (in_h) acc_neg = acc_neg + {{(GROUP_W - MAG_W) {1'b0}}, in_mag};
-              else acc_pos = acc_pos + {{(GROUP_W - MAG_W) {1'b0}}, in_mag};
-              acc_par = acc_par ^ in_h;
-              if ({1'b0, in_mag} < acc_min) begin
-                acc_min = {1'b0, in_mag};
-                acc_idx = element[2:0];
-              end
-            end
-          end
-          red_neg[slot][group] <= acc_neg;
-          red_pos[slot][group] <= acc_pos;
-          red_min[slot][group] <= acc_min;
-          red_idx[slot][group] <= acc_idx;
-          red_par[slot][group] <= acc_par;
+          red_neg[slot][group] <= group_neg[slot][group];
+          red_pos[slot][group] <= group_pos[slot][group];
+          red_min[slot][group] <= group_min[slot][group];
+          red_idx[slot][group] <= group_idx[slot][group];
+          red_par[slot][group] <= group_par[slot][group];
         end
         for (element = 0; element < PE; element = element + 1) begin
           node_mag[slot][element*MAG_W+:MAG_W] <= mag_of(node_in[slot][element*LLR_W+:LLR_W]);
@@ -425,6 +545,7 @@ module fsl_pe #(
 
   always @(posedge clk) begin : b_control
     integer slot;
+    integer part;
     reg [SLOT_W-1:0] parent;
     if (rst) begin
       for (slot = 0; slot < L; slot = slot + 1) begin
@@ -453,8 +574,10 @@ module fsl_pe #(
           ptr_row[slot] <= ptr_identity[slot];
         end else if (sel_valid) begin
           ptr_row[slot] <= ptr_row[parent];
-        end else if (fg_done && (stage != 4'd0)) begin
-          ptr_row[slot][{28'd0, stage-4'd1}*SLOT_W+:SLOT_W] <= slot[SLOT_W-1:0];
+        end else if (fg_done) begin
+          for (part = 0; part < N_LOG_MAX; part = part + 1) begin
+            if (write_stage_reg[slot][part]) ptr_row[slot][part*SLOT_W+:SLOT_W] <= slot[SLOT_W-1:0];
+          end
         end
 
         if (node_load || dec_init) begin
