@@ -159,9 +159,9 @@ case, or says why there is none.
        estimate, about 34,000 of 72,000 cycles for the UE and about 1,600 of
        3,000 for the gNB.
      - ``make test-dec`` checks the done cycle of every engine case, N = 1024
-       included (T_core + T_out is 1,676 cycles for
+       included (T_core + T_out is 1,677 cycles for
        ``dec_uci_a189_e1500_*``).
-       ``top_blind_search_48`` measures 28,046 cycles against 72,000. The gNB
+       ``top_blind_search_48`` measures 28,070 cycles against 72,000. The gNB
        rate is not measured at the top level, because UCI is refused there.
    * - A slot whose path fails an unmasked CRC bit is refilled with a copy of
        a surviving path. For BCH and UCI, where every CRC bit is unmasked,

@@ -155,7 +155,7 @@ targets run one after another in Yosys.
 | `make fer` | fixed-point model against the floating-point reference, 20,000 frames a point (outside CI, several CPU-hours) |
 | `make mutants` | re-runs every killed row of `dv/mutants.tsv` (deliberate one-line test bugs, each planted only in a copy of the tree) against the test named in its row and fails if one now survives |
 | `make formal` | SymbiYosys proofs at list sizes 2 and 4: the selector keeps the L smallest, lazy-copy safety at N = 32, and the engine's completion cycle, all unbounded by k-induction; and two bounded runs with covers: the scheduler with two engine sequencers at N = 32, where every engine record carries OBSERVED equal to PREDICTED and to the engine's actual done cycle and `TIMING` never rises (`fsl_sched`), and the registers, descriptor fetch, record merge and record writer, where descriptors leave the decode ring in order and never from a failed read and records reach the completion ring in production order, each once, at consecutive slots and never over an unconsumed one (`fsl_ring`), bounded to 31 and 25 steps; and a pdr run of the ring proof. The ring runs fail (see known issues) (outside CI) |
-| `make synth` | synthesis and static timing on ASAP7 (outside CI) |
+| `make synth` | synthesis and static timing on ASAP7 (outside CI); `make synth-<unit>` runs one unit's list of runs, for example `make synth-pe` for `fsl_pe` alone |
 
 ## Reference model
 
@@ -181,16 +181,16 @@ RNTI mask, so it cannot serve as the reference for these codes.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| UE blind search, 48 candidates at N = 512 with shared CCEs and PDCCH scrambling, first start tick to last completion | 28,046 cycles | 72,000 | `make test-top` (cases `top_blind_search_48` and `top_enc_stall_blind_search`, the second with `m_axis_enc` held throughout) |
-| gNB back-to-back UCI decodes, 20 at N = 1024 with K up to 200, longest interval between consecutive completions with the record channel unstalled | 1,676 cycles | 3,000 | `make test-top` (case `top_gnb_back_to_back`) |
+| UE blind search, 48 candidates at N = 512 with shared CCEs and PDCCH scrambling, first start tick to last completion | 28,070 cycles | 72,000 | `make test-top` (cases `top_blind_search_48` and `top_enc_stall_blind_search`, the second with `m_axis_enc` held throughout) |
+| gNB back-to-back UCI decodes, 20 at N = 1024 with K up to 200, longest interval between consecutive completions with the record channel unstalled | 1,677 cycles | 3,000 | `make test-top` (case `top_gnb_back_to_back`) |
 | predicted minus observed completion, every decode of every top-level case in both builds | 0 cycles | 0 | `make test-top` |
 | engine done cycle, payload, status and metric against the model, every `dec_*` case in five builds | exact | exact | `make test-dec` |
-| engine against the model on 2,000 random frames (seed 1), after the last engine change | 2,012 of 2,012 jobs equal | equal | `make test-dec-frames` |
+| engine against the model on 2,000 random frames (seed 1), before the `fsl_pe` pipeline (not yet repeated after it) | 2,012 of 2,012 jobs equal | equal | `make test-dec-frames` |
 | encoder streams against the model at the top level: DCI at every aggregation level, BCH, UCI with CRC6, PC bits and CRC11 across repetition, puncturing and shortening, loopback through the decoder | exact | exact | `make test-top` (`top_enc_*`, and `top_gnb_enc_*` in the gNB build) |
 | encoder interval, first beats of DCI jobs k and k + 2 in a run of 36 on one tick (A = 40, E = 216, N = 256) | 10 cycles on average, 16 at most | 2I = 9 (interface specification, Encode timing) | `make test-top` (case `top_enc_rate_32`, a known failure) |
 | encoder interval in back-to-back runs of one configuration with descriptors queued, unit bench | 20 of 20 pairs equal to the closed form | equal | `make test-enc` (`tb_enc`) |
 | encoder start offset of a job waiting for its tick at an idle encoder | 2 cycles | | `make test-enc` (`tb_enc`) |
-| decode time T_core + T_out, DCI A = 136 (K = 160), N = 512 | 1,354 cycles | | `make sweep` |
+| decode time T_core + T_out, DCI A = 136 (K = 160), N = 512 | 1,355 cycles | | `make sweep` |
 | longest schedule over every legal configuration | 370 words (store 384) | | `make test-construct` |
 
 Scheduler and ring runs of `make formal`, measured on a shared, heavily
@@ -231,8 +231,8 @@ shared build machine, given for the runs made with the current flow:
 | fsl_ratercv, gNB | 20,128 | 1,906 | 2 | 588 | | `make synth-job` |
 | fsl_enc_front | 92,033 | 10,159 | 9 | 776 | | `make synth-enc` |
 | fsl_enc_back | 56,744 | 3,695 | 0 | 984 | | `make synth-enc` |
-| fsl_dec, N 512, L = 8, downlink | 867,368 | 85,674 | 32 | -1,044 | 98 min | `make synth-dec` |
-| fsl_top, UE, two engines | 1,942,567 | 202,872 | 120 | -1,044 | 12 min after its parts | `make synth-top` |
+| fsl_dec, N 512, L = 8, downlink, before the `fsl_pe` pipeline | 867,368 | 85,674 | 32 | -1,044 | 98 min | `make synth-dec` |
+| fsl_top, UE, two engines, before the `fsl_pe` pipeline | 1,942,567 | 202,872 | 120 | -1,044 | 12 min after its parts | `make synth-top` |
 
 ## Known issues
 
@@ -245,28 +245,31 @@ shared build machine, given for the runs made with the current flow:
   keep its descriptors queued at 4.5 cycles a job, and the closed form of
   Encode timing says nothing of that limit. The case stays in
   `dv/tests/known_failures.txt`.
-- The engine misses the clock (`make synth-dec`, DEC_N_MAX 512, worst setup
-  slack -1,044 ps before placement). Every failing path is in `fsl_pe`, and
-  each one is a single-cycle step whose length the specification fixes
-  through the instruction costs: the node load from the channel buffer
-  (-1,044 ps) or from the stage banks selected by the sequencer's stage
-  register (-945 ps) through the crossbar into the magnitudes, sums,
-  parities and eight-element minimum of the reduction registers, the F and G
-  operand load through the crossbar (-790 ps), the pointer-row update
-  (-730 ps), the stage registers (-525 ps), and the metric update from the
-  reductions (-595 ps). Closing them needs another cycle in the node load and
-  the operand load, which changes the instruction costs, T_core, the model,
-  the sweep and every committed vector together. The rest of the engine
-  (`fsl_crc`, `fsl_psum` with its one-cycle combine, `fsl_path` and the
-  sequencer) closed with at least 300 ps in that run, which was made before
-  the CRC unit was rebuilt.
+- The engine missed the clock in its last full run (`make synth-dec`,
+  DEC_N_MAX 512, worst setup slack -1,044 ps before placement), and every
+  failing path was in `fsl_pe`: the node load from the channel buffer or
+  the stage banks through the crossbar into the reduction registers, the F
+  and G operand load through the crossbar, the pointer-row update, the stage
+  registers and the metric update. `fsl_pe` has since been pipelined. Its
+  operand reads use bank and stage selects registered on the instruction
+  before, its node instructions reduce the results of the preceding F or G
+  from per-slot node registers through balanced trees, and its stage and
+  pointer-row writes use a registered write stage. The root node's channel
+  word is taken on a second decode start cycle, so T_core grew by one cycle
+  and no instruction cost changed. The run of `fsl_pe` alone at DEC_N_MAX
+  512 and L = 8 (`make synth-pe`, run `pe_n512_l8`) has not completed on
+  the pipelined RTL yet, so whether it closes is not known. The `fsl_dec`
+  and `fsl_top` rows of the synthesis table predate the change. The rest of
+  the engine (`fsl_crc`, `fsl_psum` with its one-cycle combine, `fsl_path`
+  and the sequencer) closed with at least 300 ps in the last full run,
+  which was made before the CRC unit was rebuilt.
 - The engine is 867,368 cells at N = 512 (`fsl_pe` 431,195, `fsl_psum`
   88,752, and `fsl_crc` about 155,000 in that run, now about 90,000 by
   `make synth-crc` with 14,900 flops, mostly in double-buffered tables that
   could move behind RAM wrappers). It is far past the flow's size for a
   whole-unit layout, and its synthesis takes about 98 minutes.
-- The UE top misses the clock only inside the engines' `fsl_pe`
-  (`make synth-top`). The gNB engine and top (`dec_n1024_l8_up`,
+- The UE top missed the clock only inside the engines' `fsl_pe` in its last
+  run (`make synth-top`), which predates the `fsl_pe` pipeline. The gNB engine and top (`dec_n1024_l8_up`,
   `sched_gnb`, `top_gnb1`) and the encoder inside the top have not been
   synthesized, so `make synth` does not complete. `fsl_sched` still holds
   13,658 flops in the UE build. The `fsl_ratercv, gNB` and `fsl_dma` figures
