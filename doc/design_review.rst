@@ -285,3 +285,19 @@ case, or says why there is none.
        with a 24-bit CRC) and ``a_k_range`` (K <= 200) state that
        precondition at every load start.
      - ``a_wide_rows`` and ``a_k_range`` in every case of ``make test-dec``.
+   * - Firmware enables a four-entry completion ring, and a descriptor read
+       reserves a completion slot. Firmware clears ``CPL_EN``. No record has
+       been produced, so ``CPL_BUSY`` is clear and a size write of one entry
+       is taken. After ``CPL_EN`` is set again, two records are written to
+       slot 0 with ``CPL_CONS`` still 0, and the first is overwritten.
+       ``CPL_BUSY`` was also clear for the two cycles a record spends in the
+       scheduler's record merge.
+     - high
+     - ``CPL_BUSY`` is set while any completion slot is reserved, from the
+       cycle after the reservation to the record's write response, so base
+       and size writes are ignored until every reserved record has been
+       written. The interface specification gives the rule and the
+       procedure for changing the completion ring.
+     - ``a_record_room`` and ``a_busy_open`` of the ring proof in
+       ``make formal``, their twins in ``fsl_top_ring_chk`` during
+       ``make test-top``, and the case ``top_cpl_resize``.

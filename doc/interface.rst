@@ -616,7 +616,8 @@ W1C (write one to clear) and WO (write only, reads return zero).
      - An encode-ring descriptor read is outstanding.
    * - [4]
      - ``CPL_BUSY``
-     - A record is waiting to be written or its write is outstanding.
+     - A completion slot is reserved and the write of its record has not
+       been answered.
    * - [5]
      - ``STROBE_SEEN``
      - A strobe has arrived since reset.
@@ -788,6 +789,33 @@ its index registers and its base and size registers take any written value.
 While it is disabled but busy, index writes are ignored. Base and size writes
 are ignored while the ring is enabled or busy. Disabling and re-enabling a
 ring keeps its indices.
+
+Changing the completion ring
+----------------------------
+
+Firmware changes the completion ring's base and size only while the ring is
+idle, that is with ``CPL_EN`` clear and ``CPL_BUSY`` clear. A base or size
+write at any other time is ignored, as given above, and answered OKAY.
+
+``CPL_BUSY`` is set while any completion slot is reserved. A slot counts from
+the cycle after its reservation to the cycle of the write response of the
+record that uses it, or to the cycle on which a failed or discarded descriptor
+read returns it. ``CPL_BUSY`` is therefore set while a fetched job waits for
+its tick or runs, while its record passes through the block to the writer,
+and while the record's write is outstanding. A slot is reserved only while
+``CPL_EN`` is set, so once ``CPL_EN`` is clear, ``CPL_BUSY`` can fall but not
+rise.
+
+To move or resize the completion ring, firmware clears ``DEC_EN`` and
+``ENC_EN``, polls ``STATUS`` until ``CPL_BUSY`` reads clear, consumes the
+records in the ring, clears ``CPL_EN``, writes the new base and size, and sets
+``CPL_EN`` and then the submission enables again. The indices are kept, so the
+next record is written to slot P mod 2^S of the new ring. If ``CPL_EN`` is
+cleared while ``CPL_BUSY`` is set, the records produced meanwhile are held in
+the result queue until ``CPL_EN`` is set again, and ``CPL_BUSY`` stays set for
+them. Free slots are counted from the indices and the current size, so a ring
+left holding more records than its new size has no free slot until firmware
+consumes enough of them.
 
 Halt on a read error
 --------------------

@@ -192,6 +192,12 @@ module fsl_regs #(
   wire ring_write_cpl = write_legal && (write_word[9:3] == BLOCK_CPL);
   wire ctrl_write = write_to(REG_CTRL);
 
+  // The completion ring is busy from a slot's reservation to its record's write
+  // response, which also covers the cycles a record spends in the scheduler's merge.
+  // A reservation needs CPL_EN, so once the ring is disabled the flag only falls.
+  wire cpl_reserved;
+  wire cpl_busy_any = cpl_busy || cpl_reserved;
+
   // rings
   wire [15:0] cpl_prod_value;
   wire [15:0] cpl_cons_value;
@@ -249,7 +255,7 @@ module fsl_regs #(
       .clk(clk),
       .rst(rst),
       .enable(cpl_enable),
-      .busy(cpl_busy),
+      .busy(cpl_busy_any),
       .write(ring_write_cpl),
       .write_field(write_word[2:0]),
       .write_data(s_axil_wdata),
@@ -289,6 +295,7 @@ module fsl_regs #(
       .dec_result_free(dec_result_free),
       .enc_result_free(enc_result_free),
       .cpl_free(cpl_free),
+      .cpl_reserved(cpl_reserved),
       .dec_can_reserve(dec_can_reserve),
       .enc_can_reserve(enc_can_reserve)
   );
@@ -363,7 +370,7 @@ module fsl_regs #(
   // read mux
   reg  [31:0] read_value;
 
-  wire [31:0] status_value = {26'd0, strobe_seen, cpl_busy, enc_busy, dec_busy, halted_reg};
+  wire [31:0] status_value = {26'd0, strobe_seen, cpl_busy_any, enc_busy, dec_busy, halted_reg};
 
   function automatic [31:0] ring_value;
     input [2:0] field;

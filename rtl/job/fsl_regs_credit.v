@@ -27,6 +27,7 @@ module fsl_regs_credit #(
     output wire [7:0] dec_result_free,
     output wire [7:0] enc_result_free,
     output wire [15:0] cpl_free,
+    output wire cpl_reserved,
     output wire dec_can_reserve,
     output wire enc_can_reserve
 );
@@ -66,6 +67,7 @@ module fsl_regs_credit #(
   wire [15:0] cpl_left = cpl_capacity - cpl_used_reg[15:0];
 
   assign cpl_free = cpl_room ? cpl_left : 16'd0;
+  assign cpl_reserved = (cpl_pending_reg != 9'd0);
 
   assign dec_queue_free = dec_queue_reg;
   assign enc_queue_free = enc_queue_reg;
