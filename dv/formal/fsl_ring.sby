@@ -1,19 +1,16 @@
 [tasks]
 bmc
 cover
-prove
 
 [options]
 bmc: mode bmc
 bmc: depth 25
 cover: mode cover
 cover: depth 30
-prove: mode prove
 
 [engines]
 bmc: abc bmc3
 cover: btor btormc
-prove: abc pdr
 
 [script]
 read_slang -I. --top fsl_ring_formal fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv

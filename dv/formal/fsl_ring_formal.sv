@@ -15,6 +15,7 @@ module fsl_ring_formal #(
     input logic [3:0] s_axil_wstrb,
     input logic s_axil_wvalid,
     input logic s_axil_bready,
+    input logic s_axil_arvalid,
 
     // memory
     input logic m_axi_arready,
@@ -44,6 +45,9 @@ module fsl_ring_formal #(
   logic s_axil_awready;
   logic s_axil_wready;
   logic s_axil_bvalid;
+  logic s_axil_arready;
+  logic [31:0] s_axil_rdata;
+  logic s_axil_rvalid;
   logic [63:0] m_axi_araddr;
   logic m_axi_arvalid;
   logic [127:0] m_axi_rdata;
@@ -96,12 +100,12 @@ module fsl_ring_formal #(
       .s_axil_bresp(),
       .s_axil_bvalid(s_axil_bvalid),
       .s_axil_bready(s_axil_bready),
-      .s_axil_araddr(12'd0),
-      .s_axil_arvalid(1'b0),
-      .s_axil_arready(),
-      .s_axil_rdata(),
+      .s_axil_araddr(12'h00c),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata(s_axil_rdata),
       .s_axil_rresp(),
-      .s_axil_rvalid(),
+      .s_axil_rvalid(s_axil_rvalid),
       .s_axil_rready(1'b1),
       .irq(),
       .symbol_strobe(1'b0),
@@ -235,7 +239,13 @@ module fsl_ring_formal #(
       .enc_desc_valid(),
       .enc_desc_data(),
       .dec_rec_valid(rec_valid),
-      .dec_rec_data(rec_data)
+      .dec_rec_data(rec_data),
+      .pay_valid(1'b0),
+      .pay_address(59'd0),
+      .pay_issue(),
+      .pay_beat(),
+      .pay_beat_error(),
+      .pay_beat_data()
   );
 
   // records: each carries the next sequence number as its tag, in the order
@@ -255,7 +265,8 @@ module fsl_ring_formal #(
   end
 
   fsl_sched_record #(
-      .ENGINES(ENGINES)
+      .ENGINES(ENGINES),
+      .ENC_SOURCES(0)
   ) u_record (
       .clk(clk),
       .rst(rst),
@@ -270,6 +281,7 @@ module fsl_ring_formal #(
       .src_predicted('0),
       .src_observed('0),
       .src_done_slot('0),
+      .src_start_offset('0),
       .src_payload('0),
       .rec_valid(rec_valid),
       .rec_data(rec_data)
@@ -295,14 +307,9 @@ module fsl_ring_formal #(
       assume (s_axil_wdata[3:0] <= 4'(SIZE_MAX));
     end
 
-    // the completion indices stay a consistent ring: firmware moves its own
-    // index only while the ring is enabled (where the block checks it), never
-    // writes the block's index, and resizes only an empty ring
-    if (s_axil_awvalid) begin
-      assume (s_axil_awaddr[11:2] != 10'h023 && s_axil_awaddr[11:2] != 10'h014);
-      if (s_axil_awaddr[11:2] == 10'h024) assume (cpl_enable);
-      if (s_axil_awaddr[11:2] == 10'h022) assume (cpl_prod == cpl_cons);
-    end
+    // firmware leaves the decode ring's consumer index to the block. every
+    // completion-ring register is free to firmware, at any time
+    if (s_axil_awvalid) assume (s_axil_awaddr[11:2] != 10'h014);
   end
 
   // memory: reads answered in order, four beats each, any response on any beat.
@@ -423,6 +430,8 @@ module fsl_ring_formal #(
 
   assign slot_index = cpl_prod + 16'(writes_out);
 
+  wire [15:0] slot_ahead = slot_index - cpl_cons;
+
   a_record_order : assert property (@(posedge clk)
       !checking || !(w_take && write_beat == 2'd0) || m_axi_wdata[31:16] == written_count);
   a_record_made : assert property (@(posedge clk)
@@ -431,14 +440,38 @@ module fsl_ring_formal #(
       !checking || !aw_take ||
       m_axi_awaddr == {cpl_base + (58'(slot_index) & cpl_mask), 6'd0});
   a_record_room : assert property (@(posedge clk)
-      !checking || !aw_take || 17'(slot_index - cpl_cons) < (17'd1 << cpl_size));
+      !checking || !aw_take || 17'(slot_ahead) < (17'd1 << cpl_size));
   a_in_flight : assert property (@(posedge clk)
       !checking || 16'(made_count - written_count) <= 16'd16);
 
+  // CPL_BUSY, read from STATUS, is set while a descriptor read is outstanding
+  // or a delivered job's record write is unanswered
+  logic [15:0] answered_count;
+  logic status_read_reg;
+  logic expect_busy_reg;
+
+  wire jobs_open = reads_out != 4'd0 || delivered_count != answered_count;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      answered_count <= '0;
+      status_read_reg <= 1'b0;
+      expect_busy_reg <= 1'b0;
+    end else begin
+      answered_count <= answered_count + 16'(b_take);
+      status_read_reg <= s_axil_arvalid && s_axil_arready;
+      expect_busy_reg <= jobs_open;
+    end
+  end
+
+  a_busy_open : assert property (@(posedge clk)
+      !checking || !status_read_reg || !expect_busy_reg || (s_axil_rvalid && s_axil_rdata[4]));
+
   always_comb begin
     if (COVERS && checking) begin
+      c_idle_read : cover (status_read_reg && !s_axil_rdata[4] && answered_count == 16'd1);
       c_record_written : cover (b_take && written_count == 16'd2);
-      c_ring_full : cover (aw_take && 17'(slot_index - cpl_cons + 16'd1) == (17'd1 << cpl_size) &&
+      c_ring_full : cover (aw_take && 17'(slot_ahead) + 17'd1 == (17'd1 << cpl_size) &&
                            cpl_size != 4'd0);
       c_fetch_error : cover (dec_fetch_error && delivered_count != 16'd0);
       c_refusal_and_engine : cover (w_take && write_beat == 2'd0 && written_count == 16'd1 &&

@@ -126,6 +126,7 @@ module fsl_sched_formal #(
     end
   end
 
+  // the encoder sends no records, so the merge carries decode records only
   fsl_sched #(
       .ENGINES(ENGINES),
       .DEC_N_MAX(1024),
@@ -147,6 +148,12 @@ module fsl_sched_formal #(
       .dec_desc_data(dec_desc_data),
       .dec_rec_valid(dec_rec_valid),
       .dec_rec_data(dec_rec_data),
+      .enc_rec_valid('0),
+      .enc_rec_status('0),
+      .enc_rec_tag('0),
+      .enc_rec_tick_slot('0),
+      .enc_rec_observed('0),
+      .enc_rec_start_offset('0),
       .occ_query_seq(),
       .occ_query_held(occ_query_held),
       .occ_query_buffer(occ_query_buffer),
