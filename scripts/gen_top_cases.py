@@ -12,7 +12,8 @@ from fslmodel import topcase
 from fslmodel.scramble import pdcch_c_init
 from fslmodel.topcase import (CPL_BASE, DEC_BASE, ERROR_LLR_OVERFLOW, REG_STATUS, REG_CPL_FREE, REG_CPL_PROD, REG_CREDITS,
                               REG_CTRL, REG_DEC_CONS, REG_DEC_PROD, REG_ERROR, REG_ID,
-                              REG_OCC_DROPS, REG_OCC_STATUS, REG_OCC_WATERMARK, ID_VALUE, CREDITS_RESET, TopCase)
+                              REG_OCC_DROPS, REG_OCC_STATUS, REG_OCC_WATERMARK, ID_VALUE, CREDITS_RESET, TopCase,
+                              REG_CPL_BASE_LO, REG_CPL_SIZE, CTRL_CPL_EN, CTRL_DEC_EN, STATUS_CPL_BUSY)
 
 UE_RNTI = 0x4601
 CS_RNTI = 0x7A13
@@ -458,10 +459,58 @@ def bus_errors():
     return case
 
 
+def cpl_resize():
+    case = TopCase("top_cpl_resize", 27)
+    one_occasion(case, dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0), dec_size_log=4,
+                 cpl_size_log=3)
+    for cycle, slot in ((6000, 1), (8000, 2), (26000, 3), (28000, 4), (46000, 5), (48000, 6)):
+        case.strobe(cycle, slot)
+    descs = [dci(40, 1, 2, 8, start=1 + k // 2, budget=BIG_BUDGET, occasion=1, tag=0xE0 + k,
+                 last=k == 11) for k in range(12)]
+    new_base = CPL_BASE + 0x10000
+
+    # fetched jobs waiting for their ticks hold completion slots, so the ring is busy
+    # and a size write is ignored even with CPL_EN clear
+    case.submit(descs[:4], 300)
+    case.poll(REG_DEC_CONS, 4)
+    case.write(REG_CTRL, CTRL_CPL_EN)
+    case.expect_reg(REG_STATUS, STATUS_CPL_BUSY, STATUS_CPL_BUSY)
+    case.write(REG_CTRL, 0)
+    case.fw.append(f"B {REG_CPL_SIZE:03x} 2 0")
+    case.expect_reg(REG_CPL_SIZE, 3)
+    case.expect_reg(REG_STATUS, STATUS_CPL_BUSY, STATUS_CPL_BUSY)
+    case.write(REG_CTRL, CTRL_CPL_EN)
+
+    # busy reads clear only after every record is written
+    case.poll(REG_STATUS, 0, STATUS_CPL_BUSY)
+    case.expect_reg(REG_CPL_PROD, 4)
+    case.consume(4)
+
+    # move and shrink the idle ring, then run two batches that wrap it
+    case.write(REG_CTRL, 0)
+    case.expect_reg(REG_STATUS, 0, STATUS_CPL_BUSY)
+    case.write(REG_CPL_BASE_LO, new_base)
+    case.write(REG_CPL_SIZE, 2)
+    case.expect_reg(REG_CPL_BASE_LO, new_base)
+    case.expect_reg(REG_CPL_SIZE, 2)
+    case.write(REG_CTRL, CTRL_CPL_EN)
+    case.write(REG_CTRL, CTRL_CPL_EN | CTRL_DEC_EN)
+    case.submit(descs[4:8], 20000)
+    case.consume(8)
+    case.submit(descs[8:], 40000)
+    case.poll(REG_DEC_CONS, 12)
+    case.expect_reg(REG_STATUS, STATUS_CPL_BUSY, STATUS_CPL_BUSY)
+    case.consume(12)
+    case.expect_reg(REG_STATUS, 0, STATUS_CPL_BUSY)
+    case.expect_reg(REG_CPL_PROD, 12)
+    case.finish()
+    return case
+
+
 CASES = [single_dci, bch_decode, blind_search, deadline_boundary, refuse_then_admit, sixty_four,
          all_fail_crc, tick_passed, idle_gap, reset_mid_search, full_completion_ring,
          overflow_then_normal, backpressured_occasion, two_symbol_coreset, random_backpressure,
-         bus_errors, interleaved_coreset]
+         bus_errors, interleaved_coreset, cpl_resize]
 
 
 # gNB build

@@ -1,14 +1,22 @@
 // descriptors leave the decode ring in order from the consumer index and never
 // from a failed read; records reach the completion ring in production order,
 // each once, at consecutive slots from the producer index and never over an
-// unconsumed record
+// unconsumed record; CPL_BUSY reads set while any fetched job's record is
+// unanswered
 module fsl_top_ring_chk (
     input logic clk,
     input logic rst,
+    input logic s_axil_arvalid,
+    input logic s_axil_arready,
+    input logic [11:0] s_axil_araddr,
+    input logic [31:0] s_axil_rdata,
+    input logic s_axil_rvalid,
+    input logic s_axil_rready,
     input logic [63:0] m_axi_araddr,
     input logic m_axi_arvalid,
     input logic m_axi_arready,
     input logic [1:0] m_axi_rresp,
+    input logic m_axi_rlast,
     input logic m_axi_rvalid,
     input logic m_axi_rready,
     input logic [63:0] m_axi_awaddr,
@@ -27,13 +35,13 @@ module fsl_top_ring_chk (
     input logic [15:0] cpl_prod,
     input logic [15:0] cpl_cons,
     input logic dec_desc_valid,
+    input logic enc_desc_valid,
     input logic dec_rec_valid,
     input logic [511:0] dec_rec_data
 );
 
-  // reads complete in issue order, four beats each
+  // reads complete in issue order, each ending on its last beat
   logic [63:0] read_addr[$];
-  logic [1:0] read_beat;
   logic read_error;
   logic [63:0] last_addr;
   logic last_error;
@@ -52,7 +60,6 @@ module fsl_top_ring_chk (
   always_ff @(posedge clk) begin
     if (rst) begin
       read_addr.delete();
-      read_beat <= '0;
       read_error <= 1'b0;
       last_error <= 1'b1;
       produced.delete();
@@ -61,9 +68,8 @@ module fsl_top_ring_chk (
     end else begin
       if (ar_take) read_addr.push_back(m_axi_araddr);
       if (r_take) begin
-        read_beat <= read_beat + 2'd1;
-        read_error <= (read_beat != 2'd3) && (read_error || m_axi_rresp != 2'b00);
-        if (read_beat == 2'd3 && read_addr.size() != 0) begin
+        read_error <= !m_axi_rlast && (read_error || m_axi_rresp != 2'b00);
+        if (m_axi_rlast && read_addr.size() != 0) begin
           last_addr <= read_addr[0];
           last_error <= read_error || m_axi_rresp != 2'b00;
           void'(read_addr.pop_front());
@@ -78,10 +84,46 @@ module fsl_top_ring_chk (
 
   wire [57:0] ring_slot = 58'(dec_cons) & ((58'd1 << dec_size) - 58'd1);
   wire [15:0] cpl_index = cpl_prod + 16'(writes_out);
+  wire [15:0] cpl_ahead = cpl_index - cpl_cons;
   wire [57:0] cpl_slot = 58'(cpl_index) & ((58'd1 << cpl_size) - 58'd1);
   logic front_matches;
 
   always_comb front_matches = produced.size() != 0 && produced[0] == m_axi_wdata;
+
+  // jobs from delivery to their record's write response
+  localparam logic [11:0] REG_STATUS = 12'h00c;
+
+  int unsigned delivered;
+  int unsigned answered;
+  logic status_pending;
+  logic expect_busy;
+
+  wire ar_status = s_axil_arvalid && s_axil_arready && s_axil_araddr[11:2] == REG_STATUS[11:2];
+  logic jobs_open;
+
+  always_comb jobs_open = read_addr.size() != 0 || delivered != answered;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      delivered <= 0;
+      answered <= 0;
+      status_pending <= 1'b0;
+      expect_busy <= 1'b0;
+    end else begin
+      delivered <= delivered + (dec_desc_valid ? 1 : 0) + (enc_desc_valid ? 1 : 0);
+      answered <= answered + (b_take ? 1 : 0);
+      if (ar_status) begin
+        status_pending <= 1'b1;
+        expect_busy <= jobs_open;
+      end else if (s_axil_rvalid && s_axil_rready) begin
+        status_pending <= 1'b0;
+      end
+    end
+  end
+
+  a_busy_open :
+  assert property (@(posedge clk) disable iff (rst)
+                   s_axil_rvalid && status_pending && expect_busy |-> s_axil_rdata[4]);
 
   a_desc_in_order :
   assert property (@(posedge clk) disable iff (rst)
@@ -99,17 +141,24 @@ module fsl_top_ring_chk (
 
   a_record_room :
   assert property (@(posedge clk) disable iff (rst)
-                   aw_take |-> 17'(cpl_index - cpl_cons) < (17'd1 << cpl_size));
+                   aw_take |-> 17'(cpl_ahead) < (17'd1 << cpl_size));
 
 endmodule
 
 bind fsl_top fsl_top_ring_chk u_fsl_top_ring_chk (
     .clk(clk),
     .rst(rst),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_araddr(s_axil_araddr),
+    .s_axil_rdata(s_axil_rdata),
+    .s_axil_rvalid(s_axil_rvalid),
+    .s_axil_rready(s_axil_rready),
     .m_axi_araddr(m_axi_araddr),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
     .m_axi_rresp(m_axi_rresp),
+    .m_axi_rlast(m_axi_rlast),
     .m_axi_rvalid(m_axi_rvalid),
     .m_axi_rready(m_axi_rready),
     .m_axi_awaddr(m_axi_awaddr),
@@ -128,6 +177,7 @@ bind fsl_top fsl_top_ring_chk u_fsl_top_ring_chk (
     .cpl_prod(cpl_prod),
     .cpl_cons(cpl_cons_unused),
     .dec_desc_valid(dec_desc_valid),
+    .enc_desc_valid(enc_desc_valid),
     .dec_rec_valid(dec_rec_valid),
     .dec_rec_data(dec_rec_data)
 );

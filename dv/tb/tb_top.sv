@@ -101,6 +101,9 @@ module tb_top;
   localparam bit [31:0] ID_VALUE = 32'h4653_0100;
   localparam bit [11:0] REG_IRQ_STATUS = 12'h014;
   localparam bit [11:0] REG_ERROR = 12'h010;
+  localparam bit [11:0] REG_CPL_BASE_LO = 12'h080;
+  localparam bit [11:0] REG_CPL_BASE_HI = 12'h084;
+  localparam bit [11:0] REG_CPL_SIZE = 12'h088;
   localparam bit [11:0] REG_CPL_PROD = 12'h08C;
   localparam bit [11:0] REG_CPL_CONS = 12'h090;
   localparam bit [31:0] ERROR_TIMING = 32'h20;
@@ -905,6 +908,13 @@ module tb_top;
         "W": begin
           void'($fscanf(fd, "%h %h", address, data));
           reg_write(address[11:0], data);
+          // firmware collects records from the completion ring it last programmed
+          case (address[11:0])
+            REG_CPL_BASE_LO: cpl_base[31:0] = data & 32'hffff_ffc0;
+            REG_CPL_BASE_HI: cpl_base[63:32] = data;
+            REG_CPL_SIZE: cpl_size_log = int'(data[3:0]);
+            default: ;
+          endcase
         end
         "B": begin
           void'($fscanf(fd, "%h %h %d", address, data, count));
