@@ -70,7 +70,7 @@ module fsl_top_ring_chk (
       if (r_take) begin
         read_error <= !m_axi_rlast && (read_error || m_axi_rresp != 2'b00);
         if (m_axi_rlast && read_addr.size() != 0) begin
-          last_addr <= read_addr[0];
+          last_addr  <= read_addr[0];
           last_error <= read_error || m_axi_rresp != 2'b00;
           void'(read_addr.pop_front());
         end
@@ -111,7 +111,7 @@ module fsl_top_ring_chk (
       expect_busy <= 1'b0;
     end else begin
       delivered <= delivered + (dec_desc_valid ? 1 : 0) + (enc_desc_valid ? 1 : 0);
-      answered <= answered + (b_take ? 1 : 0);
+      answered  <= answered + (b_take ? 1 : 0);
       if (ar_status) begin
         status_pending <= 1'b1;
         expect_busy <= jobs_open;

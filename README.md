@@ -154,7 +154,7 @@ targets run one after another in Yosys.
 | `make test-dec-frames` | the engine against the model on a batch of 2,000 random frames (outside CI) |
 | `make fer` | fixed-point model against the floating-point reference, 20,000 frames a point (outside CI, several CPU-hours) |
 | `make mutants` | re-runs every killed row of `dv/mutants.tsv` (deliberate one-line test bugs, each planted only in a copy of the tree) against the test named in its row and fails if one now survives |
-| `make formal` | SymbiYosys proofs at list sizes 2 and 4: the selector keeps the L smallest, lazy-copy safety at N = 32, and the engine's completion cycle, all unbounded by k-induction; and two bounded runs with covers: the scheduler with two engine sequencers at N = 32, where every engine record carries OBSERVED equal to PREDICTED and to the engine's actual done cycle and `TIMING` never rises (`fsl_sched`), and the registers, descriptor fetch, record merge and record writer, where descriptors leave the decode ring in order and never from a failed read and records reach the completion ring in production order, each once, at consecutive slots and never over an unconsumed one (`fsl_ring`), bounded to 31 and 25 steps; and a pdr run of the ring proof. The ring runs fail (see known issues) (outside CI) |
+| `make formal` | SymbiYosys proofs at list sizes 2 and 4: the selector keeps the L smallest, lazy-copy safety at N = 32, and the engine's completion cycle, all unbounded by k-induction; the completion-slot accounting of `fsl_regs` with every firmware write allowed, unbounded by k-induction (`fsl_ring_room`): while any slot is reserved the completion ring keeps its base and size, `CPL_BUSY` reads set, and the written and reserved records fit in the ring; and two bounded runs with covers: the scheduler with two engine sequencers at N = 32, where every engine record carries OBSERVED equal to PREDICTED and to the engine's actual done cycle and `TIMING` never rises (`fsl_sched`), and the registers, descriptor fetch, record merge and record writer, where descriptors leave the decode ring in order and never from a failed read, records reach the completion ring in production order, each once, at consecutive slots and never over an unconsumed one, and `CPL_BUSY` reads set while a fetched job's record is unanswered (`fsl_ring`), bounded to 31 and 25 steps (outside CI) |
 | `make synth` | synthesis and static timing on ASAP7 (outside CI) |
 
 ## Reference model
@@ -199,11 +199,12 @@ to D - 1.
 
 | run | result | depth | wall time |
 |---|---|---|---|
-| `fsl_sched-bmc` (abc bmc3) | no failure | bounded, 31 | 26 minutes |
-| `fsl_sched-cover` (btormc) | `DEADLINE` refusal at step 15, cancelled record (`INPUT_MISSING`) and admitted record (`FOUND`) of engine 0 at step 30, admitted record of engine 1 at step 34 | stopped after step 35 | 21 minutes |
-| `fsl_ring-bmc` (abc bmc3) | no failure through step 23, then `a_record_room` fails at step 24, after a resize of the completion ring (see known issues) | bounded, 25 | 24 minutes |
-| `fsl_ring-cover` (btormc) | all four covers: two records written at step 16, a refusal and an engine record written at step 23, a fetch error after a delivered descriptor at step 25, a write that fills the completion ring at step 26 | all reached by step 26 | 3 minutes |
-| `fsl_ring-prove` (abc pdr) | fails: `a_record_room` at step 26, after a resize of the completion ring (see known issues) | unbounded, not proved | 20 minutes |
+| `fsl_sched-bmc` (abc bmc3) | no failure, read from a run at depth 35 that reached step 31 without failure after 45 minutes and was stopped in step 32 after 48 minutes | bounded, 31 | 36 minutes |
+| `fsl_sched-cover` (btormc) | `DEADLINE` refusal at step 15, cancelled record (`INPUT_MISSING`) and admitted record (`FOUND`) of engine 0 at step 30, admitted record of engine 1 at step 34, in a run made before the encoder record inputs were tied off and not repeated since | stopped after step 35 | 21 minutes |
+| `fsl_ring-bmc` (abc bmc3) | no failure | bounded, 25 | 44 minutes |
+| `fsl_ring-cover` (btormc) | all five covers: a fetch error after a delivered descriptor at step 16, a write that fills the completion ring at step 22, a refusal and an engine record written and a `STATUS` read of `CPL_BUSY` clear after a record at step 26, two records written at step 27 | all reached by step 27 | 6 minutes |
+| `fsl_ring_room-prove` (smtbmc yices) | passes | unbounded, k-induction at depth 6 | 2 minutes |
+| `fsl_ring_room-cover` (btormc) | both covers: a ring filled by written and reserved records, and a resize of the idle ring from eight entries to two | all reached by step 8 | under a minute |
 
 The first engine record of the scheduler proof can appear at step 30, so the
 bounded run checks the record of one job on engine 0. Engine 1's first
@@ -278,24 +279,18 @@ shared build machine, given for the runs made with the current flow:
 - Only `fsl_path` at list size 4 has been taken through layout, with the
   OpenROAD flow on `syn/config.mk` and `syn/fsl.sdc`. There is no `make pnr`
   target yet.
-- The ring proof of `make formal` fails `a_record_room`, at step 24 in the
-  bmc run and at step 26 in the pdr run. Firmware enables a completion ring of
-  4 entries, a descriptor is read (reserving a completion slot), and
-  `CPL_EN` is cleared. With no record produced yet, so `CPL_BUSY` clear, a
-  size write of one entry is accepted, as the specification allows. After
-  `CPL_EN` is set again two records are written to slot 0, the second with
-  `CPL_CONS` still 0. The specification says nothing of slots reserved at the
-  old size, so either firmware must not resize while slots are reserved or
-  reserved slots must count in `CPL_BUSY`. The pdr trace also shows
-  `CPL_BUSY` clear for the two cycles a produced record spends in the record
-  merge, although it is specified as set while a record waits to be written.
 - The scheduler and ring proofs are bounded (31 and 25 steps), and
-  `make formal` with the committed bounds has not been run end to end. The
-  scheduler proof replaces the latency unit by a stand-in with free figures
-  and cuts each engine to its sequencer with a free legal schedule held to its
-  job's T_core. The ring proof keeps the encode ring idle and cuts the result
-  queue to 16 entries. Their concurrent twins (`fsl_top_completion_chk`,
-  `fsl_top_ring_chk`) run in every top-level case, encode cases included.
+  `make formal` has not been run end to end. A pdr run of the whole ring path
+  was stopped undecided after about 55 minutes and is not part of
+  `make formal`. Only the completion-slot accounting of
+  `fsl_regs` is proved unbounded. The scheduler proof replaces the latency
+  unit by a stand-in with free figures, cuts each engine to its sequencer with
+  a free legal schedule held to its job's T_core, and has no encoder records.
+  The ring proof keeps the encode ring idle, leaves the decode ring's consumer
+  index to the block, abstracts the job layer to records of popped jobs, and
+  cuts the result queue to 16 entries. Their concurrent twins
+  (`fsl_top_completion_chk`, `fsl_top_ring_chk`) run in every top-level case,
+  encode cases included.
 - The lazy-copy proof in `make formal` cuts the SRAM stage banks, which do
   not exist at N = 32. The ownership shadow in the engine bench's checkers
   covers them in simulation only.
