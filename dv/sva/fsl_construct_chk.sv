@@ -36,7 +36,7 @@ module fsl_construct_chk #(
   logic lm_complete;
 
   assign job_now = {mode_reg, a_reg, e_reg};
-  assign lm_complete = lm_count == int'(length_reg >> 3);
+  assign lm_complete = lm_count == int'(length_reg) >> 3;
 
   always_ff @(posedge clk) begin
     busy_past <= busy;

@@ -49,7 +49,7 @@ module fsl_enc_chk #(
 
   // a payload read only into a slot that is free, and its data only into a slot waiting
   a_payload_reserved :
-  assert property (@(posedge clk) disable iff (rst) pay_valid |-> slots_used_reg < SLOTS);
+  assert property (@(posedge clk) disable iff (rst) pay_valid |-> int'(slots_used_reg) < SLOTS);
 
   a_issue_requested :
   assert property (@(posedge clk) disable iff (rst) pay_issue |-> pay_valid);

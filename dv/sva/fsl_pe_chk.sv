@@ -85,9 +85,9 @@ module fsl_pe_chk #(
   for (genvar l = 0; l < LIST_SIZE; l++) begin : g_slot
     a_own_stage_after_write :
     assert property (@(posedge clk) disable iff (rst)
-        (fg_done && stage != 4'd0) |=> (ptr_row[l][($past(
+        (fg_done && stage != 4'd0) |=> (ptr_row[l][(int'($past(
         stage
-    )-1)*SLOT_W+:SLOT_W] == SLOT_W'(l)));
+    ))-1)*SLOT_W+:SLOT_W] == SLOT_W'(l)));
   end
 
   c_sram_stage_write :

@@ -64,16 +64,16 @@ module fsl_ratercv_chk #(
     end else begin
       if (start && !busy) begin
         remaining <= rate_recovery_time(
-            start_n_log,
-            start_e,
+            32'(start_n_log),
+            32'(start_e),
             start_pdcch,
-            start_al_log2,
-            start_duration,
+            32'(start_al_log2),
+            32'(start_duration),
             start_interleaved,
             DEC_UPLINK != 0 && start_uci
         ) - 1;
         job_beats <= (1 << start_n_log) / 16;
-        job_engine <= start_engine;
+        job_engine <= 32'(start_engine);
         job_writes <= 0;
       end else begin
         if (remaining != 0) remaining <= remaining - 1;
@@ -97,7 +97,7 @@ module fsl_ratercv_chk #(
   assert property (@(posedge clk) disable iff (rst) ch_wr_en != '0 |-> ch_wr_en[job_engine] && busy);
 
   a_write_in_range :
-  assert property (@(posedge clk) disable iff (rst) ch_wr_en != '0 |-> ch_wr_addr < job_beats);
+  assert property (@(posedge clk) disable iff (rst) ch_wr_en != '0 |-> 32'(ch_wr_addr) < job_beats);
 
   // a uci job is never a pdcch candidate
   a_uci_contiguous :

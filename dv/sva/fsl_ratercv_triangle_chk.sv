@@ -50,17 +50,20 @@ module fsl_ratercv_triangle_chk (
   int unsigned write_count;
 
   always_comb begin
+    int unsigned word;
+    int unsigned row;
+    int unsigned column;
     write_error  = 1'b0;
     write_twice  = 1'b0;
     write_column = 0;
     write_block  = 0;
     write_count  = 0;
+    word         = 0;
+    row          = 0;
+    column       = 0;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       if (bank_we[bank]) begin
-        int unsigned word;
-        int unsigned row;
-        int unsigned column;
-        word = bank_word[10*bank+:10];
+        word = 32'(bank_word[10*bank+:10]);
         row = word >> 3;
         column = 16 * (word & 7) + ((bank - row) & 15);
         // the bank rule, cell (r, c) in bank (r + c) mod 16 at word 8r + c/16
@@ -98,7 +101,7 @@ module fsl_ratercv_triangle_chk (
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
         if (bank_we[bank]) written[bank][bank_word[10*bank+:10]] <= 1'b1;
       end
-      if (reading) read_total <= read_total + read_cells;
+      if (reading) read_total <= read_total + 32'(read_cells);
       if (out_valid) out_beats <= out_beats + 1;
     end
   end
@@ -116,25 +119,25 @@ module fsl_ratercv_triangle_chk (
 
   // every cell of e is in the store before the read walk starts
   a_all_written :
-  assert property (@(posedge clk) disable iff (rst) $rose(reading) |-> written_cells == e);
+  assert property (@(posedge clk) disable iff (rst) $rose(reading) |-> written_cells == 32'(e));
 
   // a read beat is one row and one block of 16 columns, inside the triangle
   a_read_in_row :
-  assert property (@(posedge clk) disable iff (rst) reading |-> 16 * read_block + read_row < rows);
+  assert property (@(posedge clk) disable iff (rst) reading |-> 16 * 32'(read_block) + 32'(read_row) < rows);
 
   a_read_cells :
-  assert property (@(posedge clk) disable iff (rst) reading |-> read_cells == beat_cells(
-      read_row, read_block, rows, e
+  assert property (@(posedge clk) disable iff (rst) reading |-> 32'(read_cells) == beat_cells(
+      32'(read_row), 32'(read_block), rows, 32'(e)
   ));
 
   // the read walk gives e exactly once, repacked into ceil(e/16) beats
   a_read_total :
-  assert property (@(posedge clk) disable iff (rst) $fell(reading) |-> read_total == e);
+  assert property (@(posedge clk) disable iff (rst) $fell(reading) |-> read_total == 32'(e));
 
   a_out_beats :
   assert property (@(posedge clk) disable iff (rst) $fell(
       reading
-  ) |=> ##3 out_beats == (e + 15) / 16);
+  ) |=> ##3 out_beats == (32'(e) + 15) / 16);
 
   // a cell read for e was written by this job
   bit read_unwritten;
@@ -145,8 +148,8 @@ module fsl_ratercv_triangle_chk (
       int unsigned column;
       int unsigned bank;
       column = 16 * read_block + lane;
-      bank   = (read_row + column) % 16;
-      if (reading && lane < read_cells && !written[bank][8*read_row+read_block])
+      bank   = (32'(read_row) + column) % 16;
+      if (reading && lane < read_cells && !written[bank][8*32'(read_row)+32'(read_block)])
         read_unwritten = 1'b1;
     end
   end

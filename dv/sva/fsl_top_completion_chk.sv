@@ -15,6 +15,7 @@ module fsl_top_completion_chk #(
     input logic [511:0] dec_rec_data
 );
 
+  localparam int ENGINE_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
   localparam logic [31:0] MASK = (CYCLE_W >= 32) ? 32'hffff_ffff : ((32'd1 << CYCLE_W) - 32'd1);
 
   // own cycle count and the tick of every slot_time seen
@@ -24,6 +25,7 @@ module fsl_top_completion_chk #(
 
   wire [3:0] status = dec_rec_data[3:0];
   wire [1:0] engine = dec_rec_data[9:8];
+  wire [ENGINE_W-1:0] engine_index = engine[ENGINE_W-1:0];
   wire [31:0] tick_slot = dec_rec_data[95:64];
   wire [31:0] predicted = dec_rec_data[127:96];
   wire [31:0] observed = dec_rec_data[159:128];
@@ -37,10 +39,10 @@ module fsl_top_completion_chk #(
   always_comb begin
     known = 1'b0;
     expected = '0;
-    if (engine_record && int'(engine) < ENGINES && done_at[engine].size() != 0 &&
+    if (engine_record && int'(engine) < ENGINES && done_at[engine_index].size() != 0 &&
         tick_of.exists(tick_slot)) begin
       known = 1'b1;
-      expected = (done_at[engine][0] - tick_of[tick_slot]) & MASK;
+      expected = (done_at[engine_index][0] - tick_of[tick_slot]) & MASK;
     end
   end
 
@@ -52,8 +54,8 @@ module fsl_top_completion_chk #(
     end else begin
       now <= now + 1;
       if (symbol_strobe) tick_of[slot_time] = now;
-      if (engine_record && int'(engine) < ENGINES && done_at[engine].size() != 0) begin
-        void'(done_at[engine].pop_front());
+      if (engine_record && int'(engine) < ENGINES && done_at[engine_index].size() != 0) begin
+        void'(done_at[engine_index].pop_front());
       end
       for (int e = 0; e < ENGINES; e++) begin
         if (eng_done[e]) done_at[e].push_back(now);

@@ -237,7 +237,7 @@ module tb_dec;
     if (s.len() == 0) return 0;
     for (int i = 0; i < s.len(); i++) begin
       if (s[i] < "0" || s[i] > "9") return 0;
-      value = value * 10 + int'(s[i] - "0");
+      value = value * 10 + int'(s[i]) - int'("0");
     end
     return 1;
   endfunction
@@ -249,9 +249,9 @@ module tb_dec;
     for (int i = 0; i < s.len(); i++) begin
       byte ch = s[i];
       int  digit;
-      if (ch >= "0" && ch <= "9") digit = int'(ch - "0");
-      else if (ch >= "a" && ch <= "f") digit = int'(ch - "a") + 10;
-      else if (ch >= "A" && ch <= "F") digit = int'(ch - "A") + 10;
+      if (ch >= "0" && ch <= "9") digit = int'(ch) - int'("0");
+      else if (ch >= "a" && ch <= "f") digit = int'(ch) - int'("a") + 10;
+      else if (ch >= "A" && ch <= "F") digit = int'(ch) - int'("A") + 10;
       else return 0;
       value = {value[251:0], 4'(digit)};
     end
@@ -303,7 +303,7 @@ module tb_dec;
         continue;
       if (key.len() == 5 && key.substr(0, 3) == "rnti" && key[4] >= "0" && key[4] <= "3") begin
         if (!parse_hex(value, wide) || wide > 256'hffff) case_error(c, {"cfg.txt: bad ", key});
-        c.rnti[int'(key[4]-"0")*`FSL_RNTI_W+:`FSL_RNTI_W] = wide[15:0];
+        c.rnti[(int'(key[4])-int'("0"))*`FSL_RNTI_W+:`FSL_RNTI_W] = wide[15:0];
         continue;
       end
       if (!parse_dec(value, number)) begin

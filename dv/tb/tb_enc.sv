@@ -381,7 +381,7 @@ module tb_enc;
     recorded++;
     if (rec_tick_slot[32*source+:32] !== s.start) fail($sformatf("job %0d TICK_SLOT differs", tag));
     tick = tick_of_slot.exists(int'(s.start)) ? tick_of_slot[int'(s.start)] : -1;
-    case (status)
+    case (4'(status))
       `FSL_STATUS_DONE: begin
         if (source != 2) fail("DONE from another source");
         if (s.outcome != EXPECT_DONE && s.outcome != EXPECT_ANY)
@@ -491,7 +491,7 @@ module tb_enc;
 
   initial begin
     string path;
-    int seed = 1;
+    static int seed = 1;
     int tag;
     int count;
     int first;
@@ -570,7 +570,7 @@ module tb_enc;
     wait_records(30, 200000);
     if (late_seen == 0) fail("no job missed its latest start with the stream held");
     for (int t = first; t < next_tag; t++) begin
-      if (subs[t].issued && subs[t].status != `FSL_STATUS_DONE) fail($sformatf("job %0d started but not DONE", t));
+      if (subs[t].issued && subs[t].status != int'(`FSL_STATUS_DONE)) fail($sformatf("job %0d started but not DONE", t));
     end
     $display("tb_enc: %0d late refusals with the stream held", late_seen);
 

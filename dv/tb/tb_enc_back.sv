@@ -246,7 +246,7 @@ module tb_enc_back;
   initial begin
     string path;
     int reset_job;
-    int checked = 0;
+    static int checked = 0;
     if (!$value$plusargs("cases=%s", path)) $fatal(1, "tb_enc_back: +cases= is required");
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));

@@ -165,7 +165,7 @@ module tb_enc_front;
   end
 
   always @(posedge clk) begin
-    if (cycle > TIMEOUT)
+    if (cycle > longint'(TIMEOUT))
       $fatal(
           1, "tb_enc_front timeout: %0d jobs pending, %0d expected", pending.size(), expected.size()
       );
@@ -223,9 +223,9 @@ module tb_enc_front;
     string path;
     job_list_t list;
     job_list_t reset_jobs;
-    int m;
-    int n;
-    int interval;
+    longint m;
+    longint n;
+    longint interval;
 
     if (!$value$plusargs("cases=%s", path)) $fatal(1, "tb_enc_front needs +cases=<file>");
     read_cases(path);
@@ -276,7 +276,7 @@ module tb_enc_front;
           m + (1 << list[0].n_log) / 8 + 156
           ));
     interval = 0;
-    for (int j = 0; j < MISS_CYCLE; j++) interval += list[j].t_cons;
+    for (int j = 0; j < MISS_CYCLE; j++) interval += longint'(list[j].t_cons);
     for (int j = MISS_STEADY; j + MISS_CYCLE < list.size(); j++) begin
       check(accept_cycle[j+MISS_CYCLE] - accept_cycle[j] == interval, $sformatf(
             "miss run accepts %0d to %0d are %0d apart, the sum of T_cons is %0d",

@@ -95,7 +95,7 @@ module tb_ratercv;
   logic read_stage_valid;
   always @(posedge clk) begin
     for (int lane = 0; lane < 16; lane++) begin
-      read_stage[6*lane+:6] <= occasion_llr(case_seed, llr_rd_buffer, (llr_rd_addr + lane) % 16384);
+      read_stage[6*lane+:6] <= occasion_llr(case_seed, 32'(llr_rd_buffer), (32'(llr_rd_addr) + lane) % 16384);
     end
     read_stage_valid <= llr_rd_en;
     llr_rd_data <= read_stage_valid ? read_stage : 'x;

@@ -462,7 +462,7 @@ module tb_top;
                     m_axi_arprot, m_axi_arid);
         burst.address = m_axi_araddr;
         burst.beats = int'(m_axi_arlen) + 1;
-        burst.ready_at = cyc + rng_read.range(read_latency_min, read_latency_max);
+        burst.ready_at = cyc + longint'(rng_read.range(read_latency_min, read_latency_max));
         burst.resp = take_injection(inject_read_address, inject_read_resp, m_axi_araddr);
         read_queue.push_back(burst);
         reads_outstanding++;
@@ -549,7 +549,7 @@ module tb_top;
         if (write_beat == write_queue[0].beats - 1) begin
           burst_t burst;
           burst = write_queue.pop_front();
-          burst.ready_at = cyc + rng_write.range(write_latency_min, write_latency_max);
+          burst.ready_at = cyc + longint'(rng_write.range(write_latency_min, write_latency_max));
           response_queue.push_back(burst);
           write_beat = 0;
         end else begin
@@ -727,8 +727,8 @@ module tb_top;
       $display("  expected %s", record_text(expected_record[slot]));
     end
     if (status == 0 || status == 1 || status == 6 || status == 7) begin
-      longint tick = tick_cycle(phase, record[95:64]);
-      longint done = tick + record[159:128];
+      longint tick = tick_cycle(phase, 64'(record[95:64]));
+      longint done = tick + 64'(record[159:128]);
       if (record[159:128] != record[127:96])
         fail($sformatf("record %0d observed %0d differs from predicted %0d", index,
                        record[159:128], record[127:96]));
@@ -757,12 +757,12 @@ module tb_top;
       reg_read(REG_ERROR, value);
       seen_errors |= value;
       if ((value & ~allowed_errors) != 0) fail($sformatf("ERROR register %h", value));
-      if (value & ERROR_TIMING) fail("TIMING error: a completion missed its prediction");
+      if ((value & ERROR_TIMING) != 0) fail("TIMING error: a completion missed its prediction");
       reg_write(REG_ERROR, value);
     end
     reg_read(REG_CPL_PROD, producer);
     while (16'(cpl_consumer) != producer[15:0]) begin
-      longint unsigned address = cpl_base + 64 * (cpl_consumer % (1 << cpl_size_log));
+      longint unsigned address = cpl_base + 64 * (longint'(cpl_consumer) % (1 << cpl_size_log));
       bit [511:0] block = mem.read_block(address);
       if (!consumed.exists(phase)) consumed[phase] = 0;
       if (block[4]) begin
@@ -984,8 +984,8 @@ module tb_top;
         "V": begin
           void'($fscanf(fd, "%d %d", count, timeout));
           timeout += cyc;
-          while (enc_beat < count && cyc < timeout) @(posedge clk);
-          if (enc_beat < count) fail($sformatf("no encode job reached beat %0d", count));
+          while (longint'(enc_beat) < count && cyc < timeout) @(posedge clk);
+          if (longint'(enc_beat) < count) fail($sformatf("no encode job reached beat %0d", count));
         end
         "Q": begin
           finish_encode();
@@ -1257,7 +1257,7 @@ module tb_top;
     expected = enc_expect_record[slot];
     address = enc_expect_address[slot];
     tag = int'(expected[31:16]);
-    tick = tick_cycle(phase, expected[95:64]);
+    tick = tick_cycle(phase, 64'(expected[95:64]));
     if (expected[3:0] == 4'd8 || expected[3:0] == 4'd9) begin
       if (!enc_request_cycle.exists(address)) begin
         fail($sformatf("encode job %h has no payload read at %h", tag, address));
@@ -1400,7 +1400,7 @@ module tb_top;
     write_latency_max = int'(cfg.get("write_latency_max", 4));
     timeout_cycles = cfg.get("timeout", 1000000);
     if (cfg.get_text("build", "ue") != BUILD_NAME ||
-        cfg.get("engines", ENGINES) != ENGINES || cfg.get("cycle_w", 32) !=
+        cfg.get("engines", longint'(ENGINES)) != longint'(ENGINES) || cfg.get("cycle_w", 32) !=
 `ifdef TB_CYCLE_W
         `TB_CYCLE_W
 `else
