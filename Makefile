@@ -39,15 +39,28 @@ elab: $(ELAB_TARGETS)
 clean:
 	rm -rf $(BUILD)
 
-# every lint, test and elab target on its own, so one failure does not hide the rest
+# The lint and elab targets are single-threaded tools, so each group runs as one step with
+# JOBS of them at a time, every target printing its own PASS or FAIL line. The test targets
+# share the cores inside themselves and run one after another, so one failure does not hide
+# the rest.
 .PHONY: ci
 ci:
+	@mkdir -p $(BUILD)
 	@passed=0; failed=0; \
-	for target in $(LINT_TARGETS) $(TEST_TARGETS) $(ELAB_TARGETS); do \
-	  echo "== make $$target"; start=$$(date +%s); \
-	  if $(MAKE) --no-print-directory $$target; then passed=$$((passed + 1)); \
-	  else echo "make $$target FAILED"; failed=$$((failed + 1)); fi; \
-	  echo "== make $$target: $$(( $$(date +%s) - start )) s, $(JOBS) jobs, load $$(cut -d ' ' -f 1-3 /proc/loadavg)"; \
+	for step in lint $(TEST_TARGETS) elab; do \
+	  case $$step in \
+	    lint) targets="$(LINT_TARGETS)"; flags="-k -j$(JOBS) --output-sync=target";; \
+	    elab) targets="$(ELAB_TARGETS)"; flags="-k -j$(JOBS) --output-sync=target";; \
+	    *) targets=$$step; flags=;; \
+	  esac; \
+	  echo "== make $$step"; start=$$(date +%s); times >$(BUILD)/ci-times.txt; \
+	  before=$$(awk -F '[ms ]+' 'NR == 2 { print $$1 * 60 + $$2 + $$3 * 60 + $$4 }' $(BUILD)/ci-times.txt); \
+	  if $(MAKE) --no-print-directory $$flags $$targets; then passed=$$((passed + 1)); \
+	  else echo "make $$step FAILED"; failed=$$((failed + 1)); fi; \
+	  times >$(BUILD)/ci-times.txt; \
+	  cpu=$$(awk -F '[ms ]+' -v before=$$before 'NR == 2 { printf "%d", $$1 * 60 + $$2 + $$3 * 60 + $$4 - before }' \
+	    $(BUILD)/ci-times.txt); \
+	  echo "== make $$step: $$(( $$(date +%s) - start )) s, $$cpu CPU s, $(JOBS) jobs, load $$(cut -d ' ' -f 1-3 /proc/loadavg)"; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]

@@ -4,38 +4,53 @@ VERIBLE_FORMAT ?= verible-verilog-format
 INFRA_BUILD    := $(BUILD)/infra
 
 # Every rtl/*.f with a "// top: module [NAME=VALUE ...]" line is a build. Each such line
-# is linted and elaborated once, with its parameter overrides.
+# is linted and elaborated once, with its parameter overrides, as its own target
+# (lint-<build>.<line>, elab-<build>.<line>), so that the lines of every build can run at
+# the same time.
 RTL_BUILDS   := $(patsubst rtl/%.f,%,$(shell grep -l '^// top:' rtl/*.f 2>/dev/null))
 LINT_BUILDS  := $(addprefix lint-,$(RTL_BUILDS))
 ELAB_BUILDS  := $(addprefix elab-,$(RTL_BUILDS))
-TOP_LINES     = sed -n 's|^// top:||p' $<
+top_lines     = $(shell seq $(shell grep -c '^// top:' rtl/$(1).f))
+LINT_LINES   := $(foreach b,$(RTL_BUILDS),$(foreach n,$(call top_lines,$(b)),lint-$(b).$(n)))
+ELAB_LINES   := $(foreach b,$(RTL_BUILDS),$(foreach n,$(call top_lines,$(b)),elab-$(b).$(n)))
+
+# $(call top_line,BUILD.LINE): sets file, top and settings in the shell
+top_line = file=rtl/$(basename $(1)).f; \
+  line=$$(sed -n 's|^// top:||p' $$file | sed -n '$(patsubst .%,%,$(suffix $(1)))p'); \
+  set -- $$line; top=$$1; shift; settings="$$*"
 
 LINT_TARGETS += $(LINT_BUILDS)
 ELAB_TARGETS += $(ELAB_BUILDS)
 TEST_TARGETS += test-common
 
-.PHONY: lint-common elab-common test-common format $(LINT_BUILDS) $(ELAB_BUILDS)
+.PHONY: lint-common elab-common test-common format $(LINT_BUILDS) $(ELAB_BUILDS) $(LINT_LINES) $(ELAB_LINES)
 
 lint-common: lint-fsl_common
 elab-common: elab-fsl_common
 
-# verilator -Wall with the waiver file, then slang with its extra warnings as errors
-$(LINT_BUILDS): lint-%: rtl/%.f rtl/lint_waivers.vlt
-	@$(TOP_LINES) | while read -r top settings; do \
-	  overrides=; for setting in $$settings; do overrides="$$overrides -G$$setting"; done; \
-	  echo "lint $< $$top$$overrides"; \
-	  $(VERILATOR) --lint-only --quiet -Wall rtl/lint_waivers.vlt -f $< --top-module $$top \
-	    $$overrides </dev/null || exit 1; \
-	  $(SLANG) -q -Wextra -Werror -f $< --top $$top $$overrides </dev/null || exit 1; \
-	done
+$(foreach b,$(RTL_BUILDS),$(eval lint-$(b): $(filter lint-$(b).%,$(LINT_LINES))))
+$(foreach b,$(RTL_BUILDS),$(eval elab-$(b): $(filter elab-$(b).%,$(ELAB_LINES))))
 
-$(ELAB_BUILDS): elab-%: rtl/%.f syn/elab.tcl
+$(LINT_BUILDS) $(ELAB_BUILDS):
+	@echo "PASS $@"
+
+# verilator -Wall with the waiver file, then slang with its extra warnings as errors
+$(LINT_LINES): lint-%: rtl/lint_waivers.vlt
+	@$(call top_line,$*); \
+	overrides=; for setting in $$settings; do overrides="$$overrides -G$$setting"; done; \
+	if $(VERILATOR) --lint-only --quiet -Wall rtl/lint_waivers.vlt -f $$file --top-module $$top \
+	     $$overrides </dev/null && \
+	   $(SLANG) -q -Wextra -Werror -f $$file --top $$top $$overrides </dev/null; then \
+	  echo "PASS lint $$file $$top$$overrides"; \
+	else echo "FAIL lint $$file $$top$$overrides"; exit 1; fi
+
+$(ELAB_LINES): elab-%: syn/elab.tcl
 	@mkdir -p $(INFRA_BUILD)
-	@run=0; $(TOP_LINES) | while read -r top settings; do \
-	  run=$$((run + 1)); echo "elab $< $$top $$settings"; \
-	  ELAB_FILELIST=$< ELAB_TOP=$$top ELAB_PARAMS="$$settings" $(YOSYS) -q \
-	    -l $(INFRA_BUILD)/elab-$*-$$run.log -c syn/elab.tcl </dev/null || exit 1; \
-	done
+	@$(call top_line,$*); \
+	if ELAB_FILELIST=$$file ELAB_TOP=$$top ELAB_PARAMS="$$settings" $(YOSYS) -q \
+	     -l $(INFRA_BUILD)/elab-$*.log -c syn/elab.tcl </dev/null; then \
+	  echo "PASS elab $$file $$top $$settings"; \
+	else echo "FAIL elab $$file $$top $$settings (log $(INFRA_BUILD)/elab-$*.log)"; exit 1; fi
 
 # common tests: each seed also starts every flop from its own random value
 TB_COMMON_SEEDS := 1 2 3
