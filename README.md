@@ -97,9 +97,11 @@ The test command is:
 make ci
 ```
 
-It runs every lint, test and elaboration target one by one, prints the wall
-time of each with the job count and the load average, and ends with a
-`N passed, N failed` line. `bash .ci/run` installs the Python packages of
+It runs the lint targets as one step and the elaboration targets as one step,
+each `JOBS` at a time with one PASS or FAIL line per file list top line and per
+bench, and then the test targets one after another. It prints the wall time and
+CPU seconds of each step with the job count and the load average, and ends with
+a `N passed, N failed` line. `bash .ci/run` installs the Python packages of
 `dv/model/requirements.txt` into `build/ci/venv` and then runs `make ci`.
 
 The test targets use every core (`JOBS`, which defaults to the count from
@@ -111,6 +113,10 @@ seeds then run `JOBS` at a time, each with its own log. `test-top` builds one
 bench per build and counter width, as named by the `build` and `cycle_w` lines
 of each case's `cfg.txt`, and reports the cases listed in
 `dv/tests/known_failures.txt` (one line and reason each) without failing.
+Every top-level case stops at its own cycle limit, the model's last event in
+each phase plus an eighth and 10,000 cycles (see `dv/testplan_top.rst`), so a
+case that waits for a record that never comes fails within a few tens of
+thousands of cycles.
 `test-dec` splits the cases of each engine build into chunks of about equal
 decode cycles that run back to back, and the first chunk of each build also
 runs the reset tests. `make mutants` runs `JOBS` rows at a time, each on its
@@ -118,35 +124,57 @@ share of the cores and against the single case or seed that kills it, and
 fails on a killed row that survives and on any row that is neither killed,
 proved equivalent nor waived. Compiling the benches takes most of the time.
 
-The figures below are the times that `make ci` printed in one `bash .ci/run`
-on a clean clone with eight cores (`JOBS` = 8), on a machine that was also
-running a batch of engine frames on two cores (load average 4 to 9). The run
-was made one commit before three mutant rows got the tests that kill them
-(m010, m015 and m036, each run alone since), so its `mutants` target failed on
-those three and passed every other row. A run restricted to two cores has not
-been measured.
+The lint and elaboration targets were timed one at a time with `JOBS` = 2 on
+a machine shared with other builds (load average 5 to 26). The figures are CPU
+seconds (user plus system).
 
-| target | wall time (s) |
+| target | CPU (s) |
 |---|---|
-| lint (the eight `lint-*` targets) | 61 |
-| `test-construct` | 14 |
-| `test-dec` | 98 |
-| `test-enc`, `test-enc-front` | 87 |
-| `test-common`, `test-model`, `test-scl` | 64 |
-| `mutants` (40 rows, the 28 then marked killed run) | 979 |
-| `test-path`, `test-ratercv` | 53 |
-| `test-top` (37 cases, three benches) | 213 |
-| elab (the eight `elab-*` targets, one after another) | 861 |
-| `bash .ci/run` in all, with the package install | 2,457 (41 minutes) |
+| `lint-fsl_*` and `lint-path` (RTL) | 84 |
+| `lint-tb-*` (19 bench builds) | 145 |
+| `elab-fsl_ue` | 297 |
+| `elab-fsl_dec` (four top lines) | 241 |
+| `elab-fsl_gnb` | 214 |
+| `elab-fsl_enc` (two top lines) | 128 |
+| `elab-path` | 107 |
+| the other elaboration targets | 9 |
 
-The longest mutant row is m024, whose encode case waits for its encode records
-until the case's cycle limit, about 16 minutes at `-O0`. The elaboration
-targets run one after another in Yosys.
+The elaboration step needs about 1,000 CPU seconds in all. With eight jobs
+its wall time is that of the longest top line, `elab-fsl_ue`, and with two
+about half the total.
+
+Every step of `make ci` was then run one after another on a clean clone
+restricted to two cores (`taskset -c 0,1`, so `JOBS` = 2), each under
+`/usr/bin/time`, with the Python packages of an existing environment in place
+of the install of `.ci/run`. The machine was shared with other builds, at load
+average 11 to 32 on its eight cores, so the wall times are longer than on an
+idle machine. The CPU seconds are user plus system.
+
+| step | wall time (s) | CPU (s) |
+|---|---|---|
+| lint (RTL and benches, two at a time) | 188 | 218 |
+| `test-top` (37 cases, three benches) | 1,260 | 1,116 |
+| `test-dec` | 578 | 802 |
+| `test-enc`, `test-enc-front` | 101 | 147 |
+| `test-construct`, `test-common` | 66 | 114 |
+| `test-path`, `test-ratercv` | 116 | 198 |
+| `test-model`, `test-scl` | 49 | 47 |
+| `mutants` (30 killed rows, two at a time) | 2,395 | 4,416 |
+| elab (two at a time) | 742 | 951 |
+| in all | 5,495 (92 minutes) | 8,009 |
+
+The CPU total puts the floor of a two-core run at about 67 minutes. Row m024
+alone took 236 s (250 CPU s). It used to take about 16 minutes, because its
+encode case waited 400,000 cycles for encode records that the planted fault
+never lets the block produce. The case now fails on its cycle limit of 20,661
+cycles, and nearly all of the row's time is the `-O0` build of its bench. The
+longest rows are now m002 (532 s, see known issues) and the seven top-level
+rows (about 260 to 320 s each, mostly the bench build).
 
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every file list with a `// top:` line; waivers are in `rtl/lint_waivers.vlt`, each with its reason |
+| `make lint` | Verilator `-Wall` and slang on every file list with a `// top:` line, and Verilator's lint warnings (style off) on every testbench and bound checker with the file set and parameters of each bench build; waivers are in `rtl/lint_waivers.vlt` and `dv/lint_waivers.vlt`, each with its reason |
 | `make test` | model tests (`test-model`, `test-scl`), unit benches (`test-common`, `test-construct`, `test-path`, `test-ratercv`, `test-enc-front`, `test-enc`), the engine bench on every `dec_*` case (`test-dec`) and the top-level bench on every `top_*` case (`test-top`), all with assertions on and fixed seeds |
 | `make elab` | Yosys elaboration of every build: fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make cases`, `make top-cases` | regenerate the committed vectors from the model |
@@ -303,10 +331,17 @@ shared build machine, given for the runs made with the current flow:
   1e-2) has not been measured at 20,000 frames a point. Only short smoke runs
   of `make fer` have been made.
 - Coverage and `make formal` are not part of CI.
-- A clean-clone `.ci/run` restricted to two cores has not been measured.
-- Testbench lint is not in `make lint`. Verilator `--lint-only` on the
-  benches reports width warnings in `tb_top.sv`, `tb_dec.sv`,
-  `tb_ratercv.sv` and three checkers besides style warnings.
+- `.ci/run` as a whole has not been timed on two cores. Its steps were, one
+  after another on a clean clone (see Build and test), and took
+  92 minutes on a loaded machine. Nothing has been timed on eight cores since
+  the lint and elaboration steps run in parallel.
+- Mutant row m002 takes about nine minutes on one core. With the fault
+  planted every construction times out, and the construction bench waits out
+  each case's time-out in turn instead of stopping at the first failure.
+- Testbench lint leaves Verilator's style warnings off (declaration
+  initializers, blocking assignments in clocked bench processes, several
+  checkers in one file, unread fields of watched buses). The RTL is linted
+  with them on.
 - In RAW mode (directed engine tests only) the payload output carries the
   first 192 information bits, so a RAW test with more than 192 information
   bits cannot compare the rest.
