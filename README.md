@@ -244,21 +244,25 @@ clock, before placement and without wires, so these slacks are optimistic.
 `make synth` maps the engine with its hierarchy kept and builds each top from
 the netlists of its engine, scheduler, rate recovery and construction units,
 which sta links and times as one design. Wall time is yosys plus sta on the
-shared build machine, given for the runs made with the current flow:
+shared build machine, given for the runs made with the current flow. Runs
+of this round were made while the machine carried a load average of 15 to
+28 on eight cores, so their wall times are about three times those of an idle
+machine:
 
 | unit | cells | flops | macros | worst setup slack (ps) | wall time | measured by |
 |---|---|---|---|---|---|---|
 | fsl_construct, DEC_N_MAX 512 | 30,733 | 4,308 | 0 | 1,170 | 2 min | `make synth-construct` |
-| fsl_construct, DEC_N_MAX 1024 | 37,890 | 5,696 | 0 | 1,167 | | `make synth-construct` |
+| fsl_construct, DEC_N_MAX 1024 | 38,097 | 5,696 | 0 | 1,188 | 3 min | `make synth-construct` |
 | fsl_path, L = 8 | 15,228 | 659 | 0 | 643 | | `make synth-path` |
 | fsl_crc, L = 8, downlink (was 153,343 cells before the ordinal-order table) | 59,278 | 6,681 | 3 | 726 | 15 min | `make synth-crc` |
 | fsl_crc, L = 8, uplink (was 156,262 cells) | 60,933 | 6,726 | 3 | 576 | 14 min | `make synth-crc` |
 | fsl_regs | 4,558 | 438 | 0 | 889 | | `make synth-job` |
-| fsl_dma, before the encode ring | 11,285 | 2,466 | 7 | 1,014 | | `make synth-job` |
+| fsl_dma, with the encode ring | 13,406 | 3,015 | 7 | 970 | 1 min | `make synth-job` |
 | fsl_llr_buf | 4,243 | 221 | 24 | 726 | | `make synth-job` |
-| fsl_sched, UE | 84,523 | 13,658 | 25 | 510 | 7 min | `make synth-job` |
+| fsl_sched, UE (6,208 flops in the record merge) | 116,660 | 18,496 | 25 | 435 | 51 min | `make synth-job` |
+| fsl_sched, gNB | 115,884 | 18,695 | 25 | 564 | 50 min | `make synth-job` |
 | fsl_ratercv, UE | 41,835 | 6,125 | 0 | 618 | 3 min | `make synth-job` |
-| fsl_ratercv, gNB | 20,128 | 1,906 | 2 | 588 | | `make synth-job` |
+| fsl_ratercv, gNB, with the coded-bit deinterleaver | 29,473 | 2,746 | 34 | 537 | 4 min | `make synth-job` |
 | fsl_enc_front | 92,033 | 10,159 | 9 | 776 | | `make synth-enc` |
 | fsl_enc_back | 56,744 | 3,695 | 0 | 984 | | `make synth-enc` |
 | fsl_dec, N 512, L = 8, downlink, before the `fsl_pe` pipeline | 867,368 | 85,674 | 32 | -1,044 | 98 min | `make synth-dec` |
@@ -306,17 +310,10 @@ shared build machine, given for the runs made with the current flow:
   `sched_gnb`, `top_gnb1`) and the encoder inside the top have not been
   synthesized, so `make synth` does not complete. The `fsl_ratercv, gNB` and
   `fsl_dma` figures predate the coded-bit deinterleaver and the encode ring.
-- `make synth-job` stops at `fsl_sched` in both builds. The record merge
-  keeps 16 records of 389 bits that up to six sources write in one cycle,
-  which synthesis infers as a 6,224-bit memory, and the synthesis script
-  refuses a writable memory of that size that no macro holds. The
-  `fsl_sched` row predates the encoder's record sources. No other array of
-  the scheduler is larger than the 4,096 bits from which a RAM wrapper maps
-  to a macro.
 - `fsl_dec` shows -2.2 ps of hold slack before clock tree synthesis (an input
   port straight into a RAM macro), which hold repair in layout is expected to
   fix. `fsl_dma` now registers its records before the result queue, which
-  was its hold path, but `make synth-job` has not been run again.
+  was its hold path, and shows +24.9 ps of hold slack (`make synth-job`).
 - Only `fsl_path` at list size 4 has been taken through layout, with the
   OpenROAD flow on `syn/config.mk` and `syn/fsl.sdc`. There is no `make pnr`
   target yet.
