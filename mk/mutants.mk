@@ -34,7 +34,7 @@ mutant-construct:
 	  || { echo "FAIL mutant-construct: bench build"; exit 1; }
 	@log=$(CONSTRUCT_DIR)/n1024-seed1.log; \
 	$(CONSTRUCT_DIR)/n1024/Vtb_construct +cases=$(CONSTRUCT_DIR)/cases_1024.txt \
-	  +seed=1 +verilator+seed+1 +verilator+rand+reset+2 </dev/null >$$log 2>&1; \
+	  +seed=1 +stop_after=1 +verilator+seed+1 +verilator+rand+reset+2 </dev/null >$$log 2>&1; \
 	status=$$?; grep -E '^(tb_construct|PASS|FAIL)' $$log | head -n 20; \
 	[ $$status -eq 0 ] && grep -q '^PASS tb_construct' $$log
 

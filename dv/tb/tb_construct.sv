@@ -87,9 +87,16 @@ module tb_construct;
   int failures = 0;
   int checked = 0;
 
+  // +stop_after=N ends the run at the N-th failure
+  int stop_after = 0;
+
   task automatic fail(input string text);
     failures++;
     if (failures <= 40) $display("FAIL %s", text);
+    if (stop_after > 0 && failures >= stop_after) begin
+      $display("FAIL tb_construct stopped after %0d failures", failures);
+      $fatal(1);
+    end
   endtask
 
   // one job from start to done, optionally with a start pulse while busy
@@ -158,6 +165,7 @@ module tb_construct;
     int code;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("stop_after=%d", stop_after)) stop_after = 0;
     void'($urandom(seed));
     start = 1'b0;
     mode = '0;

@@ -168,8 +168,11 @@ alone took 236 s (250 CPU s). It used to take about 16 minutes, because its
 encode case waited 400,000 cycles for encode records that the planted fault
 never lets the block produce. The case now fails on its cycle limit of 20,661
 cycles, and nearly all of the row's time is the `-O0` build of its bench. The
-longest rows are now m002 (532 s, see known issues) and the seven top-level
-rows (about 260 to 320 s each, mostly the bench build).
+longest rows are now the seven top-level rows (about 260 to 320 s each,
+mostly the bench build). Row m002 took 532 s in that run, because the
+construction bench waited out every case's time-out in turn; `mutant-construct`
+now passes `+stop_after=1`, which ends the bench at its first failure, and the
+row takes 15 s.
 
 
 | target | what it does |
@@ -340,9 +343,6 @@ machine:
   after another on a clean clone (see Build and test), and took
   92 minutes on a loaded machine. Nothing has been timed on eight cores since
   the lint and elaboration steps run in parallel.
-- Mutant row m002 takes about nine minutes on one core. With the fault
-  planted every construction times out, and the construction bench waits out
-  each case's time-out in turn instead of stopping at the first failure.
 - Testbench lint leaves Verilator's style warnings off (declaration
   initializers, blocking assignments in clocked bench processes, several
   checkers in one file, unread fields of watched buses). The RTL is linted
