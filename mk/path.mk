@@ -37,7 +37,7 @@ test-path:
 TEST_TARGETS += test-path
 
 # lint and elaboration of the list units at every list size and both builds
-PATH_CRC_RTL := rtl/dec/fsl_crc_rom.v rtl/dec/fsl_crc_table.v rtl/dec/fsl_crc_out.v \
+PATH_CRC_RTL := rtl/common/fsl_ram_1r1w.v rtl/dec/fsl_crc_rom.v rtl/dec/fsl_crc_table.v rtl/dec/fsl_crc_out.v \
                 rtl/dec/fsl_crc_store.v rtl/dec/fsl_crc.v
 PATH_SLANG   ?= slang
 PATH_YOSYS   ?= yosys
