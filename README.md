@@ -216,7 +216,7 @@ RNTI mask, so it cannot serve as the reference for these codes.
 | gNB back-to-back UCI decodes, 20 at N = 1024 with K up to 200, longest interval between consecutive completions with the record channel unstalled | 1,677 cycles | 3,000 | `make test-top` (case `top_gnb_back_to_back`) |
 | predicted minus observed completion, every decode of every top-level case in both builds | 0 cycles | 0 | `make test-top` |
 | engine done cycle, payload, status and metric against the model, every `dec_*` case in five builds | exact | exact | `make test-dec` |
-| engine against the model on 2,000 random frames (seed 1), before the `fsl_pe` pipeline (not yet repeated after it) | 2,012 of 2,012 jobs equal | equal | `make test-dec-frames` |
+| engine against the model on 2,000 random frames (seed 1), after the last engine change (the `fsl_pe` pipeline and the CRC row table in a RAM) | 2,012 of 2,012 jobs equal | equal | `make test-dec-frames` |
 | encoder streams against the model at the top level: DCI at every aggregation level, BCH, UCI with CRC6, PC bits and CRC11 across repetition, puncturing and shortening, loopback through the decoder | exact | exact | `make test-top` (`top_enc_*`, and `top_gnb_enc_*` in the gNB build) |
 | encoder interval, first beats of DCI jobs k and k + 2 over 32 back-to-back jobs of a run of 36 on one tick (A = 40, E = 216, N = 256), every pair checked | 9 cycles at most, 8.97 on average | 2I = max(2W, W + 5, 2B, 2R) = 9 (interface specification, Encode timing) | `make test-top` (case `top_enc_rate_32`) |
 | encoder interval as above over 36 jobs of a run of 40 at N = 64 (A = 12, E = 60), where the read data channel's 2R is the largest term | 8 cycles at most, 6.97 on average | 2I = 8 | `make test-top` (case `top_enc_rate_n64`) |
