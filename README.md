@@ -268,6 +268,7 @@ machine:
 | fsl_ratercv, gNB, with the coded-bit deinterleaver | 29,473 | 2,746 | 34 | 537 | 4 min | `make synth-job` |
 | fsl_enc_front | 92,033 | 10,159 | 9 | 776 | | `make synth-enc` |
 | fsl_enc_back | 56,744 | 3,695 | 0 | 984 | | `make synth-enc` |
+| fsl_pe alone, DEC_N_MAX 512, L = 8, pipelined (worst flop to flop 801 ps; the worst path starts at the sequencer's `fg_use_chan` input, timed with the SDC's 400 ps input delay) | 518,289 | 60,866 | 0 | 488 | 46 min | `make synth-pe` |
 | fsl_dec, N 512, L = 8, downlink, before the `fsl_pe` pipeline | 867,368 | 85,674 | 32 | -1,044 | 98 min | `make synth-dec` |
 | fsl_top, UE, two engines, before the `fsl_pe` pipeline | 1,942,567 | 202,872 | 120 | -1,044 | 12 min after its parts | `make synth-top` |
 
@@ -294,13 +295,19 @@ machine:
   from per-slot node registers through balanced trees, and its stage and
   pointer-row writes use a registered write stage. The root node's channel
   word is taken on a second decode start cycle, so T_core grew by one cycle
-  and no instruction cost changed. The run of `fsl_pe` alone at DEC_N_MAX
-  512 and L = 8 (`make synth-pe`, run `pe_n512_l8`) has not completed on
-  the pipelined RTL yet, so whether it closes is not known. The `fsl_dec`
-  and `fsl_top` rows of the synthesis table predate the change. The rest of
-  the engine (`fsl_crc`, `fsl_psum` with its one-cycle combine, `fsl_path`
-  and the sequencer) closed with at least 300 ps in the last full run,
-  which was made before the CRC unit was rebuilt.
+  and no instruction cost changed. `fsl_pe` alone now meets the clock with
+  488 ps of setup slack (801 ps flop to flop, `make synth-pe`, run
+  `pe_n512_l8`), at the price of 87,000 more cells and the node registers'
+  flops. The worst paths start at the sequencer's `fg_use_chan` and are
+  timed with the SDC's input delay of 400 ps. The sequencer derives that
+  select from two of its registers by one four-bit compare
+  (`fsl_dec_seq.v`), so the path inside the engine should arrive earlier,
+  but only a run of the whole engine shows it. The `fsl_dec` and `fsl_top` rows of the synthesis
+  table predate the change; runs of both on the pipelined engine had not
+  finished when this table was written. The rest of the engine (`fsl_crc`,
+  `fsl_psum` with its one-cycle combine, `fsl_path` and the sequencer)
+  closed with at least 300 ps in the last full run, which was made before
+  the CRC unit was rebuilt.
 - The engine is 867,368 cells at N = 512 (`fsl_pe` 431,195, `fsl_psum`
   88,752, and `fsl_crc` about 155,000 in that run, now about 60,000 by
   `make synth-crc` with the CRC row table in a register file). It is far past
