@@ -312,3 +312,63 @@ case, or says why there is none.
      - ``a_record_room`` and ``a_busy_open`` of the ring proof in
        ``make formal``, their twins in ``fsl_top_ring_chk`` during
        ``make test-top``, and the case ``top_cpl_resize``.
+   * - Review of the pipelined processing unit (node registers, registered
+       read selects and write stage, second decode start cycle), made from
+       the requirements and the architecture's Memories, Scheduler and
+       timing, Node schedule and Node semantics sections. R1 and SPC split
+       several times in one instruction, and the text does not say whether a
+       split copies a slot's node registers and x and m values to the
+       slot that takes the copy.
+     - high
+     - Open in the documentation. The engine matches the model on every
+       case of ``make test-dec`` and on 2,012 random frames at L = 8, but
+       no case was built to make one parent win two children at the first
+       split of an R1 or SPC node.
+     - None targeted yet. ``make test-dec`` and ``make test-dec-frames``.
+   * - Same review. The step on which each write of the registered write
+       stage takes effect (stage registers, node registers, pointer rows,
+       partial sums) is not given per instruction, so a two-cycle F(s - 1)
+       after F(s), or G(s + 1) after a one-cycle C(s), could read a stale
+       value as far as the text goes.
+     - high
+     - Open in the documentation. The checker of ``fsl_pe`` asserts on
+       every read that the registered selects equal what the running stage
+       and pointer rows give, and every engine case compares each decision
+       with the model.
+     - ``fsl_pe_chk`` in ``make test-dec``.
+   * - Same review. The single-port stage RAM is busy on every cycle at
+       three cycles a beat, and the text gives no cycle-by-cycle port
+       schedule for the last beat of F(8) followed by F(7) at N >= 512.
+     - high
+     - Open in the documentation. The RAM checker asserts one access per
+       port per cycle.
+     - ``fsl_ram_chk`` in the N = 512 and N = 1024 builds of
+       ``make test-dec``.
+   * - Same review. The predicted select "G(s + 1) through the pointer
+       rows" has no pointer row when the source is the channel buffer, and
+       the text does not say how G's partial-sum operand is selected after a
+       lazy copy.
+     - medium
+     - Open in the documentation. Channel reads take no slot select.
+     - ``make test-dec``.
+   * - Same review. The second decode start cycle loads a root node's
+       channel word, but no legal code has a node instruction at its root,
+       so every job pays one cycle for a branch that cannot be reached.
+     - low
+     - Kept. Removing the cycle changes T_core and every vector again.
+     - None. The branch is unreachable with legal descriptors.
+   * - Same review. The added cycle in T_core moves both latency targets.
+     - medium
+     - Both were measured again from the model's predictions: 28,070 of
+       72,000 cycles for the UE blind search and 1,677 of 3,000 for the gNB
+       back-to-back interval.
+     - ``top_blind_search_48`` and ``top_gnb_back_to_back`` in
+       ``make test-top``.
+   * - Same review, low findings. The reductions' lane mask for F(s) at
+       s <= 6, the single-port stage RAM's size formula at N = 32 and 64
+       (negative as written), and the interface specification's T_core,
+       which depends on the node schedule defined only in the architecture
+       document.
+     - low
+     - Open in the documentation.
+     - ``make test-dec``.
