@@ -340,10 +340,11 @@ case, or says why there is none.
        three cycles a beat, and the text gives no cycle-by-cycle port
        schedule for the last beat of F(8) followed by F(7) at N >= 512.
      - high
-     - Open in the documentation. The RAM checker asserts one access per
-       port per cycle.
-     - ``fsl_ram_chk`` in the N = 512 and N = 1024 builds of
-       ``make test-dec``.
+     - Open in the documentation. The single-port wrapper takes one address
+       a cycle by construction, and the checker of ``fsl_pe`` asserts that no
+       stage is read from the RAM while it is being written.
+     - ``a_no_sram_read_of_written_stage`` of ``fsl_pe_chk`` in the N = 512
+       builds of ``make test-dec``.
    * - Same review. The predicted select "G(s + 1) through the pointer
        rows" has no pointer row when the source is the channel buffer, and
        the text does not say how G's partial-sum operand is selected after a
@@ -352,11 +353,12 @@ case, or says why there is none.
      - Open in the documentation. Channel reads take no slot select.
      - ``make test-dec``.
    * - Same review. The second decode start cycle loads a root node's
-       channel word, but no legal code has a node instruction at its root,
-       so every job pays one cycle for a branch that cannot be reached.
+       channel word. By the review's reading of the node schedule no legal
+       code has a node instruction at its root, so every job would pay one
+       cycle for a branch that cannot be reached.
      - low
      - Kept. Removing the cycle changes T_core and every vector again.
-     - None. The branch is unreachable with legal descriptors.
+     - None. No case reaches the branch with legal descriptors.
    * - Same review. The added cycle in T_core moves both latency targets.
      - medium
      - Both were measured again from the model's predictions: 28,070 of
