@@ -249,8 +249,7 @@ the netlists of its engine, scheduler, rate recovery and construction units,
 which sta links and times as one design. Wall time is yosys plus sta on the
 shared build machine, given for the runs made with the current flow. Runs
 of this round were made while the machine carried a load average of 15 to
-28 on eight cores, so their wall times are about three times those of an idle
-machine:
+28 on eight cores, so their wall times are longer than on an idle machine:
 
 | unit | cells | flops | macros | worst setup slack (ps) | wall time | measured by |
 |---|---|---|---|---|---|---|
