@@ -247,9 +247,11 @@ clock, before placement and without wires, so these slacks are optimistic.
 `make synth` maps the engine with its hierarchy kept and builds each top from
 the netlists of its engine, scheduler, rate recovery and construction units,
 which sta links and times as one design. Wall time is yosys plus sta on the
-shared build machine, given for the runs made with the current flow. Runs
-of this round were made while the machine carried a load average of 15 to
-28 on eight cores, so their wall times are longer than on an idle machine:
+shared build machine, given for the runs made with the current flow. The
+runs of `fsl_pe`, `fsl_crc`, `fsl_sched`, `fsl_dma`, the gNB rate recovery
+and the construction unit at DEC_N_MAX 1024 were made while the machine
+carried a load average of 15 to 28 on eight cores, so their wall times are
+longer than on an idle machine:
 
 | unit | cells | flops | macros | worst setup slack (ps) | wall time | measured by |
 |---|---|---|---|---|---|---|
