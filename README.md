@@ -271,6 +271,7 @@ longer than on an idle machine:
 | fsl_enc_back | 56,744 | 3,695 | 0 | 984 | | `make synth-enc` |
 | fsl_pe alone, DEC_N_MAX 512, L = 8, pipelined (worst flop to flop 801 ps; the worst path starts at the sequencer's `fg_use_chan` input, timed with the SDC's 400 ps input delay) | 518,289 | 60,866 | 0 | 488 | 46 min | `make synth-pe` |
 | fsl_dec, N 512, L = 8, downlink, before the `fsl_pe` pipeline | 867,368 | 85,674 | 32 | -1,044 | 98 min | `make synth-dec` |
+| fsl_dec, N 1024, L = 8, uplink, before the `fsl_pe` pipeline (worst flop to flop outside the RAM controls -888 ps, in the old node load) | 795,303 | 75,928 | 136 | -3,607 | 172 min | `make synth-dec` |
 | fsl_top, UE, two engines, before the `fsl_pe` pipeline | 1,942,567 | 202,872 | 120 | -1,044 | 12 min after its parts | `make synth-top` |
 
 ## Known issues
@@ -316,11 +317,24 @@ longer than on an idle machine:
   minutes. Of the 6,700 flops left in `fsl_crc`, 2,624 are the
   double-buffered inverse table and 1,912 the decision store, which stay
   registers because of their access patterns (architecture, Memories).
-- The UE top misses the clock only inside the engines' `fsl_pe`
-  (`make synth-top`). The gNB engine and top (`dec_n1024_l8_up`,
-  `sched_gnb`, `top_gnb1`) and the encoder inside the top have not been
-  synthesized, so `make synth` does not complete. The `fsl_ratercv, gNB` and
-  `fsl_dma` figures predate the coded-bit deinterleaver and the encode ring.
+- The gNB engine (`make synth-dec`, run `dec_n1024_l8_up`, made before the
+  `fsl_pe` pipeline) misses the clock by 3,607 ps on the stage RAM's
+  controls. The sequencer's stage register reaches the chip enables of the
+  96 macros of the eight stage banks (twelve 46-bit columns a bank at
+  N = 1024) through 584 ps of logic and then two nets of about 100 loads
+  and 480 fF each, which synthesis leaves unbuffered, so sta sees 5 ns of
+  slew-bound delay. Buffering in layout would cut that, but the design
+  should not rely on it: each bank's RAM controls should come from a
+  register of their own, computed a cycle ahead as the read selects now
+  are. That change has not been made. Apart from these nets the worst path
+  of that run ends in the reduction registers of the old node load
+  (-888 ps), which the pipelined `fsl_pe` replaced (measured by a separate
+  sta query on the run's netlist, not by a make target). At N = 512 the
+  banks have fewer macros, and the UE engine's worst path was in the node
+  load.
+- The UE top (`make synth-top`, before the `fsl_pe` pipeline) missed the
+  clock only inside the engines' `fsl_pe`. The UE engine and top have not
+  been synthesized again on the pipelined `fsl_pe`.
 - `fsl_dec` shows -2.2 ps of hold slack before clock tree synthesis (an input
   port straight into a RAM macro), which hold repair in layout is expected to
   fix. `fsl_dma` now registers its records before the result queue, which
