@@ -8,7 +8,7 @@ FORMAL_RUNS := fsl_path-l2 fsl_path-l4 fsl_path-cover_l2 fsl_path-cover_l4 \
                fsl_lazy-l2 fsl_lazy-l4 fsl_lazy-cover_l2 \
                fsl_dec_seq-prove fsl_dec_seq-prove_all_n fsl_dec_seq-cover \
                fsl_sched-bmc fsl_sched-cover fsl_ring-bmc fsl_ring-cover \
-               fsl_ring_room-prove fsl_ring_room-cover
+               fsl_ring_enc-bmc fsl_ring_enc-cover fsl_ring_room-prove fsl_ring_room-cover
 
 FORMAL_SOURCES := $(wildcard dv/formal/*.sv dv/formal/*.svh) rtl/fsl_defs.vh \
                   rtl/dec/fsl_path.v rtl/dec/fsl_path_sel.v rtl/dec/fsl_dec_seq.v \

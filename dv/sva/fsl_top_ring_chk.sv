@@ -1,8 +1,9 @@
-// descriptors leave the decode ring in order from the consumer index and never
-// from a failed read; records reach the completion ring in production order,
-// each once, at consecutive slots from the producer index and never over an
-// unconsumed record; CPL_BUSY reads set while any fetched job's record is
-// unanswered
+// descriptors leave each submission ring in order from its consumer index and
+// never from a failed read; each encode record belongs to a delivered encode
+// job that has no record yet; records reach the completion ring in production
+// order, each once, at consecutive slots from the producer index and never
+// over an unconsumed record; CPL_BUSY reads set while any fetched job's record
+// is unanswered
 module fsl_top_ring_chk (
     input logic clk,
     input logic rst,
@@ -31,12 +32,16 @@ module fsl_top_ring_chk (
     input logic [57:0] dec_base,
     input logic [3:0] dec_size,
     input logic [15:0] dec_cons,
+    input logic [57:0] enc_base,
+    input logic [3:0] enc_size,
+    input logic [15:0] enc_cons,
     input logic [57:0] cpl_base,
     input logic [3:0] cpl_size,
     input logic [15:0] cpl_prod,
     input logic [15:0] cpl_cons,
     input logic dec_desc_valid,
     input logic enc_desc_valid,
+    input logic [223:0] enc_desc_data,
     input logic dec_rec_valid,
     input logic [511:0] dec_rec_data
 );
@@ -93,6 +98,7 @@ module fsl_top_ring_chk (
   end
 
   wire [57:0] ring_slot = 58'(dec_cons) & ((58'd1 << dec_size) - 58'd1);
+  wire [57:0] enc_slot = 58'(enc_cons) & ((58'd1 << enc_size) - 58'd1);
   wire [15:0] cpl_index = cpl_prod + 16'(writes_out);
   wire [15:0] cpl_ahead = cpl_index - cpl_cons;
   wire [57:0] cpl_slot = 58'(cpl_index) & ((58'd1 << cpl_size) - 58'd1);
@@ -142,6 +148,42 @@ module fsl_top_ring_chk (
   a_desc_good :
   assert property (@(posedge clk) disable iff (rst) dec_desc_valid |-> !last_error);
 
+  a_enc_desc_in_order :
+  assert property (@(posedge clk) disable iff (rst)
+                   enc_desc_valid |-> last_addr == {enc_base + enc_slot, 6'd0});
+
+  a_enc_desc_good :
+  assert property (@(posedge clk) disable iff (rst) enc_desc_valid |-> !last_error);
+
+  // Encode jobs delivered and still without a record, by TAG. The encoder may
+  // produce a later job's refusal or BUS_ERROR ahead of an earlier job's DONE,
+  // so a record takes the oldest open job with its TAG, and it must find one.
+  logic [15:0] enc_open[$];
+  logic enc_record_known;
+  int enc_match;
+
+  wire enc_record = dec_rec_valid && dec_rec_data[4];
+
+  always_comb begin
+    enc_match = -1;
+    for (int i = enc_open.size() - 1; i >= 0; i--) begin
+      if (enc_open[i] == dec_rec_data[31:16]) enc_match = i;
+    end
+    enc_record_known = enc_match >= 0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      enc_open.delete();
+    end else begin
+      if (enc_record && enc_record_known) enc_open.delete(enc_match);
+      if (enc_desc_valid) enc_open.push_back(enc_desc_data[31:16]);
+    end
+  end
+
+  a_enc_record_once :
+  assert property (@(posedge clk) disable iff (rst) enc_record |-> enc_record_known);
+
   a_record_order :
   assert property (@(posedge clk) disable iff (rst) w_first |-> front_matches);
 
@@ -183,12 +225,16 @@ bind fsl_top fsl_top_ring_chk u_fsl_top_ring_chk (
     .dec_base(dec_base),
     .dec_size(dec_size),
     .dec_cons(dec_cons),
+    .enc_base(enc_base),
+    .enc_size(enc_size),
+    .enc_cons(enc_cons),
     .cpl_base(cpl_base),
     .cpl_size(cpl_size),
     .cpl_prod(cpl_prod),
     .cpl_cons(cpl_cons_unused),
     .dec_desc_valid(dec_desc_valid),
     .enc_desc_valid(enc_desc_valid),
+    .enc_desc_data(enc_desc_data),
     .dec_rec_valid(dec_rec_valid),
     .dec_rec_data(dec_rec_data)
 );

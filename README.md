@@ -154,7 +154,7 @@ targets run one after another in Yosys.
 | `make test-dec-frames` | the engine against the model on a batch of 2,000 random frames (outside CI) |
 | `make fer` | fixed-point model against the floating-point reference, 20,000 frames a point (outside CI, several CPU-hours) |
 | `make mutants` | re-runs every killed row of `dv/mutants.tsv` (deliberate one-line test bugs, each planted only in a copy of the tree) against the test named in its row and fails if one now survives |
-| `make formal` | SymbiYosys proofs at list sizes 2 and 4: the selector keeps the L smallest, lazy-copy safety at N = 32, and the engine's completion cycle, all unbounded by k-induction; the completion-slot accounting of `fsl_regs` with every firmware write allowed, unbounded by k-induction (`fsl_ring_room`): while any slot is reserved the completion ring keeps its base and size, `CPL_BUSY` reads set, and the written and reserved records fit in the ring; and two bounded runs with covers: the scheduler with two engine sequencers at N = 32, where every engine record carries OBSERVED equal to PREDICTED and to the engine's actual done cycle and `TIMING` never rises (`fsl_sched`), and the registers, descriptor fetch, record merge and record writer, where descriptors leave the decode ring in order and never from a failed read, records reach the completion ring in production order, each once, at consecutive slots and never over an unconsumed one, and `CPL_BUSY` reads set while a fetched job's record is unanswered (`fsl_ring`), bounded to 31 and 25 steps (outside CI) |
+| `make formal` | SymbiYosys proofs at list sizes 2 and 4: the selector keeps the L smallest, lazy-copy safety at N = 32, and the engine's completion cycle, all unbounded by k-induction; the completion-slot accounting of `fsl_regs` with every firmware write allowed, unbounded by k-induction (`fsl_ring_room`): while any slot is reserved the completion ring keeps its base and size, `CPL_BUSY` reads set, and the written and reserved records fit in the ring; and two bounded runs with covers: the scheduler with two engine sequencers at N = 32, where every engine record carries OBSERVED equal to PREDICTED and to the engine's actual done cycle and `TIMING` never rises (`fsl_sched`), and the registers, descriptor fetch, record merge and record writer, where descriptors leave the decode ring in order and never from a failed read, records reach the completion ring in production order, each once, at consecutive slots and never over an unconsumed one, and `CPL_BUSY` reads set while a fetched job's record is unanswered (`fsl_ring`, encode ring idle), bounded to 31 and 25 steps; and the same path with both submission rings active and the encoder replaced by a stand-in (`fsl_ring_enc`), where encode descriptors also leave their ring in order and never from a failed read, payload beats and only they reach the encoder in issue order, encode records reach the completion ring each once in the encoder's order, and each write response returns its ring's result credit, bounded to 23 steps (outside CI) |
 | `make synth` | synthesis and static timing on ASAP7 (outside CI); `make synth-<unit>` runs one unit's list of runs, for example `make synth-pe` for `fsl_pe` alone |
 
 ## Reference model
@@ -204,6 +204,8 @@ to D - 1.
 | `fsl_sched-cover` (btormc) | `DEADLINE` refusal at step 15, cancelled record (`INPUT_MISSING`) and admitted record (`FOUND`) of engine 0 at step 30, admitted record of engine 1 at step 34, in a run made before the encoder record inputs were tied off and not repeated since | stopped after step 35 | 21 minutes |
 | `fsl_ring-bmc` (abc bmc3) | no failure | bounded, 25 | 44 minutes |
 | `fsl_ring-cover` (btormc) | all five covers: a fetch error after a delivered descriptor at step 16, a write that fills the completion ring at step 22, a refusal and an engine record written and a `STATUS` read of `CPL_BUSY` clear after a record at step 26, two records written at step 27 | all reached by step 27 | 6 minutes |
+| `fsl_ring_enc-bmc` (abc bmc3) | no failure, read from a run at depth 30 that reached step 22 without failure after 30 minutes and was stopped in step 23 after 35 minutes | bounded, 23 | 30 minutes |
+| `fsl_ring_enc-cover` (btormc) | all six covers: a decode descriptor read outstanding as an encode descriptor is delivered at step 11, an encode fetch error after a delivered encode descriptor and a payload read ending in an error at step 13, a write that fills the completion ring at step 20, an encode record's write response at step 22, an encode record written after a decode record at step 26 | all reached by step 26 | 4 minutes |
 | `fsl_ring_room-prove` (smtbmc yices) | passes | unbounded, k-induction at depth 6 | 2 minutes |
 | `fsl_ring_room-cover` (btormc) | both covers: a ring filled by written and reserved records, and a resize of the idle ring from eight entries to two | all reached by step 8 | under a minute |
 
@@ -292,18 +294,31 @@ shared build machine, given for the runs made with the current flow:
 - Only `fsl_path` at list size 4 has been taken through layout, with the
   OpenROAD flow on `syn/config.mk` and `syn/fsl.sdc`. There is no `make pnr`
   target yet.
-- The scheduler and ring proofs are bounded (31 and 25 steps), and
+- The scheduler and ring proofs are bounded (31, 25 and 23 steps), and
   `make formal` has not been run end to end. A pdr run of the whole ring path
   was stopped undecided after about 55 minutes and is not part of
   `make formal`. Only the completion-slot accounting of
   `fsl_regs` is proved unbounded. The scheduler proof replaces the latency
   unit by a stand-in with free figures, cuts each engine to its sequencer with
   a free legal schedule held to its job's T_core, and has no encoder records.
-  The ring proof keeps the encode ring idle, leaves the decode ring's consumer
-  index to the block, abstracts the job layer to records of popped jobs, and
-  cuts the result queue to 16 entries. Their concurrent twins
-  (`fsl_top_completion_chk`, `fsl_top_ring_chk`) run in every top-level case,
-  encode cases included.
+  The ring proof `fsl_ring` keeps the encode ring idle, leaves the decode
+  ring's consumer index to the block, abstracts the job layer to records of
+  popped jobs, and cuts the result queue to 16 entries. The encode ring proof
+  `fsl_ring_enc` runs one decode engine and rings of one or two entries, the
+  smallest at which both submission rings and the payload reads compete for
+  the read channel and for the last completion slot. It cuts the result queue
+  to 8 entries and replaces the encoder by a stand-in that gives each popped
+  job one record in pop order within eight cycles. The first write response
+  of an encode record can come at step 22, the last step checked, so the run
+  checks the first encode record of a trace but not the order of two. The
+  real encoder can produce a later job's refusal or `BUS_ERROR` before an
+  earlier job's `DONE`, and the specification gives no order for encode
+  records, so encode-ring order of the records is proved only for the
+  stand-in's order. The concurrent twins (`fsl_top_completion_chk`,
+  `fsl_top_ring_chk`) run in every top-level case, encode cases included.
+  For encode records the twin checks only that each belongs to a delivered
+  encode job that has no record yet, so it finds a duplicate or stray record
+  but not a missing one.
 - The lazy-copy proof in `make formal` cuts the SRAM stage banks, which do
   not exist at N = 32. The ownership shadow in the engine bench's checkers
   covers them in simulation only.
