@@ -319,6 +319,9 @@ shared build machine, given for the runs made with the current flow:
   For encode records the twin checks only that each belongs to a delivered
   encode job that has no record yet, so it finds a duplicate or stray record
   but not a missing one.
+  In `fsl_ring`, `a_desc_good` reads a descriptor bit that its memory model
+  never sets, so it cannot fail. `fsl_ring_enc` checks the same property
+  against the harness's own record of failed reads.
 - The lazy-copy proof in `make formal` cuts the SRAM stage banks, which do
   not exist at N = 32. The ownership shadow in the engine bench's checkers
   covers them in simulation only.
