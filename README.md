@@ -275,6 +275,7 @@ longer than on an idle machine:
 | fsl_dec, N 512, L = 8, downlink, before the `fsl_pe` pipeline | 867,368 | 85,674 | 32 | -1,044 | 98 min | `make synth-dec` |
 | fsl_dec, N 1024, L = 8, uplink, before the `fsl_pe` pipeline (worst flop to flop outside the RAM controls -888 ps, in the old node load) | 795,303 | 75,928 | 136 | -3,607 | 172 min | `make synth-dec` |
 | fsl_top, UE, two engines, before the `fsl_pe` pipeline | 1,942,567 | 202,872 | 120 | -1,044 | 12 min after its parts | `make synth-top` |
+| fsl_top, gNB, one engine, before the `fsl_pe` pipeline | 1,180,867 | 126,550 | 235 | -3,607 | 17 min after its parts | `make synth-top` |
 
 ## Known issues
 
@@ -333,7 +334,9 @@ longer than on an idle machine:
   (-888 ps), which the pipelined `fsl_pe` replaced (measured by a separate
   sta query on the run's netlist, not by a make target). At N = 512 the
   banks have fewer macros, and the UE engine's worst path was in the node
-  load.
+  load. The gNB top (`make synth-top`, run `top_gnb1`, built from that
+  engine) has the same worst path, and its ten worst endpoints are all chip
+  enables of those macros.
 - The UE top (`make synth-top`, before the `fsl_pe` pipeline) missed the
   clock only inside the engines' `fsl_pe`. The UE engine and top have not
   been synthesized again on the pipelined `fsl_pe`.
