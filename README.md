@@ -175,6 +175,28 @@ now passes `+stop_after=1`, which ends the bench at its first failure, and the
 row takes 15 s.
 
 
+A clean-clone `bash .ci/run` on eight cores (`JOBS` = 8), with the empty home
+directory CI uses, took 25 minutes 15 seconds, on a machine that was also
+running one or two synthesis jobs (load average 2.5 to 9). Its steps, as
+`make ci` printed them:
+
+| step | wall time (s) | CPU (s) |
+|---|---|---|
+| lint | 82 | 186 |
+| `test-construct` | 17 | 84 |
+| `test-dec` | 137 | 839 |
+| `test-enc`, `test-enc-front` | 77 | 129 |
+| `test-common` | 8 | 25 |
+| `test-model`, `test-scl` | 61 | 63 |
+| `mutants` (30 killed rows) | 620 | 4,079 |
+| `test-path`, `test-ratercv` | 48 | 208 |
+| `test-top` (47 cases) | 208 | 1,403 |
+| elab | 233 | 931 |
+
+Lint, test and elaboration alone take about 15 minutes of that, against an
+aim of ten. The CPU seconds add to about 8,000, so a two-core run cannot take
+less than about 67 minutes.
+
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every file list with a `// top:` line, and Verilator's lint warnings (style off) on every testbench and bound checker with the file set and parameters of each bench build; waivers are in `rtl/lint_waivers.vlt` and `dv/lint_waivers.vlt`, each with its reason |
@@ -384,8 +406,9 @@ longer than on an idle machine:
 - Coverage and `make formal` are not part of CI.
 - `.ci/run` as a whole has not been timed on two cores. Its steps were, one
   after another on a clean clone (see Build and test), and took
-  92 minutes on a loaded machine. Nothing has been timed on eight cores since
-  the lint and elaboration steps run in parallel.
+  92 minutes on a loaded machine, before the construction bench stopped at
+  its first failure in mutant runs. Lint, test and elaboration take about
+  15 minutes on eight cores, against the aim of ten.
 - Testbench lint leaves Verilator's style warnings off (declaration
   initializers, blocking assignments in clocked bench processes, several
   checkers in one file, unread fields of watched buses). The RTL is linted
