@@ -359,9 +359,14 @@ longer than on an idle machine:
   load. The gNB top (`make synth-top`, run `top_gnb1`, built from that
   engine) has the same worst path, and its ten worst endpoints are all chip
   enables of those macros.
-- The UE top (`make synth-top`, before the `fsl_pe` pipeline) missed the
-  clock only inside the engines' `fsl_pe`. The UE engine and top have not
-  been synthesized again on the pipelined `fsl_pe`.
+- The UE top (`make synth-top`, before the `fsl_pe` pipeline and before the
+  encoder) missed the clock only inside the engines' `fsl_pe`. With the
+  encoder in the block, `make synth-top` stops on the UE top: the encoder's
+  own `fsl_construct` is built for N = 1024 while the engines' part run
+  (`construct_n512`) is built for 512, and the part check of
+  `syn/synth.tcl` refuses a module whose instances differ in parameters.
+  The part scheme needs one run per parameter set of a module. So the UE top
+  with its encoder, and with the pipelined `fsl_pe`, has no timing figure.
 - `fsl_dec` shows -2.2 ps of hold slack before clock tree synthesis (an input
   port straight into a RAM macro), which hold repair in layout is expected to
   fix. `fsl_dma` now registers its records before the result queue, which
