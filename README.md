@@ -294,6 +294,7 @@ longer than on an idle machine:
 | fsl_enc_front | 92,033 | 10,159 | 9 | 776 | | `make synth-enc` |
 | fsl_enc_back | 56,744 | 3,695 | 0 | 984 | | `make synth-enc` |
 | fsl_pe alone, DEC_N_MAX 512, L = 8, pipelined (worst flop to flop 801 ps; the worst path starts at the sequencer's `fg_use_chan` input, timed with the SDC's 400 ps input delay) | 518,289 | 60,866 | 0 | 488 | 46 min | `make synth-pe` |
+| fsl_dec, N 512, L = 8, downlink, pipelined `fsl_pe` | 730,044 | 85,363 | 35 | 550 | 62 min | `make synth-dec` |
 | fsl_dec, N 512, L = 8, downlink, before the `fsl_pe` pipeline | 867,368 | 85,674 | 32 | -1,044 | 98 min | `make synth-dec` |
 | fsl_dec, N 1024, L = 8, uplink, before the `fsl_pe` pipeline (worst flop to flop outside the RAM controls -888 ps, in the old node load) | 795,303 | 75,928 | 136 | -3,607 | 172 min | `make synth-dec` |
 | fsl_top, UE, two engines, before the `fsl_pe` pipeline | 1,942,567 | 202,872 | 120 | -1,044 | 12 min after its parts | `make synth-top` |
@@ -326,22 +327,17 @@ longer than on an idle machine:
   488 ps of setup slack (801 ps flop to flop, `make synth-pe`, run
   `pe_n512_l8`), at the price of 87,000 more cells and the node registers'
   flops. The worst paths start at the sequencer's `fg_use_chan` and are
-  timed with the SDC's input delay of 400 ps. The sequencer derives that
-  select from two of its registers by one four-bit compare
-  (`fsl_dec_seq.v`), so the path inside the engine should arrive earlier,
-  but only a run of the whole engine shows it. The `fsl_dec` and `fsl_top` rows of the synthesis
-  table predate the change; runs of both on the pipelined engine had not
-  finished when this table was written. The rest of the engine (`fsl_crc`,
-  `fsl_psum` with its one-cycle combine, `fsl_path` and the sequencer)
-  closed with at least 300 ps in the last full run, which was made before
-  the CRC unit was rebuilt.
-- The engine is 867,368 cells at N = 512 (`fsl_pe` 431,195, `fsl_psum`
-  88,752, and `fsl_crc` about 155,000 in that run, now about 60,000 by
-  `make synth-crc` with the CRC row table in a register file). It is far past
-  the flow's size for a whole-unit layout, and its synthesis takes about 98
-  minutes. Of the 6,700 flops left in `fsl_crc`, 2,624 are the
-  double-buffered inverse table and 1,912 the decision store, which stay
-  registers because of their access patterns (architecture, Memories).
+  timed with the SDC's input delay of 400 ps. The whole UE engine on the
+  pipelined `fsl_pe` now meets the clock with 550 ps of setup slack
+  (`make synth-dec`, run `dec_n512_l8`, worst path from the sequencer's
+  stage register into the node registers, 31 cells). The gNB engine and both
+  tops have not been run on the pipelined `fsl_pe` (see below).
+- The UE engine is 730,044 cells with 85,363 flops at N = 512
+  (`make synth-dec`), far past the flow's size for a whole-unit layout, and
+  its synthesis took 62 minutes on a loaded machine. Of the 6,700 flops left
+  in `fsl_crc`, 2,624 are the double-buffered inverse table and 1,912 the
+  decision store, which stay registers because of their access patterns
+  (architecture, Memories).
 - The gNB engine (`make synth-dec`, run `dec_n1024_l8_up`, made before the
   `fsl_pe` pipeline) misses the clock by 3,607 ps on the stage RAM's
   controls. The sequencer's stage register reaches the chip enables of the
