@@ -1087,6 +1087,20 @@ def gnb_enc_uci_straddle():
 GNB_CASES += [gnb_enc_dci_levels, gnb_enc_uci_straddle]
 
 
+def status_summary(phases, enc_phases=()):
+    """Count of each record status over a case's decode and encode phases, for the log."""
+    statuses = {}
+    for phase in phases:
+        for result in phase.results:
+            name = job.STATUS_NAMES[result.status]
+            statuses[name] = statuses.get(name, 0) + 1
+    for phase in enc_phases:
+        for result in phase.results:
+            name = "enc " + job.STATUS_NAMES[result.record.status]
+            statuses[name] = statuses.get(name, 0) + 1
+    return ", ".join(f"{k} {v}" for k, v in sorted(statuses.items()))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="dv/tests/cases")
@@ -1104,12 +1118,7 @@ def main():
             failed += 1
             continue
         directory = case.write_files(args.out)
-        statuses = {}
-        for phase in case.phases:
-            for result in phase.results:
-                name = job.STATUS_NAMES[result.status]
-                statuses[name] = statuses.get(name, 0) + 1
-        print(f"{directory}: " + ", ".join(f"{k} {v}" for k, v in sorted(statuses.items())))
+        print(f"{directory}: " + status_summary(case.phases))
     return 1 if failed else 0
 
 

@@ -14,13 +14,16 @@ from fslmodel import job
 from fslmodel import nr
 from fslmodel.scramble import pdcch_c_init
 from fslmodel.topcase import (CPL_BASE, CREDITS_RESET, ENC_BASE, ID_VALUE,
-                              READY_MARGIN, REG_BUILD, REG_CPL_FREE, REG_CPL_PROD, REG_CPL_SIZE,
+                              READY_MARGIN, REG_BUILD, REG_CPL_CONS, REG_CPL_FREE, REG_CPL_PROD,
+                              REG_CPL_SIZE,
                               REG_CREDITS, REG_CTRL, REG_DEC_BASE_LO, REG_DEC_CONS, REG_DEC_PROD,
                               REG_DEC_SIZE, REG_ENC_BASE_LO, REG_ENC_PROD, REG_ENC_SIZE, REG_ERROR,
                               REG_ID, REG_IRQ_COUNT, REG_IRQ_ENABLE, REG_IRQ_TIMEOUT,
                               REG_OCC_DROPS, REG_OCC_RELEASE, REG_OCC_STATUS, REG_OCC_WATERMARK,
-                              REG_STATUS, DEC_BASE, REG_ENC_CONS, EncodeTopCase, build_register)
-from gen_top_cases import BIG_BUDGET, FAR_START, PAYLOAD_SLOT_MISALIGNED, bch, dci, uci
+                              REG_STATUS, DEC_BASE, REG_ENC_CONS, SLVERR, EncodeTopCase,
+                              build_register)
+from gen_top_cases import (BIG_BUDGET, FAR_START, PAYLOAD_SLOT_MISALIGNED, bch, dci,
+                            status_summary, uci)
 
 SEEDS = {"ue": (1101, 1102, 1103, 1104), "ue_w16": (1201,), "gnb": (2101, 2102, 2103)}
 # ue_w16 is the UE build with the 16-bit cycle counter of the test parameter CYCLE_W
@@ -31,8 +34,6 @@ REG_SLOT_TIME = 0x0C0
 REG_STROBE_CYCLE = 0x0C4
 ERROR_RECORD_WRITE = 1 << 2
 ERROR_DOORBELL = 1 << 3
-REG_CPL_CONS = 0x090
-SLVERR = 2
 DECERR = 3
 
 # the firmware's write lands a few cycles after its wait; the model must not care where
@@ -782,16 +783,7 @@ def main():
                 failed += 1
                 continue
             directory = generator.write(args.out)
-            statuses = {}
-            for phase in case.phases:
-                for result in phase.results:
-                    name = job.STATUS_NAMES[result.status]
-                    statuses[name] = statuses.get(name, 0) + 1
-            for phase in case.enc_phases:
-                for result in phase.results:
-                    name = "enc " + job.STATUS_NAMES[result.record.status]
-                    statuses[name] = statuses.get(name, 0) + 1
-            print(f"{directory}: " + ", ".join(f"{k} {v}" for k, v in sorted(statuses.items())))
+            print(f"{directory}: " + status_summary(case.phases, case.enc_phases))
     return 1 if failed else 0
 
 
