@@ -13,10 +13,11 @@ MUTANT_TOP_CASES = $(shell grep -l '^cycle_w 32' $(addsuffix /cfg.txt,$(TOP_CASE
 .PHONY: mutants mutant-construct mutant-path mutant-dec-ue mutant-dec-gnb mutant-ratercv mutant-ratercv-gnb \
         mutant-top
 
-# every row that was killed must still be killed; the rows run MUTANT_JOBS at a time, each
-# on its share of the cores, the top-level rows first because their bench takes longest.
-# Each row runs one short case, so its benches are compiled at -O0, which halves the
-# compile time again. A row that is neither killed, proved equivalent nor waived fails
+# every row that was killed must still be killed. The rows of one make target share one
+# copy of the tree with each fault behind a switch, so each bench is built once, at the
+# tests' own optimisation level, and the copy must pass with every fault off before its
+# rows run. MUTANT_JOBS targets run at a time, the top-level rows first because their
+# bench takes longest. A row that is neither killed, proved equivalent nor waived fails
 # the target too.
 mutants:
 	@ids=$$(awk -F '\t' '$$8 == "killed" { print ($$7 ~ /top/ ? 0 : $$7 ~ /dec/ ? 1 : 2), $$1 }' \
@@ -24,7 +25,7 @@ mutants:
 	open=$$(awk -F '\t' '$$1 ~ /^m[0-9]+$$/ && $$8 != "killed" && $$8 !~ /^equivalent \((eqy|sby miter.*)\)$$/ && \
 	  $$8 !~ /^waived: / { print $$1 }' $(MUTANT_TABLE)); \
 	test -n "$$ids" || { echo "FAIL mutants: no killed row in $(MUTANT_TABLE)"; exit 1; }; \
-	BENCH_CXX_OPT=-O0 $(PYTHON) scripts/mutants.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --expect killed --run $$ids; \
+	$(PYTHON) scripts/mutants.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --expect killed --run $$ids; \
 	status=$$?; \
 	if [ -n "$$open" ]; then echo "FAIL mutants: no killing test or proof for" $$open; exit 1; fi; \
 	exit $$status
@@ -71,4 +72,3 @@ mutant-top:
 	  fi; echo "PASS $$case"; \
 	done
 
-TEST_TARGETS += mutants

@@ -2,9 +2,13 @@
 """One-line RTL faults for mutation testing.
 
 --draw picks lines once with shuf across the named units' files (half of them
-control lines) and appends a row per line to dv/mutants.tsv.  --run applies
-rows to a copy of the tree under build/mutants/<id>/ and runs each row's test
-there.  A build error or a wall-clock time-out is not a kill.  --eqy proves a
+control lines) and appends a row per line to dv/mutants.tsv.  --run plants the
+rows whose tests share a make target into one copy of the tree under
+build/mutants/<target>/, each behind a run-time switch read from a file in
+that copy, so that the benches of the target are built once for all of them.
+The copy must pass each row's test with every fault off before any row is
+run.  A row whose line cannot be switched gets a copy of its own.  A build
+error or a wall-clock time-out is not a kill.  --eqy proves a
 surviving row's module equivalent to the unchanged one, at default parameters.
 --miter proves it equivalent from reset with SymbiYosys, where eqy cannot.
 """
@@ -257,9 +261,174 @@ def write_table(rows):
             handle.write("\t".join(row[c].replace("\t", " ") for c in COLUMNS) + "\n")
 
 
-def plant(row, suffix=""):
-    """Copy of the tree with the row's fault in it, or None when its line is gone."""
-    copy = os.path.join("build", "mutants", row["id"] + suffix)
+# a fault behind a switch: the copy reads the active row number from a file at time zero
+SWITCH = "fsl_mutant_id"
+SWITCH_DECLARATION = """  // verilator lint_off UNUSEDSIGNAL
+  integer fsl_mutant_id;
+  integer fsl_mutant_file;
+  initial begin
+    fsl_mutant_file = $fopen("{path}", "r");
+    if (fsl_mutant_file == 0) $fatal(1, "no mutant switch file {path}");
+    if ($fscanf(fsl_mutant_file, "%d", fsl_mutant_id) != 1) $fatal(1, "unreadable mutant switch");
+    $fclose(fsl_mutant_file);
+  end
+  // verilator lint_on UNUSEDSIGNAL
+"""
+CONTINUATION = re.compile(r"^\s*(&&|\|\||[&|^+*?:-])")
+IF_HEAD = re.compile(r"^(\s*(?:end\s+)?(?:else\s+)?if\s*)\(")
+LABEL = re.compile(r"^(\s*)((?!if\b|else\b|end\b|assign\b|always\b|default\b)[^:;=?()\[\]]+?)\s*:(?!:)(.*)$")
+
+
+def closing(text, open_at):
+    depth = 0
+    for index in range(open_at, len(text)):
+        depth += {"(": 1, ")": -1}.get(text[index], 0)
+        if depth == 0:
+            return index
+    return None
+
+
+def assignment_at(text):
+    """Index of the assignment operator at depth zero, or None."""
+    depth = 0
+    for index, char in enumerate(text):
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        elif char == "?" and depth == 0:
+            return None
+        elif char == "=" and depth == 0:
+            before = text[index - 1] if index else " "
+            after = text[index + 1] if index + 1 < len(text) else " "
+            if after == "=" or before in "=!>":
+                continue
+            return index - 1 if before == "<" else index
+    return None
+
+
+def switch_statement(old, new, ident):
+    """One procedural or continuous statement, old and new, as one switched statement."""
+    on = "(%s == %d)" % (SWITCH, ident)
+    head = re.match(r"^(always\s*@\s*(\(\*\)|\*)\s*)", old)
+    prefix = head.group(1) if head and new.startswith(head.group(1)) else ""
+    old, new = old[len(prefix):], new[len(prefix):]
+    if old.startswith("assign ") or re.match(r"^(wire|reg)\b", old):
+        cut_old, cut_new = assignment_at(old), assignment_at(new)
+        if cut_old is None or old[:cut_old] != new[:cut_new] or not old.endswith(";"):
+            return None
+        width = 2 if old[cut_old] == "<" else 1
+        rhs_old = old[cut_old + width:-1].strip()
+        rhs_new = new[cut_new + width:-1].strip()
+        return prefix + "%s %s ? (%s) : (%s);" % (old[:cut_old + width], on, rhs_new, rhs_old)
+    if not old.endswith(";") or assignment_at(old) is None:
+        return None
+    return prefix + "if %s begin %s end else begin %s end" % (on, new, old)
+
+
+def in_constant_function(lines, index):
+    """The line sits in a function that a parameter calls, which a switch cannot enter."""
+    for back in range(index, -1, -1):
+        if re.match(r"^\s*endfunction\b", lines[back]):
+            return False
+        found = re.match(r"^\s*function\b.*?(\w+)\s*[;(]", lines[back])
+        if found:
+            call = re.compile(r"\b(localparam|parameter)\b.*\b%s\s*\(" % found.group(1))
+            return any(call.search(line) for line in lines)
+    return False
+
+
+def switched(lines, index, new_line, ident):
+    """(first, last, text) replacing lines first..last with the switched fault, or None."""
+    if in_constant_function(lines, index):
+        return None
+    old_line = lines[index].rstrip("\n")
+    indent = old_line[:len(old_line) - len(old_line.lstrip())]
+    old_text, new_text = old_line.strip(), new_line.strip()
+    on = "(%s == %d)" % (SWITCH, ident)
+
+    if new_text == "// " + old_text:
+        if not old_text.endswith(";"):
+            return None
+        return index, index, indent + "if (%s != %d) begin %s end" % (SWITCH, ident, old_text)
+
+    head = IF_HEAD.match(old_text)
+    if head and IF_HEAD.match(new_text):
+        old_end = closing(old_text, head.end() - 1)
+        new_end = closing(new_text, head.end() - 1)
+        if old_end is not None and new_end is not None and \
+                old_text[old_end:] == new_text[new_end:] and old_text[:head.end()] == new_text[:head.end()]:
+            return index, index, indent + "%s%s ? (%s) : (%s)%s" % (
+                old_text[:head.end()], on, new_text[head.end():new_end],
+                old_text[head.end():old_end], old_text[old_end:])
+        return None
+
+    label_old, label_new = LABEL.match(old_text), LABEL.match(new_text)
+    if label_old and label_new:
+        if label_old.group(3) == label_new.group(3):
+            return index, index, indent + "(%s ? (%s) : (%s)):%s" % (
+                on, label_new.group(2), label_old.group(2), label_old.group(3))
+        if label_old.group(2) != label_new.group(2):
+            return None
+        body = switch_statement(label_old.group(3).strip(), label_new.group(3).strip(), ident)
+        return None if body is None else (index, index, indent + label_old.group(2) + ": " + body)
+
+    # a statement over several lines: continuation lines start with an operator
+    first = index
+    while first > 0 and CONTINUATION.match(lines[first]):
+        first -= 1
+    last = index
+    while not re.sub(r"//.*", "", lines[last]).rstrip().endswith(";"):
+        last += 1
+        if last >= len(lines) or last - index > 8:
+            return None
+    part = lambda text: " ".join(l.strip() for l in text)  # noqa: E731
+    old_statement = part(lines[first:last + 1])
+    new_statement = part(lines[first:index] + [new_text] + lines[index + 1:last + 1])
+    if IF_HEAD.match(old_statement) or LABEL.match(old_statement):
+        return None
+    first_indent = lines[first][:len(lines[first]) - len(lines[first].lstrip())]
+    body = switch_statement(old_statement, new_statement, ident)
+    return None if body is None else (first, last, first_indent + body)
+
+
+def switch_tree(copy, rows):
+    """Plant every row it can behind its switch in copy; the rows it could not plant."""
+    path = os.path.abspath(os.path.join(copy, "mutant_id.txt"))
+    left = []
+    by_file = {}
+    for row in rows:
+        by_file.setdefault(row["file"], []).append(row)
+    for name, file_rows in by_file.items():
+        target = os.path.join(copy, name)
+        with open(target) as handle:
+            lines = [line.rstrip("\n") for line in handle]
+        planted = []
+        for row in sorted(file_rows, key=lambda r: -int(r["line"])):
+            index = int(row["line"]) - 1
+            if index >= len(lines) or lines[index].strip() != row["old"]:
+                left.append(row)
+                continue
+            change = switched(lines, index, row["new"], int(row["id"][1:]))
+            if change is None:
+                left.append(row)
+                continue
+            first, last, text = change
+            lines[first:last + 1] = ["// verilator lint_off WIDTH", text, "// verilator lint_on WIDTH"]
+            planted.append(first)
+        if not planted:
+            continue
+        module_at = max(i for i, l in enumerate(lines) if re.match(r"^\s*module\b", l)
+                        and i < min(planted))
+        header_end = next(i for i in range(module_at, len(lines)) if lines[i].strip() == ");")
+        lines[header_end + 1:header_end + 1] = SWITCH_DECLARATION.format(path=path).splitlines()
+        with open(target, "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+    return left
+
+
+def copy_tree(name):
+    copy = os.path.join("build", "mutants", name)
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
     for item in COPIED:
@@ -267,6 +436,12 @@ def plant(row, suffix=""):
             shutil.copytree(item, os.path.join(copy, item))
         elif os.path.exists(item):
             shutil.copy(item, os.path.join(copy, item))
+    return copy
+
+
+def plant(row, suffix=""):
+    """Copy of the tree with the row's fault in it, or None when its line is gone."""
+    copy = copy_tree(row["id"] + suffix)
     target = os.path.join(copy, row["file"])
     with open(target) as handle:
         lines = handle.readlines()
@@ -285,10 +460,14 @@ def run_one(row, timeout, cores):
     copy = plant(row)
     if copy is None:
         return "line-gone", 0
-    log = os.path.join(copy, "mutant.log")
+    return run_test(copy, row["test"], os.path.join(copy, "mutant.log"), timeout, cores)
+
+
+def run_test(copy, test, log, timeout, cores):
+    """Verdict and seconds of one make command in a copy of the tree."""
     began = time.time()
     with open(log, "w") as handle:
-        proc = subprocess.Popen(["make", "-C", copy, "JOBS=%d" % cores] + row["test"].split(),
+        proc = subprocess.Popen(["make", "-C", copy, "JOBS=%d" % cores] + test.split(),
                                 stdout=handle,
                                 stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                                 start_new_session=True)
@@ -512,10 +691,19 @@ def run(args):
         sys.exit("no mutant %s in %s" % (" ".join(missing), TABLE))
     lock = threading.Lock()
     verdicts = {}
-    cores = max(1, len(os.sched_getaffinity(0)) // args.jobs)
+    timeout = args.timeout or 3600
 
-    def one(ident):
-        verdict, seconds = run_one(rows[ident], args.timeout or 3600, cores)
+    # rows of one make target share a switched copy, in the order given
+    groups = {}
+    for ident in args.run:
+        groups.setdefault(rows[ident]["test"].split()[0], []).append(ident)
+    tasks = [("group", target, idents) for target, idents in groups.items()]
+
+    # every group may use every core: the small groups end early, and the largest bench
+    # then builds on all of them
+    cores = len(os.sched_getaffinity(0))
+
+    def record(ident, verdict, seconds):
         with lock:
             verdicts[ident] = verdict
             print("%s %s %ds" % (ident, verdict, seconds), flush=True)
@@ -528,8 +716,35 @@ def run(args):
                         row["status"] = verdict
                 write_table(table)
 
+    def group(task):
+        _, target, idents = task
+        copy = copy_tree(target)
+        alone = switch_tree(copy, [rows[i] for i in idents])
+        switched_ids = [i for i in idents if rows[i] not in alone]
+        switch_file = os.path.join(copy, "mutant_id.txt")
+        with open(switch_file, "w") as handle:
+            handle.write("0\n")
+        for test in sorted(set(rows[i]["test"] for i in switched_ids)):
+            log = os.path.join(copy, "baseline-%s.log" % re.sub(r"\W+", "_", test)[-60:])
+            verdict, seconds = run_test(copy, test, log, timeout, cores)
+            with lock:
+                print("%s baseline (every fault off) %s: %s %ds" % (
+                    target, test, "pass" if verdict == "survived" else verdict, seconds), flush=True)
+            if verdict != "survived":
+                alone += [rows[i] for i in switched_ids if rows[i]["test"] == test]
+                switched_ids = [i for i in switched_ids if rows[i]["test"] != test]
+        for ident in switched_ids:
+            with open(switch_file, "w") as handle:
+                handle.write("%d\n" % int(ident[1:]))
+            record(ident, *run_test(copy, rows[ident]["test"], os.path.join(copy, ident + ".log"),
+                                    timeout, cores))
+        for row in alone:
+            with lock:
+                print("%s runs in a copy of its own" % row["id"], flush=True)
+            record(row["id"], *run_one(row, timeout, cores))
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        list(pool.map(one, args.run))
+        list(pool.map(group, tasks))
     wrong = [i for i in args.run if args.expect and verdicts[i] != args.expect]
     if wrong:
         print("FAIL mutants: not %s: %s" % (args.expect, " ".join(wrong)))
