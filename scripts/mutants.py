@@ -730,9 +730,16 @@ def run(args):
             with lock:
                 print("%s baseline (every fault off) %s: %s %ds" % (
                     target, test, "pass" if verdict == "survived" else verdict, seconds), flush=True)
+            # a copy that does not build with its switches falls back to a copy per row; a
+            # test that fails with every fault off decides nothing
             if verdict != "survived":
-                alone += [rows[i] for i in switched_ids if rows[i]["test"] == test]
+                failing = [i for i in switched_ids if rows[i]["test"] == test]
                 switched_ids = [i for i in switched_ids if rows[i]["test"] != test]
+                if verdict == "no-build":
+                    alone += [rows[i] for i in failing]
+                else:
+                    for ident in failing:
+                        record(ident, "baseline-" + verdict, 0)
         for ident in switched_ids:
             with open(switch_file, "w") as handle:
                 handle.write("%d\n" % int(ident[1:]))
