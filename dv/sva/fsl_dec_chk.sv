@@ -58,7 +58,9 @@ endmodule
 
 // sequencer checks; T_core is summed here from the instructions issued
 module fsl_dec_seq_chk #(
-    parameter int SCH_AW = 10
+    parameter int SCH_AW  = 10,
+    parameter int SRAM_AW = 3,
+    parameter int BANKS   = 1
 ) (
     input logic clk,
     input logic rst,
@@ -68,6 +70,12 @@ module fsl_dec_seq_chk #(
     input logic [SCH_AW-1:0] sch_rd_addr,
     input logic [28:0] instr_reg,
     input logic [1:0] state_reg,
+    input logic [8:0] step_reg,
+    input logic [1:0] phase_reg,
+    input logic [3:0] beat_reg,
+    input logic [BANKS-1:0] sram_ce,
+    input logic [BANKS-1:0] sram_we,
+    input logic [BANKS*SRAM_AW-1:0] sram_addr,
     input logic consume,
     input logic head_end,
     input logic [1:0] queue_count_reg,
@@ -206,6 +214,46 @@ module fsl_dec_seq_chk #(
   a_run_state :
   assert property (@(posedge clk) disable iff (rst) instr_active |-> (state_reg == 2'd1));
 
+  // stage RAM controls as a decode of the running instruction and step would give them
+  // in their own cycle: {ce, we, address}
+  function automatic logic [SRAM_AW+1:0] same_cycle_sram();
+    int s = int'(instr_reg[7:4]);
+    int n = int'(n_log);
+    int step = int'(step_reg);
+    int phase = int'(phase_reg);
+    int beat = int'(beat_reg);
+    int beat_count = beats(s);
+    bit fg = (state_reg == 2'd1) && (instr_reg[3:0] == `FSL_OP_F || instr_reg[3:0] == `FSL_OP_G);
+    bit src_chan = (s == n);
+    bit src_sram = (s >= 7) && !src_chan;
+    bit read = fg && src_sram && beat < beat_count && phase != 2;
+    bit write = fg && s >= 8 && ((src_sram && ((phase == 2 && beat != 0 && beat < beat_count) ||
+                                               (beat == beat_count && phase == 1))) ||
+                                 (src_chan && step >= 2 && step <= beat_count + 1));
+    int read_addr = (1 << (s - 6)) - 2 + (phase % 2 == 1 ? beat_count : 0) + beat;
+    int write_addr = (1 << (s - 7)) - 2 + (src_chan ? step - 2 : beat - 1);
+    return {read || write, write, SRAM_AW'(write ? write_addr : read_addr)};
+  endfunction
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_sram_bank
+    a_sram_control :
+    assert property (@(posedge clk) disable iff (rst)
+        {sram_ce[b], sram_we[b]} == same_cycle_sram() >> SRAM_AW &&
+        (!sram_ce[b] || sram_addr[b*SRAM_AW+:SRAM_AW] == SRAM_AW'(same_cycle_sram())))
+    else
+      $error(
+          "bank %0d stage RAM control ce %b we %b address %0d, same-cycle decode gives %b",
+          b,
+          sram_ce[b],
+          sram_we[b],
+          sram_addr[b*SRAM_AW+:SRAM_AW],
+          same_cycle_sram()
+      );
+  end
+
+  c_sram_write :
+  cover property (@(posedge clk) sram_ce[0] && sram_we[0]);
+
   a_start_state :
   assert property (@(posedge clk) disable iff (rst) starting |-> (state_reg == 2'd3 && !consume));
 
@@ -229,7 +277,9 @@ bind fsl_dec fsl_dec_chk u_fsl_dec_chk (
 );
 
 bind fsl_dec_seq fsl_dec_seq_chk #(
-    .SCH_AW(SCH_AW)
+    .SCH_AW (SCH_AW),
+    .SRAM_AW(SRAM_AW),
+    .BANKS  (BANKS)
 ) u_fsl_dec_seq_chk (
     .clk(clk),
     .rst(rst),
@@ -239,6 +289,12 @@ bind fsl_dec_seq fsl_dec_seq_chk #(
     .sch_rd_addr(sch_rd_addr),
     .instr_reg(instr_reg),
     .state_reg(state_reg),
+    .step_reg(step_reg),
+    .phase_reg(phase_reg),
+    .beat_reg(beat_reg),
+    .sram_ce(sram_ce),
+    .sram_we(sram_we),
+    .sram_addr(sram_addr),
     .consume(consume),
     .head_end(head_end),
     .queue_count_reg(queue_count_reg),

@@ -107,9 +107,9 @@ module fsl_dec #(
   wire fg_done;
   wire beta_load;
   wire [2:0] beta_beat;
-  wire sram_ce;
-  wire sram_we;
-  wire [SRAM_AW-1:0] sram_addr;
+  wire [L-1:0] sram_ce;
+  wire [L-1:0] sram_we;
+  wire [L*SRAM_AW-1:0] sram_addr;
   wire node_load;
   wire pen_issue;
   wire upd_issue;
@@ -130,6 +130,7 @@ module fsl_dec #(
   fsl_dec_seq #(
       .SCH_AW(SCH_AW),
       .SRAM_AW(SRAM_AW),
+      .BANKS(L),
       .LM_AW(LM_AW),
       .CH_WORD_AW(CH_WORD_AW)
   ) u_seq (

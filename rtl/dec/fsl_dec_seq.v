@@ -3,6 +3,7 @@
 module fsl_dec_seq #(
     parameter SCH_AW = 10,
     parameter SRAM_AW = 3,
+    parameter BANKS = 1,
     parameter LM_AW = 6,
     parameter CH_WORD_AW = 2
 ) (
@@ -35,9 +36,9 @@ module fsl_dec_seq #(
     output fg_done,
     output beta_load,
     output [2:0] beta_beat,
-    output sram_ce,
-    output sram_we,
-    output [SRAM_AW-1:0] sram_addr,
+    output [BANKS-1:0] sram_ce,
+    output [BANKS-1:0] sram_we,
+    output [BANKS*SRAM_AW-1:0] sram_addr,
 
     output node_load,
     output pen_issue,
@@ -254,7 +255,6 @@ module fsl_dec_seq #(
   wire src_chan = (cur_stage == n_log);
   wire src_sram = (cur_stage >= 4'd7) && !src_chan;
   wire src_reg = !src_chan && !src_sram;
-  wire dest_sram = (cur_stage >= 4'd8);
   wire [3:0] fg_beats = beats_of(cur_stage);
   wire [STEP_W-1:0] beats_wide = {5'd0, fg_beats};
   wire step_in_beats = (step_reg < beats_wide);
@@ -276,21 +276,68 @@ module fsl_dec_seq #(
                               (src_sram && (phase_reg == 2'd2) && beat_in_range));
   assign beta_beat = src_chan ? step_reg[2:0] : beat_reg[2:0];
 
-  wire sram_read = is_fg && src_sram && beat_in_range && (phase_reg != 2'd2);
-  wire sram_write_sram = src_sram && (((phase_reg == 2'd2) && (beat_reg != 4'd0) && beat_in_range) ||
-                                      ((beat_reg == fg_beats) && (phase_reg == 2'd1)));
-  wire sram_write_chan = src_chan && (step_reg >= 2) && (step_reg <= beats_wide + 1'b1);
-  wire sram_write = is_fg && dest_sram && (sram_write_sram || sram_write_chan);
-  wire [SRAM_AW-1:0] sram_write_beat = src_chan ? step_reg[SRAM_AW-1:0] - SRAM_ONE - SRAM_ONE :
-      beat_reg[SRAM_AW-1:0] - SRAM_ONE;
-  wire [SRAM_AW-1:0] read_addr = sram_base(
-      cur_stage
-  ) + (phase_reg[0] ? fg_beats[SRAM_AW-1:0] : {SRAM_AW{1'b0}}) + beat_reg[SRAM_AW-1:0];
-  wire [SRAM_AW-1:0] write_addr = sram_base(cur_stage - 1'b1) + sram_write_beat;
+  // Stage RAM controls are decoded from the next cycle's instruction and step, and each
+  // bank registers its own copy. The copies are kept apart in synthesis, so that no
+  // register drives more than one bank's macros.
+  wire next_same = run && !step_last;
+  wire next_new = run && step_last;
+  wire next_run = !dec_start && (next_same || (next_new && !head_end) ||
+                                 ((state_reg == SEQ_INIT) && (cur_op != `FSL_OP_END)));
+  wire [`FSL_OP_W-1:0] next_op = next_new ? head[`FSL_INSTR_OP] : cur_op;
+  wire [3:0] next_stage = next_new ? head[`FSL_INSTR_STAGE] : cur_stage;
+  wire [STEP_W-1:0] next_step = next_same ? step_reg + 1'b1 : {STEP_W{1'b0}};
+  wire [1:0] next_phase = (next_same && (phase_reg != 2'd2)) ? phase_reg + 1'b1 : 2'd0;
+  wire [3:0] next_beat = next_same ? beat_reg + {3'd0, phase_reg == 2'd2} : 4'd0;
 
-  assign sram_ce   = sram_read || sram_write;
-  assign sram_we   = sram_write;
-  assign sram_addr = sram_write ? write_addr : read_addr;
+  wire next_fg = next_run && ((next_op == `FSL_OP_F) || (next_op == `FSL_OP_G));
+  wire next_src_chan = (next_stage == n_log);
+  wire next_src_sram = (next_stage >= 4'd7) && !next_src_chan;
+  wire next_dest_sram = (next_stage >= 4'd8);
+  wire [3:0] next_beats = beats_of(next_stage);
+  wire [STEP_W-1:0] next_beats_wide = {5'd0, next_beats};
+  wire next_beat_in_range = (next_beat < next_beats);
+
+  wire sram_read = next_fg && next_src_sram && next_beat_in_range && (next_phase != 2'd2);
+  wire sram_write_sram = next_src_sram &&
+      (((next_phase == 2'd2) && (next_beat != 4'd0) && next_beat_in_range) ||
+       ((next_beat == next_beats) && (next_phase == 2'd1)));
+  wire sram_write_chan = next_src_chan && (next_step >= 2) && (next_step <= next_beats_wide + 1'b1);
+  wire sram_write = next_fg && next_dest_sram && (sram_write_sram || sram_write_chan);
+  wire [SRAM_AW-1:0] sram_write_beat = next_src_chan ?
+      next_step[SRAM_AW-1:0] - SRAM_ONE - SRAM_ONE : next_beat[SRAM_AW-1:0] - SRAM_ONE;
+  wire [SRAM_AW-1:0] read_addr = sram_base(
+      next_stage
+  ) + (next_phase[0] ? next_beats[SRAM_AW-1:0] : {SRAM_AW{1'b0}}) + next_beat[SRAM_AW-1:0];
+  wire [SRAM_AW-1:0] write_addr = sram_base(next_stage - 1'b1) + sram_write_beat;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_sram_bank
+      reg sram_ce_reg;
+      reg sram_we_reg;
+      reg [SRAM_AW-1:0] sram_addr_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          sram_ce_reg <= 1'b0;
+          sram_we_reg <= 1'b0;
+        end else begin
+          sram_ce_reg <= sram_read || sram_write;
+          sram_we_reg <= sram_write;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        sram_addr_reg <= sram_write ? write_addr : read_addr;
+      end
+
+      assign sram_ce[bank] = sram_ce_reg;
+      assign sram_we[bank] = sram_we_reg;
+      assign sram_addr[bank*SRAM_AW+:SRAM_AW] = sram_addr_reg;
+    end
+  endgenerate
 
   // node control
   wire op_r0 = run && (cur_op == `FSL_OP_R0);

@@ -20,9 +20,9 @@ module fsl_pe #(
     input fg_compute,
     input fg_use_chan,
     input fg_done,
-    input sram_ce,
-    input sram_we,
-    input [SRAM_AW-1:0] sram_addr,
+    input [LIST_SIZE-1:0] sram_ce,
+    input [LIST_SIZE-1:0] sram_we,
+    input [LIST_SIZE*SRAM_AW-1:0] sram_addr,
     input [`FSL_PE_COUNT*`FSL_LLR_W-1:0] ch_upper,
     input [`FSL_PE_COUNT*`FSL_LLR_W-1:0] ch_lower,
     input [LIST_SIZE*`FSL_PE_COUNT-1:0] beta,
@@ -430,15 +430,15 @@ module fsl_pe #(
             .DEPTH(SRAM_DEPTH)
         ) u_bank (
             .clk(clk),
-            .ce(sram_ce),
-            .we(sram_we),
-            .addr(sram_addr[$clog2(SRAM_DEPTH)-1:0]),
+            .ce(sram_ce[path]),
+            .we(sram_we[path]),
+            .addr(sram_addr[path*SRAM_AW+:$clog2(SRAM_DEPTH)]),
             .wdata(result),
             .rdata(sram_rdata[path*VEC_W+:VEC_W])
         );
       end
     end else begin : g_no_banks
-      wire unused_sram = sram_ce ^ sram_we ^ (^sram_addr);
+      wire unused_sram = (^sram_ce) ^ (^sram_we) ^ (^sram_addr);
 
       assign sram_rdata = {L * VEC_W{1'b0}};
     end
