@@ -13,6 +13,16 @@ module fsl_dec_chk (
     input logic ch_wr_en,
     input logic sch_wr_en,
     input logic lm_wr_en,
+    input logic active_sel,
+    input logic sch_rd_en,
+    input logic sch_write,
+    input logic sch_write_bank,
+    input logic lm_rd_en,
+    input logic lm_write,
+    input logic lm_write_bank,
+    input logic second_sel,
+    input logic [`FSL_INSTR_W-1:0] second_instr,
+    input logic [`FSL_INSTR_W-1:0] sch_word1[2],
     input logic split_valid,
     input logic upd_valid,
     input logic fold_valid
@@ -48,6 +58,23 @@ module fsl_dec_chk (
   a_no_write_on_start :
   assert property (@(posedge clk) disable iff (rst) dec_start |-> !(ch_wr_en || sch_wr_en || lm_wr_en))
   else $error("store write in the dec_start cycle");
+
+  // registered store writes never meet a read of their bank
+  a_sch_write_apart :
+  assert property (@(posedge clk) disable iff (rst)
+      (sch_write && sch_rd_en && !dec_start) |-> (sch_write_bank != active_sel))
+  else $error("registered schedule write meets a read of its bank");
+
+  a_lm_write_apart :
+  assert property (@(posedge clk) disable iff (rst)
+      (lm_write && lm_rd_en) |-> (lm_write_bank != active_sel))
+  else $error("registered leaf-map write meets a read of its bank");
+
+  // the copy of word 1 read after dec_start equals that word in the store
+  a_second_word :
+  assert property (@(posedge clk) disable iff (rst)
+      second_sel |-> (second_instr == sch_word1[active_sel]))
+  else $error("word 1 copy %h, store holds %h", second_instr, sch_word1[active_sel]);
 
   a_quiet_readout :
   assert property (@(posedge clk) disable iff (rst)
@@ -271,6 +298,16 @@ bind fsl_dec fsl_dec_chk u_fsl_dec_chk (
     .ch_wr_en(ch_wr_en),
     .sch_wr_en(sch_wr_en),
     .lm_wr_en(lm_wr_en),
+    .active_sel(active_sel_reg),
+    .sch_rd_en(sch_rd_en),
+    .sch_write(sch_write_reg),
+    .sch_write_bank(sch_write_bank_reg),
+    .lm_rd_en(lm_rd_en),
+    .lm_write(lm_write_reg),
+    .lm_write_bank(lm_write_bank_reg),
+    .second_sel(second_sel_reg),
+    .second_instr(second_instr_reg),
+    .sch_word1('{g_store[0].u_sch.g_flops.memory[1], g_store[1].u_sch.g_flops.memory[1]}),
     .split_valid(split_valid),
     .upd_valid(upd_valid),
     .fold_valid(fold_valid_reg)

@@ -180,8 +180,54 @@ module fsl_dec #(
       .busy(busy)
   );
 
+  // Schedule and leaf-map writes are registered ahead of the stores, so that no input
+  // port drives a macro pin directly. Each write keeps the shadow bank of its own cycle.
+  reg sch_write_reg;
+  reg sch_write_bank_reg;
+  reg [SCH_AW-1:0] sch_write_addr_reg;
+  reg [`FSL_INSTR_W-1:0] sch_write_data_reg;
+  reg lm_write_reg;
+  reg lm_write_bank_reg;
+  reg [LM_AW-1:0] lm_write_addr_reg;
+  reg [LM_W-1:0] lm_write_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sch_write_reg <= 1'b0;
+      lm_write_reg  <= 1'b0;
+    end else begin
+      sch_write_reg <= sch_wr_en;
+      lm_write_reg  <= lm_wr_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    sch_write_bank_reg <= !active_sel_reg;
+    sch_write_addr_reg <= sch_wr_addr;
+    sch_write_data_reg <= sch_wr_data;
+    lm_write_bank_reg <= !active_sel_reg;
+    lm_write_addr_reg <= lm_wr_addr;
+    lm_write_data_reg <= lm_wr_data;
+  end
+
+  // The sequencer's read of word 1 at dec_start is served from a copy of that word, since
+  // the last registered write may land in the same bank on that cycle.
+  reg [`FSL_INSTR_W-1:0] second_instr_reg;
+  reg second_sel_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      second_instr_reg <= {`FSL_INSTR_W{1'b0}};
+      second_sel_reg <= 1'b0;
+    end else begin
+      second_sel_reg <= dec_start;
+      if (sch_wr_en && (sch_wr_addr == {{(SCH_AW - 1) {1'b0}}, 1'b1})) begin
+        second_instr_reg <= sch_wr_data;
+      end
+    end
+  end
+
   // schedule store, double buffered
-  wire sch_rd_bank = dec_start ? !active_sel_reg : active_sel_reg;
   reg sch_rd_bank_reg;
   wire [2*`FSL_INSTR_W-1:0] sch_bank_rdata;
 
@@ -189,7 +235,7 @@ module fsl_dec #(
     if (rst) begin
       sch_rd_bank_reg <= 1'b0;
     end else if (sch_rd_en) begin
-      sch_rd_bank_reg <= sch_rd_bank;
+      sch_rd_bank_reg <= active_sel_reg;
     end
   end
 
@@ -199,9 +245,9 @@ module fsl_dec #(
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_store
-      wire sch_write = sch_wr_en && (active_sel_reg != bank);
-      wire sch_read = sch_rd_en && (sch_rd_bank == bank);
-      wire lm_write = lm_wr_en && (active_sel_reg != bank);
+      wire sch_write = sch_write_reg && (sch_write_bank_reg == bank);
+      wire sch_read = sch_rd_en && !dec_start && (active_sel_reg == bank);
+      wire lm_write = lm_write_reg && (lm_write_bank_reg == bank);
       wire lm_read = lm_rd_en && (active_sel_reg == bank);
 
       fsl_ram_sp #(
@@ -211,8 +257,8 @@ module fsl_dec #(
           .clk(clk),
           .ce(sch_write || sch_read),
           .we(sch_write),
-          .addr(sch_write ? sch_wr_addr : sch_rd_addr),
-          .wdata(sch_wr_data),
+          .addr(sch_write ? sch_write_addr_reg : sch_rd_addr),
+          .wdata(sch_write_data_reg),
           .rdata(sch_bank_rdata[bank*`FSL_INSTR_W+:`FSL_INSTR_W])
       );
 
@@ -223,15 +269,16 @@ module fsl_dec #(
           .clk(clk),
           .ce(lm_write || lm_read),
           .we(lm_write),
-          .addr(lm_write ? lm_wr_addr : lm_rd_word),
-          .wdata(lm_wr_data),
+          .addr(lm_write ? lm_write_addr_reg : lm_rd_word),
+          .wdata(lm_write_data_reg),
           .rdata(lm_bank_rdata[bank*LM_W+:LM_W])
       );
     end
   endgenerate
 
-  assign sch_rdata = sch_rd_bank_reg ? sch_bank_rdata[`FSL_INSTR_W+:`FSL_INSTR_W] :
-      sch_bank_rdata[0+:`FSL_INSTR_W];
+  wire [`FSL_INSTR_W-1:0] sch_ram_rdata = sch_rd_bank_reg ?
+      sch_bank_rdata[`FSL_INSTR_W+:`FSL_INSTR_W] : sch_bank_rdata[0+:`FSL_INSTR_W];
+  assign sch_rdata = second_sel_reg ? second_instr_reg : sch_ram_rdata;
 
   // channel store
   wire [VEC_W-1:0] ch_upper;
