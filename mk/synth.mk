@@ -50,12 +50,13 @@ $(foreach line,$(SYNTH_TOP_LINES),$(eval \
 SYNTH_UNIT_top := $(foreach line,$(SYNTH_TOP_LINES),$(firstword $(subst :, ,$(line))))
 
 # Each top is built bottom-up: the engine (mapped with its hierarchy kept), the scheduler,
-# rate recovery and the engines' construction units come as parts from their own runs. In
-# yosys they are black boxes, checked against each part run's parameters, and sta links and
-# times the whole block.
+# rate recovery and the construction units come as parts from their own runs, one run per
+# parameter set of a module (the UE encoder builds its fsl_construct for N = 1024, the
+# engines theirs for 512). In yosys they are black boxes, and each instance binds to the
+# run whose parameters it has. sta links and times the whole block.
 SYNTH_HIER_RUNS   := dec_n512_l8 dec_n1024_l8_up
 SYNTH_PART_ue     := fsl_dec:dec_n512_l8 fsl_sched:sched fsl_ratercv:ratercv_n512 \
-                     fsl_construct:construct_n512
+                     fsl_construct:construct_n512 fsl_construct:construct_n1024
 SYNTH_PART_gnb    := fsl_dec:dec_n1024_l8_up fsl_sched:sched_gnb fsl_ratercv:ratercv_n1024 \
                      fsl_construct:construct_n1024
 $(foreach line,$(SYNTH_TOP_LINES),$(eval \
@@ -78,7 +79,6 @@ SYNTH_TABLE  = $(foreach unit,$(SYNTH_UNITS),$(unit)=$(subst $(SYNTH_SPACE),$(SY
 # time in seconds goes into the summary
 synth_parts = $(foreach part,$(SYNTH_PARTS_$1),$(firstword $(subst :, ,$(part))) \
   $(SYNTH_BUILD)/$(lastword $(subst :, ,$(part))) {$(wordlist 3,99,$(SYNTH_RUN_$(lastword $(subst :, ,$(part)))))})
-synth_part_netlists = $(foreach part,$(SYNTH_PARTS_$1),$(SYNTH_BUILD)/$(lastword $(subst :, ,$(part)))/netlist.v)
 
 $(SYNTH_BUILD)/%/netlist.v: $(SYNTH_RTL) syn/synth.tcl syn/fsl.sdc
 	@test -n "$(FLOW_HOME)" || { echo "FAIL synth $*: FLOW_HOME is not set"; exit 1; }
@@ -97,7 +97,6 @@ $(SYNTH_BUILD)/%/netlist.v: $(SYNTH_RTL) syn/synth.tcl syn/fsl.sdc
 $(SYNTH_BUILD)/%/summary.txt: $(SYNTH_BUILD)/%/netlist.v syn/sta.tcl syn/fsl.sdc
 	@set -- $(SYNTH_RUN_$*); rm -f $@; begin=$$(date +%s); \
 	SYNTH_TOP=$$2 SYNTH_DIR=$(@D) SYNTH_CELL_LIBS="$(SYNTH_CELL_LIBS)" \
-	  SYNTH_PART_NETLISTS="$(call synth_part_netlists,$*)" \
 	  SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" $(STA) -no_init -exit syn/sta.tcl </dev/null >$(@D)/sta.log 2>&1; \
 	grep -q '^worst_depth = ' $@ 2>/dev/null \
 	  || { grep -v 'Warning' $(@D)/sta.log | tail -n 20; rm -f $@; echo "FAIL synth $*: sta"; exit 1; }; \

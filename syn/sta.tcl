@@ -4,12 +4,14 @@ set out $::env(SYNTH_DIR)
 foreach lib [concat $::env(SYNTH_CELL_LIBS) $::env(SYNTH_MACRO_LIBS)] {
   read_liberty $lib
 }
-# a mapped part is read from its own run, and linking flattens the hierarchy
-if {[info exists ::env(SYNTH_PART_NETLISTS)]} {
-  foreach netlist $::env(SYNTH_PART_NETLISTS) {
+# the mapped parts that synthesis listed, and linking flattens the hierarchy
+set part_list [open $out/parts.txt]
+foreach netlist [split [string trim [read $part_list]] \n] {
+  if {$netlist ne ""} {
     read_verilog $netlist
   }
 }
+close $part_list
 read_verilog $out/netlist.v
 link_design $top
 read_sdc syn/fsl.sdc

@@ -30,12 +30,25 @@ foreach lib $cell_libs {
 }
 set seq_lib [lsearch -inline $cell_libs *SEQ*]
 
-# cells, macros and mapped parts as black boxes
+# cells, macros and mapped parts as black boxes. A module mapped by several part runs,
+# one per parameter set, gets each run's black box and netlist under the name
+# <module>_<run>.
 foreach lib [concat $cell_libs $macro_libs] {
   yosys read_liberty -overwrite -setattr liberty_cell -lib $lib
 }
+set part_runs [dict create]
+foreach {part dir params} $parts {
+  dict lappend part_runs $part $dir
+}
+set part_type [dict create]
 foreach {part dir params} $parts {
   yosys read_verilog -lib $dir/ports.v
+  if {[llength [dict get $part_runs $part]] > 1} {
+    dict set part_type $dir ${part}_[file tail $dir]
+    yosys rename $part [dict get $part_type $dir]
+  } else {
+    dict set part_type $dir $part
+  }
 }
 
 set overrides {}
@@ -46,43 +59,76 @@ set frontend_args {}
 if {$hier} {
   lappend frontend_args --keep-hierarchy
 }
-foreach {part dir params} $parts {
+foreach part [dict keys $part_runs] {
   lappend frontend_args --blackboxed-module $part
 }
 yosys read_slang -D SYNTHESIS -D FSL_ASAP7_MACROS -f $::env(SYNTH_FILELIST) --top $top \
   {*}$frontend_args {*}$overrides
 
-# Every instance of a part must have the parameter values that its run was mapped with.
-# The frontend lists every parameter on the instance, and all are then dropped, so that the
-# instance binds to the part's black box.
+# Every instance of a part must have the parameter values of one of that module's part
+# runs, and binds to that run's black box. The frontend lists every parameter on the
+# instance, and all are then dropped.
+proc select_list {args} {
+  set text [string trim [yosys tee -q -s result.string select -list {*}$args]]
+  if {$text eq ""} {
+    return {}
+  }
+  return [split $text \n]
+}
 foreach {part dir params} $parts {
-  set instances 0
+  set filters {}
+  foreach setting $params {
+    lassign [split $setting =] name value
+    lappend filters r:$name=$value %i
+  }
+  if {[llength [select_list t:$part {*}$filters]] == 0} {
+    error "no instance of $part in $top has the parameters {$params} of $dir"
+  }
+  if {[dict get $part_type $dir] ne $part} {
+    yosys chtype -set [dict get $part_type $dir] t:$part {*}$filters
+  }
+}
+foreach part [dict keys $part_runs] {
+  set left [list t:$part]
+  foreach {other dir params} $parts {
+    if {$other eq $part && [dict get $part_type $dir] eq $part} {
+      lappend left t:$part
+      foreach setting $params {
+        lassign [split $setting =] name value
+        lappend left r:$name=$value %i
+      }
+      lappend left %d
+    }
+  }
+  set stray [select_list {*}$left]
+  if {[llength $stray] > 0} {
+    error "$stray: parameters of no part run of $part ([dict get $part_runs $part])"
+  }
+}
+foreach type [lsort -unique [dict values $part_type]] {
   set names {}
-  foreach line [split [yosys tee -q -s result.string dump t:$part] \n] {
-    if {[regexp {^\s*cell \S+ (\S+)$} $line -> instance]} {
-      incr instances
-      set given($instance) {}
-    } elseif {[regexp {^\s*parameter (?:signed )?\\(\S+) (\S+)$} $line -> name value]} {
-      lappend given($instance) $name $value
+  foreach line [split [yosys tee -q -s result.string dump t:$type] \n] {
+    if {[regexp {^\s*parameter (?:signed )?\\(\S+) } $line -> name]} {
       lappend names $name
     }
   }
-  if {$instances == 0} {
-    error "no instance of $part in $top"
-  }
-  foreach instance [array names given] {
-    foreach setting $params {
-      lassign [split $setting =] name value
-      if {![dict exists $given($instance) $name] || [dict get $given($instance) $name] ne $value} {
-        error "$instance has parameters {$given($instance)}, $dir was mapped with {$params}"
-      }
-    }
-  }
-  array unset given
   foreach name [lsort -unique $names] {
-    yosys setparam -unset $name t:$part
+    yosys setparam -unset $name t:$type
   }
 }
+
+# sta links a renamed part from a copy of its netlist
+set part_list [open $out/parts.txt w]
+foreach {part dir params} $parts {
+  set type [dict get $part_type $dir]
+  if {$type eq $part} {
+    puts $part_list $dir/netlist.v
+  } else {
+    exec sed "s/^module ${part}(/module ${type}(/" $dir/netlist.v > $out/$type.v
+    puts $part_list $out/$type.v
+  }
+}
+close $part_list
 yosys hierarchy -check -top $top
 
 # A net with two drivers or none at this point makes the mapped netlist differ from the
