@@ -21,6 +21,7 @@ module fsl_dec_chk (
     input logic lm_write,
     input logic lm_write_bank,
     input logic second_sel,
+    input logic [28:0] first_instr,
     input logic [`FSL_INSTR_W-1:0] second_instr,
     input logic [`FSL_INSTR_W-1:0] sch_word1[2],
     input logic split_valid,
@@ -70,10 +71,11 @@ module fsl_dec_chk (
       (lm_write && lm_rd_en) |-> (lm_write_bank != active_sel))
   else $error("registered leaf-map write meets a read of its bank");
 
-  // the copy of word 1 read after dec_start equals that word in the store
+  // the copy of word 1 read after dec_start equals that word in the store, which a
+  // schedule of END alone does not write
   a_second_word :
   assert property (@(posedge clk) disable iff (rst)
-      second_sel |-> (second_instr == sch_word1[active_sel]))
+      (second_sel && first_instr[3:0] != `FSL_OP_END) |-> (second_instr == sch_word1[active_sel]))
   else $error("word 1 copy %h, store holds %h", second_instr, sch_word1[active_sel]);
 
   a_quiet_readout :
@@ -306,6 +308,7 @@ bind fsl_dec fsl_dec_chk u_fsl_dec_chk (
     .lm_write(lm_write_reg),
     .lm_write_bank(lm_write_bank_reg),
     .second_sel(second_sel_reg),
+    .first_instr(first_instr_reg),
     .second_instr(second_instr_reg),
     .sch_word1('{g_store[0].u_sch.g_flops.memory[1], g_store[1].u_sch.g_flops.memory[1]}),
     .split_valid(split_valid),
