@@ -187,7 +187,8 @@ Memories
    * - Schedule
      - fsl_dec
      - 2 x 384 x 32 bits (``SCH_DEPTH``)
-     - Written at load, read during the decode.
+     - Written at load, read during the decode. Words 0 and 1 are also kept
+       in registers, which serve the reads of decode start.
    * - Leaf map
      - fsl_dec
      - 2 x N/8 words of eight 11-bit entries
@@ -226,6 +227,12 @@ Memories
      - fsl_ratercv
      - 16 banks x 1,024 x 7 bits (gNB only)
      - Single port, one beat of up to 16 cells per cycle.
+
+The schedule and leaf-map writes pass through a register before the stores,
+so that no engine input drives a macro pin. Each write lands one cycle late
+in the shadow bank of its own cycle. The last write may come on the cycle
+before decode start and land on it, so the sequencer's read of word 1 at
+decode start is served from the register copy instead of the RAM.
 
 ``SCH_DEPTH`` is 384 because the longest schedule of any legal configuration,
 found by a sweep of the model over every mode, A and E, is 370 words with END
@@ -494,6 +501,13 @@ change on an instruction's last step. An operand from the single-port banks is
 loaded from the second step on, with the selects of the running instruction.
 The bound checker of fsl_pe asserts that the registered selects equal those
 of the running stage and pointer rows on every read.
+
+Each path's stage bank has its own chip enable, write enable and address
+registers. The sequencer decodes their next values from the instruction and
+step of the next cycle, so every access falls on the cycle that a decode of
+the running instruction would give, and no register drives more than the
+twelve macros of one bank at N = 1,024. The sequencer's bound checker asserts
+in every engine case that each bank's controls equal that decode.
 
 A node instruction reads no stage bank. Each slot's node registers take the
 64 results of every F or G that writes stage 6 or below, and the channel word
