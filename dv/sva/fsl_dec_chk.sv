@@ -264,11 +264,13 @@ module fsl_dec_seq_chk #(
     return {read || write, write, SRAM_AW'(write ? write_addr : read_addr)};
   endfunction
 
+  wire [SRAM_AW+1:0] sram_expected = same_cycle_sram();
+
   for (genvar b = 0; b < BANKS; b++) begin : g_sram_bank
     a_sram_control :
     assert property (@(posedge clk) disable iff (rst)
-        {sram_ce[b], sram_we[b]} == same_cycle_sram() >> SRAM_AW &&
-        (!sram_ce[b] || sram_addr[b*SRAM_AW+:SRAM_AW] == SRAM_AW'(same_cycle_sram())))
+        sram_ce[b] == sram_expected[SRAM_AW+1] && sram_we[b] == sram_expected[SRAM_AW] &&
+        (!sram_ce[b] || sram_addr[b*SRAM_AW+:SRAM_AW] == sram_expected[SRAM_AW-1:0]))
     else
       $error(
           "bank %0d stage RAM control ce %b we %b address %0d, same-cycle decode gives %b",
@@ -276,7 +278,7 @@ module fsl_dec_seq_chk #(
           sram_ce[b],
           sram_we[b],
           sram_addr[b*SRAM_AW+:SRAM_AW],
-          same_cycle_sram()
+          sram_expected
       );
   end
 
