@@ -13,6 +13,17 @@ module fsl_dec_chk (
     input logic ch_wr_en,
     input logic sch_wr_en,
     input logic lm_wr_en,
+    input logic active_sel,
+    input logic sch_rd_en,
+    input logic sch_write,
+    input logic sch_write_bank,
+    input logic lm_rd_en,
+    input logic lm_write,
+    input logic lm_write_bank,
+    input logic second_sel,
+    input logic [28:0] first_instr,
+    input logic [`FSL_INSTR_W-1:0] second_instr,
+    input logic [`FSL_INSTR_W-1:0] sch_word1[2],
     input logic split_valid,
     input logic upd_valid,
     input logic fold_valid
@@ -49,6 +60,24 @@ module fsl_dec_chk (
   assert property (@(posedge clk) disable iff (rst) dec_start |-> !(ch_wr_en || sch_wr_en || lm_wr_en))
   else $error("store write in the dec_start cycle");
 
+  // registered store writes never meet a read of their bank
+  a_sch_write_apart :
+  assert property (@(posedge clk) disable iff (rst)
+      (sch_write && sch_rd_en && !dec_start) |-> (sch_write_bank != active_sel))
+  else $error("registered schedule write meets a read of its bank");
+
+  a_lm_write_apart :
+  assert property (@(posedge clk) disable iff (rst)
+      (lm_write && lm_rd_en) |-> (lm_write_bank != active_sel))
+  else $error("registered leaf-map write meets a read of its bank");
+
+  // the copy of word 1 read after dec_start equals that word in the store, which a
+  // schedule of END alone does not write
+  a_second_word :
+  assert property (@(posedge clk) disable iff (rst)
+      (second_sel && first_instr[3:0] != `FSL_OP_END) |-> (second_instr == sch_word1[active_sel]))
+  else $error("word 1 copy %h, store holds %h", second_instr, sch_word1[active_sel]);
+
   a_quiet_readout :
   assert property (@(posedge clk) disable iff (rst)
       (in_readout || readout_start) |-> !(split_valid || upd_valid || fold_valid))
@@ -58,7 +87,9 @@ endmodule
 
 // sequencer checks; T_core is summed here from the instructions issued
 module fsl_dec_seq_chk #(
-    parameter int SCH_AW = 10
+    parameter int SCH_AW  = 10,
+    parameter int SRAM_AW = 3,
+    parameter int BANKS   = 1
 ) (
     input logic clk,
     input logic rst,
@@ -68,6 +99,12 @@ module fsl_dec_seq_chk #(
     input logic [SCH_AW-1:0] sch_rd_addr,
     input logic [28:0] instr_reg,
     input logic [1:0] state_reg,
+    input logic [8:0] step_reg,
+    input logic [1:0] phase_reg,
+    input logic [3:0] beat_reg,
+    input logic [BANKS-1:0] sram_ce,
+    input logic [BANKS-1:0] sram_we,
+    input logic [BANKS*SRAM_AW-1:0] sram_addr,
     input logic consume,
     input logic head_end,
     input logic [1:0] queue_count_reg,
@@ -206,6 +243,48 @@ module fsl_dec_seq_chk #(
   a_run_state :
   assert property (@(posedge clk) disable iff (rst) instr_active |-> (state_reg == 2'd1));
 
+  // stage RAM controls as a decode of the running instruction and step would give them
+  // in their own cycle: {ce, we, address}
+  function automatic logic [SRAM_AW+1:0] same_cycle_sram();
+    int s = int'(instr_reg[7:4]);
+    int n = int'(n_log);
+    int step = int'(step_reg);
+    int phase = int'(phase_reg);
+    int beat = int'(beat_reg);
+    int beat_count = beats(s);
+    bit fg = (state_reg == 2'd1) && (instr_reg[3:0] == `FSL_OP_F || instr_reg[3:0] == `FSL_OP_G);
+    bit src_chan = (s == n);
+    bit src_sram = (s >= 7) && !src_chan;
+    bit read = fg && src_sram && beat < beat_count && phase != 2;
+    bit write = fg && s >= 8 && ((src_sram && ((phase == 2 && beat != 0 && beat < beat_count) ||
+                                               (beat == beat_count && phase == 1))) ||
+                                 (src_chan && step >= 2 && step <= beat_count + 1));
+    int read_addr = (1 << (s - 6)) - 2 + (phase % 2 == 1 ? beat_count : 0) + beat;
+    int write_addr = (1 << (s - 7)) - 2 + (src_chan ? step - 2 : beat - 1);
+    return {read || write, write, SRAM_AW'(write ? write_addr : read_addr)};
+  endfunction
+
+  wire [SRAM_AW+1:0] sram_expected = same_cycle_sram();
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_sram_bank
+    a_sram_control :
+    assert property (@(posedge clk) disable iff (rst)
+        sram_ce[b] == sram_expected[SRAM_AW+1] && sram_we[b] == sram_expected[SRAM_AW] &&
+        (!sram_ce[b] || sram_addr[b*SRAM_AW+:SRAM_AW] == sram_expected[SRAM_AW-1:0]))
+    else
+      $error(
+          "bank %0d stage RAM control ce %b we %b address %0d, same-cycle decode gives %b",
+          b,
+          sram_ce[b],
+          sram_we[b],
+          sram_addr[b*SRAM_AW+:SRAM_AW],
+          sram_expected
+      );
+  end
+
+  c_sram_write :
+  cover property (@(posedge clk) sram_ce[0] && sram_we[0]);
+
   a_start_state :
   assert property (@(posedge clk) disable iff (rst) starting |-> (state_reg == 2'd3 && !consume));
 
@@ -223,13 +302,26 @@ bind fsl_dec fsl_dec_chk u_fsl_dec_chk (
     .ch_wr_en(ch_wr_en),
     .sch_wr_en(sch_wr_en),
     .lm_wr_en(lm_wr_en),
+    .active_sel(active_sel_reg),
+    .sch_rd_en(sch_rd_en),
+    .sch_write(sch_write_reg),
+    .sch_write_bank(sch_write_bank_reg),
+    .lm_rd_en(lm_rd_en),
+    .lm_write(lm_write_reg),
+    .lm_write_bank(lm_write_bank_reg),
+    .second_sel(second_sel_reg),
+    .first_instr(first_instr_reg),
+    .second_instr(second_instr_reg),
+    .sch_word1('{g_store[0].u_sch.g_flops.memory[1], g_store[1].u_sch.g_flops.memory[1]}),
     .split_valid(split_valid),
     .upd_valid(upd_valid),
     .fold_valid(fold_valid_reg)
 );
 
 bind fsl_dec_seq fsl_dec_seq_chk #(
-    .SCH_AW(SCH_AW)
+    .SCH_AW (SCH_AW),
+    .SRAM_AW(SRAM_AW),
+    .BANKS  (BANKS)
 ) u_fsl_dec_seq_chk (
     .clk(clk),
     .rst(rst),
@@ -239,6 +331,12 @@ bind fsl_dec_seq fsl_dec_seq_chk #(
     .sch_rd_addr(sch_rd_addr),
     .instr_reg(instr_reg),
     .state_reg(state_reg),
+    .step_reg(step_reg),
+    .phase_reg(phase_reg),
+    .beat_reg(beat_reg),
+    .sram_ce(sram_ce),
+    .sram_we(sram_we),
+    .sram_addr(sram_addr),
     .consume(consume),
     .head_end(head_end),
     .queue_count_reg(queue_count_reg),
