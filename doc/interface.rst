@@ -1319,10 +1319,10 @@ Decisions
 ---------
 
 Decode jobs leave the decode job queue in ring order, one decision per pop,
-whether the job is admitted or refused. The decision cadence is C_ADM, and the
-decision of job k takes effect D_ADM cycles after its decision cycle d_k. The
-job leaves the queue, and its ``DEC_QUEUE`` entry is returned, on cycle
-d_k + 1.
+whether the job is admitted or refused. Decisions are at least C_ADM cycles
+apart, and the decision of job k takes effect D_ADM cycles after its decision
+cycle d_k. The job leaves the queue, and its ``DEC_QUEUE`` entry is returned,
+on cycle d_k + 1.
 
 .. list-table:: Admission constants
    :header-rows: 1
@@ -1339,30 +1339,54 @@ d_k + 1.
      - Delay from a decision to the earliest load start, and to the
        production of a refusal record.
 
-Let r_k be the first cycle on which job k is at the head of the queue with
-its checks and latency figure done and, unless it failed the checks, a strobe
-has been seen whose ``slot_time`` is at or past the job's ``START``. The
-decision cycle and outcome are:
+Every decode job has a scheduled decision cycle s_k that follows from the
+strobes, the descriptors and the ring order alone. Let a_k be the cycle of the
+first strobe since reset whose ``slot_time`` is at or past the job's
+``START``. Then
+
+.. code-block:: text
+
+   s_k = max(a_k, s_(k-1) + C_ADM)
+
+over every job in ring order, whatever the outcome of job k - 1. For a job
+that fails the descriptor checks the term a_k is absent, so it never waits
+for a strobe. The term s_(k-1) + C_ADM is absent for the first job after
+reset and when s_(k-1) is absent. A max with no terms is absent, which
+happens only to a job that fails its checks when every job before it since
+reset failed them too.
+
+Let r_k be the first cycle on which job k is at the head of the queue with its
+checks and latency figure done, and which is at least d_(k-1) + C_ADM. The
+job is decided on d_k = max(r_k, s_k), or on r_k when s_k is absent. The job
+is on schedule when r_k <= s_k. The outcome is:
 
 .. list-table:: Decision of job k
    :header-rows: 1
-   :widths: 45 30 25
+   :widths: 55 20 25
 
    * - Case
      - d_k
      - Outcome
    * - Checks failed
-     - max(r_k, d_(k-1) + C_ADM)
+     - max(r_k, s_k)
      - ``BAD_DESCRIPTOR`` or ``UNSUPPORTED``
-   * - ``START`` behind the latest strobe's ``slot_time`` at r_k, or
-       r_k > max(tick_k, d_(k-1) + C_ADM)
-     - max(r_k, d_(k-1) + C_ADM)
+   * - r_k > s_k
+     - r_k
+     - ``LATE``
+   * - On schedule, and the latest strobe on cycle s_k, counting a strobe on
+       that cycle, carries a ``slot_time`` other than ``START``
+     - s_k
      - ``LATE``
    * - Otherwise
-     - max(tick_k, d_(k-1) + C_ADM)
+     - s_k
      - admitted or ``DEADLINE``
 
-For the first job after reset, d_(k-1) + C_ADM is absent from the max.
+In the last row the latest strobe on s_k carries ``START``, and its cycle is
+the job's tick, tick_k = a_k. The third row covers a ``START`` that no strobe
+carries and a later strobe that comes between a_k and s_k. The completion of
+an admitted job is therefore fixed by the strobes, the descriptors and the
+ring order, and memory timing can only turn an admission into a ``LATE``
+refusal.
 
 The time from a doorbell to r_k depends on memory latency and on the
 scheduler's construction cache, which keeps the figures of eight
@@ -1399,9 +1423,10 @@ engine_free[e] = done for the chosen engine. A refused job changes none of
 them.
 
 The formulas hold in true time. To keep them exact across idle gaps of any
-length, every one of these free-times, and the previous decision time
-d_(k-1) + C_ADM, is held as a busy flag and a stamp. The flag is cleared at
-the end of the cycle on which the counter equals the stamp. A value whose flag
+length, every one of these free-times, the previous decision time
+d_(k-1) + C_ADM and the schedule term s_(k-1) + C_ADM are each held as a busy
+flag and a stamp. The flag is cleared at the end of the cycle on which the
+counter equals the stamp. A value whose flag
 is clear is earlier than the current cycle and takes no part in a max, so an
 old stamp never looks like a future time, even after a gap past 2^31 cycles.
 All flags are clear after reset.
