@@ -1293,6 +1293,18 @@ than one produced alone.
 leave in admission order, which is decode-ring order, and none is lost or
 duplicated.
 
+Encode records keep encode-ring order except where a job's record is known
+before an earlier job's. For encode jobs j before k in ring order, the record
+of j enters the completion ring before the record of k, with two exceptions.
+A ``LATE`` or ``BAD_DESCRIPTOR`` record of k can come before the ``DONE`` or
+``BUS_ERROR`` record of j, because a refusal is produced when k leaves the
+head while j may still be reading its payload or streaming. A ``BUS_ERROR``
+record of k can come before the ``DONE`` record of j, because it is produced
+when k's payload read ends. ``DONE`` records are therefore in encode-ring
+order, which is the encoder's issue order. Firmware matches encode records to
+jobs by ``KIND`` and ``TAG``, so the ``TAG`` of an encode job must differ
+from those of the other encode jobs that hold a result credit.
+
 
 Time and admission
 ==================
