@@ -374,3 +374,41 @@ case, or says why there is none.
      - low
      - Open in the documentation.
      - ``make test-dec``.
+   * - Two decode jobs share ``START`` = S and are written to the ring after
+       the strobe of S. Job k - 1 reaches the head after its tick and is
+       refused ``LATE`` on d_(k-1) = r_(k-1). Job k reaches the head 3 cycles
+       later, within d_(k-1) + C_ADM, so it is admitted on d_(k-1) + C_ADM,
+       long after its tick and on a cycle set by memory latency. Firmware
+       cannot know its completion before it issues it, and two jobs on one
+       late tick get different outcomes.
+     - high
+     - Each job has a scheduled decision cycle
+       s_k = max(a_k, s_(k-1) + C_ADM), chained over every pop from the
+       strobes, the descriptors and the ring order alone, where a_k is the
+       first strobe at or past ``START`` and is absent for a job that fails
+       its checks. A job is decided on max(r_k, s_k) and refused ``LATE``
+       when r_k > s_k or when the latest strobe on s_k does not carry its
+       ``START``, so memory timing can only turn an admission into a
+       refusal. The term s_(k-1) + C_ADM is a busy flag and a stamp like the
+       free-times. This replaces the decision rule of the row on three jobs
+       sharing one tick.
+     - The bound checker of fsl_sched_admit recomputes the decision cycle,
+       the schedule stamp and the ``LATE`` outcome of every pop in every
+       top-level case. Cases for the failing case, a refusal by the checks
+       inside a run, a strobe passing during a backlog and a ``START`` that
+       no strobe carries are to be written by the top-level tests.
+   * - Encode job 1 is refused ``LATE``, or its payload read returns an
+       error, while encode job 0 is still streaming. Its record is written
+       before job 0's ``DONE``, and the interface specification gave no order
+       for encode records, so firmware and the model could not tell which
+       comes first.
+     - medium
+     - The specification gives the order. Encode records keep ring order,
+       except that a refusal can pass an earlier job's ``DONE`` or
+       ``BUS_ERROR`` and a ``BUS_ERROR`` can pass an earlier ``DONE``.
+       Firmware matches encode records by ``KIND`` and ``TAG``, as it already
+       must for decode records. The RTL already behaves so. Holding refusals
+       and bus errors behind earlier ``DONE`` records would report them up to
+       a whole job later and need a reorder table in the encoder.
+     - To be written by the top-level tests: a ``LATE`` and a ``BUS_ERROR``
+       behind a job held on a stalled ``m_axis_enc``.
