@@ -254,6 +254,18 @@ Every admitted completion lies within its budget of its tick, so a stamp whose
 flag is set is less than 2^30 cycles ahead of the counter and wrap-safe
 compares on it are exact. A stamp whose flag is clear is never compared.
 
+A job at the head is decided on the first cycle on which the previous
+decision stamp is clear or equal to the counter and, unless the job failed
+its checks, the latest strobe counting one on that cycle is at or past its
+``START``. That cycle is max(r_k, s_k). The schedule term s_(k-1) + C_ADM
+needs no stamp of its own. When the previous decision was on schedule it
+equals the previous decision time, and otherwise it is at most r_(k-1) + 3,
+which has passed before job k can be ready at r_(k-1) + C_ADM or later. The
+scheduler therefore keeps one flag that says the previous decision was on
+schedule. A job is on schedule when that flag and the previous decision's
+busy flag are both set, or when it passed its checks and the strobe held
+before its first ready cycle had not reached its ``START``.
+
 Load start and decode start are pulses that the scheduler raises when the
 counter equals the committed stamps. The engine asserts its done on exactly
 T_core + T_out cycles after decode start, because every instruction has a

@@ -1436,9 +1436,9 @@ them.
 
 The formulas hold in true time. To keep them exact across idle gaps of any
 length, every one of these free-times, the previous decision time
-d_(k-1) + C_ADM and the schedule term s_(k-1) + C_ADM are each held as a busy
-flag and a stamp. The flag is cleared at the end of the cycle on which the
-counter equals the stamp. A value whose flag
+d_(k-1) + C_ADM and the schedule term s_(k-1) + C_ADM is held as a busy flag
+and a stamp. The flag is cleared at the end of the cycle on which the counter
+equals the stamp. A value whose flag
 is clear is earlier than the current cycle and takes no part in a max, so an
 old stamp never looks like a future time, even after a gap past 2^31 cycles.
 All flags are clear after reset.

@@ -83,7 +83,16 @@ module fsl_sched_admit_chk #(
     input logic [CYCLE_W*ENGINES-1:0] shadow_stamp,
     input logic [ENGINES-1:0] engine_busy,
     input logic [CYCLE_W*ENGINES-1:0] engine_stamp,
-    input logic admit
+    input logic admit,
+    input logic loaded,
+    input logic refuse,
+    input logic [31:0] start,
+    input logic latest_seen,
+    input logic [31:0] latest_slot,
+    input logic chain_busy,
+    input logic [CYCLE_W-1:0] chain_stamp,
+    input logic out_valid,
+    input logic [`FSL_STATUS_W-1:0] out_status
 );
 
   function automatic bit ahead(logic [CYCLE_W-1:0] stamp, logic [CYCLE_W-1:0] now);
@@ -91,6 +100,93 @@ module fsl_sched_admit_chk #(
     distance = stamp - now;
     return !distance[CYCLE_W-1];
   endfunction
+
+  function automatic bit reaches(logic [31:0] slot, logic [31:0] target);
+    logic [31:0] distance;
+    distance = target - slot;
+    return distance == 32'd0 || distance[31];
+  endfunction
+
+  // the decision rule, kept apart from the design: spacing d_(k-1) + C_ADM, chain s_(k-1) + C_ADM
+  // and the strobe held before this cycle
+  logic ref_spacing_busy;
+  logic [CYCLE_W-1:0] ref_spacing;
+  logic ref_chain_busy;
+  logic [CYCLE_W-1:0] ref_chain;
+  logic ref_held_seen;
+  logic [31:0] ref_held_slot;
+  logic ref_waiting;
+  logic ref_scheduled_reg;
+
+  wire ref_spacing_due = !ref_spacing_busy || ref_spacing == cycle;
+  wire ref_chain_due = !ref_chain_busy || ref_chain == cycle;
+  wire ref_ready = loaded && ref_spacing_due;
+  wire ref_first = ref_ready && !ref_waiting;
+  wire ref_reached = latest_seen && reaches(latest_slot, start);
+  wire ref_arrived = ref_held_seen && reaches(ref_held_slot, start);
+  wire ref_scheduled_now = ref_chain_busy || (!refuse && !ref_arrived);
+  wire ref_scheduled = ref_first ? ref_scheduled_now : ref_scheduled_reg;
+  wire ref_decide = ref_ready && ref_chain_due && (refuse || ref_reached);
+  wire ref_late = !refuse && (!ref_scheduled || latest_slot != start);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ref_spacing_busy <= 1'b0;
+      ref_spacing <= '0;
+      ref_chain_busy <= 1'b0;
+      ref_chain <= '0;
+      ref_held_seen <= 1'b0;
+      ref_held_slot <= 32'd0;
+      ref_waiting <= 1'b0;
+      ref_scheduled_reg <= 1'b0;
+    end else begin
+      ref_held_seen <= latest_seen;
+      ref_held_slot <= latest_slot;
+      if (decide) begin
+        ref_spacing_busy <= 1'b1;
+        ref_spacing <= cycle + CYCLE_W'(4);
+      end else if (ref_spacing_busy && ref_spacing == cycle) begin
+        ref_spacing_busy <= 1'b0;
+      end
+      if (decide && ref_scheduled) begin
+        ref_chain_busy <= 1'b1;
+        ref_chain <= cycle + CYCLE_W'(4);
+      end else if (ref_chain_busy && ref_chain == cycle) begin
+        ref_chain_busy <= 1'b0;
+      end
+      if (decide) begin
+        ref_waiting <= 1'b0;
+      end else if (ref_first) begin
+        ref_waiting <= 1'b1;
+        ref_scheduled_reg <= ref_scheduled_now;
+      end
+    end
+  end
+
+  // d_k = max(r_k, s_k), on exactly that cycle
+  a_decide_rule :
+  assert property (@(posedge clk) disable iff (rst) decide == ref_decide);
+
+  // a job past its s_k is decided on r_k itself
+  a_late_on_ready :
+  assert property (@(posedge clk) disable iff (rst) ref_first && !ref_scheduled_now |-> decide);
+
+  a_chain_matches :
+  assert property (@(posedge clk) disable iff (rst)
+                   chain_busy == ref_chain_busy && (!chain_busy || chain_stamp == ref_chain));
+
+  a_late_status :
+  assert property (@(posedge clk) disable iff (rst)
+                   decide && ref_late |-> ##4 out_valid && out_status == `FSL_STATUS_LATE);
+
+  a_on_time_status :
+  assert property (@(posedge clk) disable iff (rst)
+                   decide && !refuse && !ref_late |-> ##4 out_valid && out_status != `FSL_STATUS_LATE);
+
+  // the head refills no sooner than three cycles after a pop, so a job decided past its s_k
+  // leaves a chain term that no later job can reach
+  a_head_refill :
+  assert property (@(posedge clk) disable iff (rst) decide |=> !loaded [* 2]);
 
   // one decision per C_ADM cycles at most
   a_cadence :
@@ -202,7 +298,16 @@ bind fsl_sched_admit fsl_sched_admit_chk #(
     .shadow_stamp(shadow_stamp),
     .engine_busy(engine_busy),
     .engine_stamp(engine_stamp),
-    .admit(admit)
+    .admit(admit),
+    .loaded(loaded_reg),
+    .refuse(refuse_reg),
+    .start(start_reg),
+    .latest_seen(latest_seen),
+    .latest_slot(latest_slot),
+    .chain_busy(chain_busy),
+    .chain_stamp(prev_stamp),
+    .out_valid(out_valid),
+    .out_status(out_status)
 );
 
 bind fsl_sched_launch fsl_sched_launch_chk #(

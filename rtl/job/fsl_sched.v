@@ -524,6 +524,8 @@ module fsl_sched #(
       .latest_seen(latest_seen),
       .latest_cycle(latest_cycle),
       .latest_slot(latest_slot),
+      .held_seen(strobe_seen),
+      .held_slot(strobe_slot),
       .head_available(head_available),
       .head_re(head_re),
       .pop(pop),

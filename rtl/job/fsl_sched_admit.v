@@ -14,6 +14,8 @@ module fsl_sched_admit #(
     input latest_seen,
     input [CYCLE_W-1:0] latest_cycle,
     input [31:0] latest_slot,
+    input held_seen,
+    input [31:0] held_slot,
 
     // queue head
     input head_available,
@@ -61,9 +63,6 @@ module fsl_sched_admit #(
   reg [15:0] t_load_reg;
   reg [15:0] t_exec_reg;
   reg [15:0] t_sum_reg;
-  reg classified_reg;
-  reg [1:0] class_reg;
-  reg [CYCLE_W-1:0] tick_reg;
 
   wire [CYCLE_W-1:0] prev_stamp;
   wire prev_busy;
@@ -75,30 +74,37 @@ module fsl_sched_admit #(
   assign head_re = head_available && !loaded_reg && !loading_reg;
   assign pop = decide;
 
-  // start-tick rule, taken on the first ready cycle r_k
-  wire [31:0] slot_distance = start_reg - latest_slot;
-  wire latest_slot_behind = (slot_distance != 32'd0) && !slot_distance[31];
-  wire slot_reached = latest_seen && !latest_slot_behind;
-  wire ready = loaded_reg && (refuse_reg || classified_reg || slot_reached);
-  wire on_tick = (latest_slot == start_reg) && (latest_cycle == cycle);
+  // start reached, counting a strobe on this cycle, and arrived before this cycle
+  wire [31:0] reach_distance = start_reg - latest_slot;
+  wire start_reached = latest_seen && (reach_distance == 32'd0 || reach_distance[31]);
+  wire [31:0] arrive_distance = start_reg - held_slot;
+  wire start_arrived = held_seen && (arrive_distance == 32'd0 || arrive_distance[31]);
+
+  // r_k is the first loaded cycle at or after d_(k-1) + C_ADM
+  wire spacing_due = !prev_busy || (prev_stamp == cycle);
+  wire ready = loaded_reg && spacing_due;
+
+  // The schedule term s_(k-1) + C_ADM shares the previous decision's stamp. It is still ahead
+  // only when that decision was on schedule, because a job decided past its s_k leaves a term
+  // of at most r_k + 3, which has passed before the next job can be ready.
+  reg on_schedule_reg;
+  wire chain_busy = prev_busy && on_schedule_reg;
+
+  // d_k = max(r_k, s_k), and the job is on schedule when s_k is not before r_k
+  wire scheduled = chain_busy || (!refuse_reg && !start_arrived);
+  assign decide = ready && (refuse_reg || start_reached);
+
   reg [1:0] class_now;
-  reg [CYCLE_W-1:0] tick_now;
 
   always @(*) begin
-    if (classified_reg) begin
-      class_now = class_reg;
-    end else if (refuse_reg) begin
+    if (refuse_reg) begin
       class_now = CLASS_REFUSE;
-    end else if ((latest_slot != start_reg) || (!on_tick && !prev_busy)) begin
+    end else if (!scheduled || (latest_slot != start_reg)) begin
       class_now = CLASS_LATE;
     end else begin
       class_now = CLASS_RUN;
     end
-    tick_now = classified_reg ? tick_reg : latest_cycle;
   end
-
-  // cadence: d_k is the first ready cycle at or after d_(k-1) + C_ADM
-  assign decide = ready && (!prev_busy || (prev_stamp == cycle));
 
   always @(posedge clk) begin
     if (rst) begin
@@ -112,11 +118,12 @@ module fsl_sched_admit #(
       t_load_reg <= 16'd0;
       t_exec_reg <= 16'd0;
       t_sum_reg <= 16'd0;
-      classified_reg <= 1'b0;
-      class_reg <= CLASS_REFUSE;
-      tick_reg <= {CYCLE_W{1'b0}};
+      on_schedule_reg <= 1'b0;
     end else begin
       loading_reg <= head_re;
+      if (decide) begin
+        on_schedule_reg <= scheduled;
+      end
       if (loading_reg) begin
         loaded_reg <= 1'b1;
         start_reg  <= head_start;
@@ -129,13 +136,6 @@ module fsl_sched_admit #(
         t_sum_reg  <= head_t_sum;
       end else if (decide) begin
         loaded_reg <= 1'b0;
-      end
-      if (decide) begin
-        classified_reg <= 1'b0;
-      end else if (ready && !classified_reg) begin
-        classified_reg <= 1'b1;
-        class_reg <= class_now;
-        tick_reg <= tick_now;
       end
     end
   end
@@ -283,8 +283,8 @@ module fsl_sched_admit #(
     end
     s1_class <= class_now;
     s1_status <= (class_now == CLASS_LATE) ? `FSL_STATUS_LATE : status_reg;
-    s1_tick <= tick_now;
-    s1_deadline <= tick_now + budget_wide;
+    s1_tick <= latest_cycle;
+    s1_deadline <= latest_cycle + budget_wide;
     s1_rr_later <= rr_busy && rr_after_base;
     s1_base_start <= cycle_plus_adm;
     s1_base_end <= cycle_plus_adm + t_load_wide;
