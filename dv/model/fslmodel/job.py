@@ -1,10 +1,11 @@
 """Job-level transaction model of the decode path, from the interface specification.
 
 Descriptors and records are the 64-byte formats seen in memory.  The time
-model places every decode job the way the scheduler must: the start tick from
-the held strobe, one decision per pop at the C_ADM cadence, the engine with
-the earliest done, DEADLINE and LATE refusals, and the free-times kept as a
-busy flag plus a stamp in CYCLE_W-bit serial arithmetic.  The occasion model
+model places every decode job the way the scheduler must: the scheduled decision
+cycle from the strobes and ring order, one decision per pop at least C_ADM apart,
+the engine with the earliest done, DEADLINE and LATE refusals, and the free-times
+and the schedule kept as a busy flag plus a stamp in CYCLE_W-bit serial
+arithmetic.  The occasion model
 follows the storing, drop and watermark release rules, and the decode itself
 runs rate recovery and the fixed-point list decoder of scl.py.
 
@@ -517,7 +518,8 @@ class Decision:
 
 
 class Scheduler:
-    """Decision cadence, engine choice and refusals, in CYCLE_W-bit serial arithmetic."""
+    """Decision spacing and schedule, engine choice and refusals, in CYCLE_W-bit serial
+    arithmetic."""
 
     def __init__(self, engines=2, cycle_bits=32, flagged=True):
         self.engines = engines
@@ -527,22 +529,34 @@ class Scheduler:
         self.shadow_free = [Stamp(cycle_bits, flagged) for _ in range(engines)]
         self.engine_free = [Stamp(cycle_bits, flagged) for _ in range(engines)]
         self.next_decision = Stamp(cycle_bits, flagged)
+        self.next_scheduled = Stamp(cycle_bits, flagged)
         self.last_decision = None
 
     def lift(self, value, now):
         """True cycle of a modular value at most 2^(W-1) ahead of now."""
         return now + (value - now) % self.modulus
 
-    def decision_cycle(self, earliest):
+    def spaced(self, earliest):
         """max(earliest, d_(k-1) + C_ADM) with the stamp as the hardware sees it."""
         value = self.next_decision.read(earliest)
         if value is not None and serial_before(earliest % self.modulus, value, self.bits):
             return earliest + (value - earliest) % self.modulus
         return earliest
 
-    def record_decision(self, d):
+    def chain(self, now):
+        """s_(k-1) + C_ADM as a true cycle at or after now, as the hardware sees the stamp on
+        cycle now, or None when it is absent or already past."""
+        value = self.next_scheduled.read(now)
+        if value is None or serial_before(value, now % self.modulus, self.bits):
+            return None
+        return self.lift(value, now)
+
+    def record_decision(self, d, scheduled):
         self.next_decision.set(d, d + C_ADM)
         self.last_decision = d
+        # a later s_k + C_ADM is never needed: it is at most r_k + 3
+        if scheduled is not None and scheduled + C_ADM > d:
+            self.next_scheduled.set(d, scheduled + C_ADM)
 
     def place(self, d, timing):
         """Per-engine (load_start, load_end, dec_start, done), true cycles."""
@@ -571,6 +585,24 @@ class Scheduler:
         self.engine_free[engine].set(d, done)
 
 
+def first_strobe(timer, desc, index):
+    """a_k: the first strobe since reset whose slot_time is at or past START."""
+    strobe = timer.first_reaching(desc.start, -1)
+    if strobe is None:
+        raise ValueError(f"job {index}: no strobe reaches START {desc.start}")
+    return strobe
+
+
+def schedule_outcome(timer, desc, r, scheduled, arrival):
+    """(d_k, status, tick_k) of a job that passed its checks, with s_k = scheduled."""
+    if r > scheduled:
+        return r, LATE, None
+    latest = timer.latest(scheduled)
+    if latest[1] != desc.start % (1 << SLOT_BITS):
+        return scheduled, LATE, None
+    return scheduled, None, arrival
+
+
 def decide_all(jobs, timer, engines=2, cycle_bits=32, flagged=True):
     """Decisions for jobs in ring order.
 
@@ -584,35 +616,23 @@ def decide_all(jobs, timer, engines=2, cycle_bits=32, flagged=True):
         r = ready
         if sched.last_decision is not None:
             r = max(r, sched.last_decision + 1)
+        r = sched.spaced(r)
         result = Decision(index, None, ready)
 
         if check_status is not None:
-            d = sched.decision_cycle(r)
+            scheduled = sched.chain(r)
+            d = r if scheduled is None else scheduled
             result.status = check_status
         else:
-            latest = timer.latest(r)
-            if latest is None or serial_before(latest[1], desc.start, SLOT_BITS):
-                strobe = timer.first_reaching(desc.start, r)
-                if strobe is None:
-                    raise ValueError(f"job {index}: no strobe reaches START {desc.start}")
-                r = strobe[0]
-                latest = strobe
-            bound = sched.decision_cycle(r)
-            if serial_before(desc.start, latest[1], SLOT_BITS):
-                d = bound
-                result.status = LATE
-            else:
-                tick = latest[0]
-                result.tick = tick
-                on_time = sched.decision_cycle(tick)
-                if r > on_time:
-                    d = bound
-                    result.status = LATE
-                else:
-                    d = on_time
+            # the stamp is looked at from the later of the start strobe and r on
+            arrival = first_strobe(timer, desc, index)[0]
+            scheduled = sched.chain(max(arrival, r))
+            if scheduled is None:
+                scheduled = arrival
+            d, result.status, result.tick = schedule_outcome(timer, desc, r, scheduled, arrival)
         result.r = r
         result.decision = d
-        sched.record_decision(d)
+        sched.record_decision(d, scheduled)
 
         if result.status is None:
             plans = sched.place(d, timing)
@@ -640,33 +660,25 @@ def decide_all_true_time(jobs, timer, engines=2):
     shadow_free = [None] * engines
     engine_free = [None] * engines
     previous = None
+    scheduled = None
     out = []
 
     def tmax(*values):
-        return max(v for v in values if v is not None)
+        present = [v for v in values if v is not None]
+        return max(present) if present else None
 
     for index, (desc, check_status, timing, ready) in enumerate(jobs):
-        r = ready if previous is None else max(ready, previous + 1)
-        prev_bound = None if previous is None else previous + C_ADM
+        r = ready if previous is None else max(ready, previous + C_ADM)
+        chain = None if scheduled is None else scheduled + C_ADM
         result = Decision(index, None, ready)
         if check_status is not None:
-            d = tmax(r, prev_bound)
+            scheduled = chain
+            d = tmax(r, scheduled)
             result.status = check_status
         else:
-            latest = timer.latest(r)
-            if latest is None or serial_before(latest[1], desc.start, SLOT_BITS):
-                latest = timer.first_reaching(desc.start, r)
-                r = latest[0]
-            if serial_before(desc.start, latest[1], SLOT_BITS):
-                d = tmax(r, prev_bound)
-                result.status = LATE
-            else:
-                result.tick = latest[0]
-                if r > tmax(result.tick, prev_bound):
-                    d = tmax(r, prev_bound)
-                    result.status = LATE
-                else:
-                    d = tmax(result.tick, prev_bound)
+            arrival = first_strobe(timer, desc, index)[0]
+            scheduled = tmax(arrival, chain)
+            d, result.status, result.tick = schedule_outcome(timer, desc, r, scheduled, arrival)
         result.r = r
         result.decision = d
         previous = d

@@ -105,7 +105,7 @@ def test_start_behind_latest_strobe_is_late():
 def test_tick_passed_while_not_at_head_is_late():
     decisions, _ = decide([plain(11, 5000)], STROBES, ready=2500)
     d = decisions[0]
-    assert (d.status, d.tick, d.decision) == (job.LATE, 2000, 2500)
+    assert (d.status, d.tick, d.decision) == (job.LATE, None, 2500)
 
 
 def test_ready_before_tick_waits_for_strobe():
@@ -120,11 +120,11 @@ def test_skipped_start_time_is_late():
     assert (d.status, d.decision, d.produced) == (job.LATE, 2000, 2004)
 
 
-def test_ready_within_cadence_after_a_decision_is_on_time():
-    # d_0 = 2500, so job 1 (tick 2000) is decided at 2504 and r_1 = 2501 is not past it
+def test_job_behind_a_late_job_past_its_own_tick_is_late():
+    # d_0 = 2500 puts r_1 at 2504, past s_1 = 2000, which the old rule admitted
     decisions, reference = decide([plain(10, 5000), plain(11, 5000)], STROBES, ready=2500)
-    assert decisions[0].status == job.LATE
-    assert (decisions[1].status, decisions[1].decision, decisions[1].done) == (None, 2504, 3108)
+    assert [d.status for d in decisions] == [job.LATE, job.LATE]
+    assert (decisions[1].decision, decisions[1].produced) == (2504, 2508)
     assert same(decisions, reference)
 
 
@@ -163,9 +163,122 @@ def test_stale_decision_time_after_long_gap(bits):
     assert (decisions[0].status, decisions[0].decision) == (job.BAD_DESCRIPTOR, 100)
     assert (decisions[1].status, decisions[1].decision, decisions[1].done) == (None, tick, tick + 604)
     assert same(decisions, reference)
-    stale, _ = decide(descs, [(tick, 2)], ready=100, cycle_bits=bits, statuses=statuses,
-                      flagged=False)
+
+
+@pytest.mark.parametrize("bits", [32, 16])
+def test_stale_schedule_after_long_gap(bits):
+    # job 0 is refused DEADLINE on schedule at 1000, leaving only the s_0 + C_ADM stamp
+    tick = 1004 + (1 << (bits - 1)) + 1
+    descs = [plain(1, 0), plain(2, 604)]
+    decisions, reference = decide(descs, [(TICK, 1), (tick, 2)], cycle_bits=bits)
+    assert (decisions[0].status, decisions[0].decision) == (job.DEADLINE, 1000)
+    assert (decisions[1].status, decisions[1].decision, decisions[1].done) == (None, tick, tick + 604)
+    assert same(decisions, reference)
+    stale, _ = decide(descs, [(TICK, 1), (tick, 2)], cycle_bits=bits, flagged=False)
     assert stale[1].decision != tick
+
+
+# worked examples of the decision rule (interface specification, Decisions)
+
+def test_rule_two_jobs_of_a_passed_tick_are_late():
+    decisions, reference = decide([plain(7, 5000), plain(7, 5000)], [(1000, 7)],
+                                  ready=[1010, 1013])
+    assert [(d.status, d.decision, d.produced) for d in decisions] == \
+        [(job.LATE, 1010, 1014), (job.LATE, 1014, 1018)]
+    assert same(decisions, reference)
+
+
+def test_rule_backlog_with_a_deadline_in_the_middle():
+    descs = [plain(7, 5000), plain(7, 653), plain(7, 5000)]
+    decisions, reference = decide(descs, [(2000, 7)], ready=[1990, 2003, 2007])
+    first, refused, third = decisions
+    assert (first.status, first.decision, first.engine, first.done) == (None, 2000, 0, 2604)
+    assert (refused.status, refused.decision, refused.produced) == (job.DEADLINE, 2004, 2008)
+    assert (refused.engine, refused.done) == (1, 2654)
+    assert (third.status, third.decision, third.tick, third.engine) == (None, 2008, 2000, 1)
+    assert third.load_start == 2054
+    assert same(decisions, reference)
+
+
+def test_rule_checks_failed_job_keeps_the_schedule():
+    descs = [plain(7, 5000), plain(1007, 5000), plain(7, 5000)]
+    statuses = [None, job.BAD_DESCRIPTOR, None]
+    decisions, reference = decide(descs, [(3000, 7)], ready=[2990, 3003, 3007],
+                                  statuses=statuses)
+    assert [(d.status, d.decision) for d in decisions] == \
+        [(None, 3000), (job.BAD_DESCRIPTOR, 3004), (None, 3008)]
+    assert decisions[1].produced == 3008
+    assert decisions[2].tick == 3000
+    assert same(decisions, reference)
+
+
+def test_rule_late_checks_failed_job_makes_the_next_one_late():
+    descs = [plain(7, 5000), plain(1007, 5000), plain(7, 5000)]
+    statuses = [None, job.BAD_DESCRIPTOR, None]
+    decisions, reference = decide(descs, [(3000, 7)], ready=[2990, 3020, 3007],
+                                  statuses=statuses)
+    assert [(d.status, d.decision, d.produced) for d in decisions[1:]] == \
+        [(job.BAD_DESCRIPTOR, 3020, 3024), (job.LATE, 3024, 3028)]
+    assert same(decisions, reference)
+
+
+def test_rule_checks_failed_first_job_after_reset():
+    descs = [plain(7, 5000), plain(8, 5000)]
+    decisions, reference = decide(descs, [(510, 8)], ready=[500, 503],
+                                  statuses=[job.BAD_DESCRIPTOR, None])
+    assert [(d.status, d.decision, d.produced) for d in decisions] == \
+        [(job.BAD_DESCRIPTOR, 500, 504), (None, 510, 1114)]
+    assert same(decisions, reference)
+
+
+def test_rule_late_job_then_on_time_job_of_a_close_tick():
+    decisions, reference = decide([plain(7, 5000), plain(8, 5000)], [(4000, 7), (4005, 8)],
+                                  ready=[4001, 4004])
+    late, admitted = decisions
+    assert (late.status, late.decision, late.produced) == (job.LATE, 4001, 4005)
+    assert (admitted.status, admitted.decision, admitted.tick) == (None, 4005, 4005)
+    assert same(decisions, reference)
+
+
+def test_rule_strobe_passing_during_a_backlog():
+    descs = [plain(7, 5000), plain(7, 5000), plain(7, 5000), plain(8, 5000)]
+    decisions, reference = decide(descs, [(5000, 7), (5006, 8)], ready=4990)
+    assert [(d.status, d.decision) for d in decisions] == \
+        [(None, 5000), (None, 5004), (job.LATE, 5008), (None, 5012)]
+    assert decisions[2].produced == 5012
+    assert (decisions[3].tick, decisions[3].load_start) == (5006, 5104)
+    assert same(decisions, reference)
+
+
+@pytest.mark.parametrize("ready, decision", [(6010, 6100), (6150, 6150)])
+def test_rule_start_never_strobed(ready, decision):
+    decisions, reference = decide([plain(5, 5000)], [(6000, 4), (6100, 6)], ready=ready)
+    d = decisions[0]
+    assert (d.status, d.decision, d.produced) == (job.LATE, decision, decision + 4)
+    assert same(decisions, reference)
+
+
+@pytest.mark.parametrize("bits", [32, 16])
+@pytest.mark.parametrize("offset", [-1, 0, 1])
+def test_rule_idle_gap_after_a_scheduled_decision(bits, offset):
+    tick = 100 + (1 << (bits - 1)) + offset
+    descs = [plain(1, 604), plain(2, 604)]
+    decisions, reference = decide(descs, [(100, 1), (tick, 2)], ready=[0, 200], cycle_bits=bits)
+    assert (decisions[0].status, decisions[0].decision) == (None, 100)
+    assert (decisions[1].status, decisions[1].decision, decisions[1].tick, decisions[1].done) == \
+        (None, tick, tick, tick + 604)
+    assert same(decisions, reference)
+
+
+@pytest.mark.parametrize("bits", [32, 16])
+def test_rule_head_one_cycle_after_the_strobe_is_late(bits):
+    tick = 100 + (1 << (bits - 1)) + 1
+    descs = [plain(1, 604), plain(2, 604)]
+    decisions, reference = decide(descs, [(100, 1), (tick, 2)], ready=[0, tick + 1],
+                                  cycle_bits=bits)
+    assert (decisions[1].status, decisions[1].decision, decisions[1].produced) == \
+        (job.LATE, tick + 1, tick + 5)
+    assert same(decisions, reference)
 
 
 # engine choice
