@@ -1,9 +1,10 @@
 // descriptors leave each submission ring in order from its consumer index and
-// never from a failed read; each encode record belongs to a delivered encode
-// job that has no record yet; records reach the completion ring in production
-// order, each once, at consecutive slots from the producer index and never
-// over an unconsumed record; CPL_BUSY reads set while any fetched job's record
-// is unanswered
+// never from a failed read; every delivered job gets exactly one record, decode
+// records in the order their decisions and engines allow and encode records in
+// the order the encoder's queue and the in-order payload reads allow; records
+// reach the completion ring in production order, each once, at consecutive
+// slots from the producer index and never over an unconsumed record; CPL_BUSY
+// reads set while any fetched job's record is unanswered
 module fsl_top_ring_chk (
     input logic clk,
     input logic rst,
@@ -17,6 +18,7 @@ module fsl_top_ring_chk (
     input logic [7:0] m_axi_arlen,
     input logic m_axi_arvalid,
     input logic m_axi_arready,
+    input logic [127:0] m_axi_rdata,
     input logic [1:0] m_axi_rresp,
     input logic m_axi_rlast,
     input logic m_axi_rvalid,
@@ -53,6 +55,8 @@ module fsl_top_ring_chk (
   logic read_error;
   logic [63:0] last_addr;
   logic last_error;
+  logic [127:0] first_beat;
+  logic [127:0] last_first_beat;
 
   // records handed to the writer, and writes not yet answered
   logic [127:0] produced[$];
@@ -83,7 +87,9 @@ module fsl_top_ring_chk (
       if (r_take && read_len.size() != 0) begin
         read_beat <= (read_beat == read_len[0]) ? 8'd0 : read_beat + 8'd1;
         read_error <= (read_beat != read_len[0]) && (read_error || m_axi_rresp != 2'b00);
+        if (read_beat == 8'd0) first_beat <= m_axi_rdata;
         if (read_beat == read_len[0]) begin
+          last_first_beat <= (read_beat == 8'd0) ? m_axi_rdata : first_beat;
           last_addr <= read_addr[0];
           last_error <= read_error || m_axi_rresp != 2'b00;
           void'(read_addr.pop_front());
@@ -155,34 +161,150 @@ module fsl_top_ring_chk (
   a_enc_desc_good :
   assert property (@(posedge clk) disable iff (rst) enc_desc_valid |-> !last_error);
 
-  // Encode jobs delivered and still without a record, by TAG. The encoder may
-  // produce a later job's refusal or BUS_ERROR ahead of an earlier job's DONE,
-  // so a record takes the oldest open job with its TAG, and it must find one.
-  logic [15:0] enc_open[$];
-  logic enc_record_known;
-  int enc_match;
+  // Jobs delivered and still without a record, oldest first, found by TAG.
+  // Decisions are made in ring order and a refusal is produced D_ADM after its
+  // decision, so a decode refusal never follows a record of a later job, and
+  // each engine finishes its jobs in admission order. Encode jobs leave their
+  // queue in ring order and their payload reads return in issue order, so only
+  // a later job's refusal or BUS_ERROR may pass an earlier job's DONE, and only
+  // a later job's refusal may pass an earlier job's BUS_ERROR.
+  localparam int STATUS_FOUND = 0;
+  localparam int STATUS_NOT_FOUND = 1;
+  localparam int STATUS_INPUT_MISSING = 6;
+  localparam int STATUS_INPUT_ERROR = 7;
+  localparam int STATUS_DONE = 8;
+  localparam int STATUS_BUS_ERROR = 9;
 
+  logic [15:0] dec_open[$];
+  logic dec_open_admitted[$];
+  logic [3:0] dec_open_passed[$];
+  logic [15:0] enc_open[$];
+  logic enc_open_started[$];
+  logic enc_open_no_done[$];
+  logic enc_open_no_bus_error[$];
+
+  int dec_match;
+  int enc_match;
+  logic dec_record_known;
+  logic enc_record_known;
+  logic dec_order_ok;
+  logic enc_order_ok;
+
+  wire dec_record = dec_rec_valid && !dec_rec_data[4];
   wire enc_record = dec_rec_valid && dec_rec_data[4];
+  wire [15:0] record_tag = dec_rec_data[31:16];
+  wire [3:0] record_status = dec_rec_data[3:0];
+  wire [1:0] record_engine = dec_rec_data[9:8];
+  wire engine_result = record_status == 4'(STATUS_FOUND) ||
+      record_status == 4'(STATUS_NOT_FOUND) || record_status == 4'(STATUS_INPUT_MISSING) ||
+      record_status == 4'(STATUS_INPUT_ERROR);
+  wire enc_done = record_status == 4'(STATUS_DONE);
+  wire enc_bus_error = record_status == 4'(STATUS_BUS_ERROR);
 
   always_comb begin
+    dec_match = -1;
+    for (int i = dec_open.size() - 1; i >= 0; i--) begin
+      if (dec_open[i] == record_tag) dec_match = i;
+    end
     enc_match = -1;
     for (int i = enc_open.size() - 1; i >= 0; i--) begin
-      if (enc_open[i] == dec_rec_data[31:16]) enc_match = i;
+      if (enc_open[i] == record_tag) enc_match = i;
     end
+    dec_record_known = dec_match >= 0;
     enc_record_known = enc_match >= 0;
+    dec_order_ok = 1'b1;
+    if (dec_record_known) begin
+      if (engine_result) dec_order_ok = !dec_open_passed[dec_match][record_engine];
+      else dec_order_ok = !dec_open_admitted[dec_match];
+    end
+    enc_order_ok = 1'b1;
+    if (enc_record_known) begin
+      if (enc_done) enc_order_ok = !enc_open_no_done[enc_match];
+      else if (enc_bus_error) enc_order_ok = !enc_open_no_bus_error[enc_match];
+      else enc_order_ok = !enc_open_started[enc_match];
+    end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
+      dec_open.delete();
+      dec_open_admitted.delete();
+      dec_open_passed.delete();
       enc_open.delete();
+      enc_open_started.delete();
+      enc_open_no_done.delete();
+      enc_open_no_bus_error.delete();
     end else begin
-      if (enc_record && enc_record_known) enc_open.delete(enc_match);
-      if (enc_desc_valid) enc_open.push_back(enc_desc_data[31:16]);
+      if (dec_record && dec_record_known) begin
+        for (int i = 0; i < dec_match; i++) begin
+          dec_open_admitted[i] = 1'b1;
+          if (engine_result) dec_open_passed[i][record_engine] = 1'b1;
+        end
+        dec_open.delete(dec_match);
+        dec_open_admitted.delete(dec_match);
+        dec_open_passed.delete(dec_match);
+      end
+      if (enc_record && enc_record_known) begin
+        for (int i = 0; i < enc_match; i++) begin
+          enc_open_started[i] = 1'b1;
+          if (enc_done || enc_bus_error) enc_open_no_bus_error[i] = 1'b1;
+          if (enc_done) enc_open_no_done[i] = 1'b1;
+        end
+        enc_open.delete(enc_match);
+        enc_open_started.delete(enc_match);
+        enc_open_no_done.delete(enc_match);
+        enc_open_no_bus_error.delete(enc_match);
+      end
+      if (dec_desc_valid) begin
+        dec_open.push_back(last_first_beat[31:16]);
+        dec_open_admitted.push_back(1'b0);
+        dec_open_passed.push_back(4'd0);
+      end
+      if (enc_desc_valid) begin
+        enc_open.push_back(enc_desc_data[31:16]);
+        enc_open_started.push_back(1'b0);
+        enc_open_no_done.push_back(1'b0);
+        enc_open_no_bus_error.push_back(1'b0);
+      end
     end
   end
 
+  a_dec_record_once :
+  assert property (@(posedge clk) disable iff (rst) dec_record |-> dec_record_known);
+
+  a_dec_record_order :
+  assert property (@(posedge clk) disable iff (rst) dec_record |-> dec_order_ok);
+
   a_enc_record_once :
   assert property (@(posedge clk) disable iff (rst) enc_record |-> enc_record_known);
+
+  a_enc_record_order :
+  assert property (@(posedge clk) disable iff (rst) enc_record |-> enc_order_ok);
+
+  // Called by the bench once every record of a case has been consumed: each
+  // delivered job has its record, and every record has been written and answered.
+  function automatic int unsigned unfinished_jobs();
+    int unsigned count = 0;
+    foreach (dec_open[i]) begin
+      $display("fsl_top_ring_chk: decode job %h of the decode ring has no record", dec_open[i]);
+      count++;
+    end
+    foreach (enc_open[i]) begin
+      $display("fsl_top_ring_chk: encode job %h of the encode ring has no record", enc_open[i]);
+      count++;
+    end
+    if (produced.size() != 0) begin
+      $display("fsl_top_ring_chk: %0d records produced but not written", produced.size());
+      count += produced.size();
+    end
+    if (writes_out != 0) begin
+      $display("fsl_top_ring_chk: %0d record writes unanswered", writes_out);
+      count += writes_out;
+    end
+    a_every_record :
+    assert (count == 0);
+    return count;
+  endfunction
 
   a_record_order :
   assert property (@(posedge clk) disable iff (rst) w_first |-> front_matches);
@@ -210,6 +332,7 @@ bind fsl_top fsl_top_ring_chk u_fsl_top_ring_chk (
     .m_axi_arlen(m_axi_arlen),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
+    .m_axi_rdata(m_axi_rdata),
     .m_axi_rresp(m_axi_rresp),
     .m_axi_rlast(m_axi_rlast),
     .m_axi_rvalid(m_axi_rvalid),

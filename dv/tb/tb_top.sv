@@ -1028,6 +1028,8 @@ module tb_top;
         end
         "Q": begin
           finish_encode();
+          if (u_dut.u_fsl_top_ring_chk.unfinished_jobs() != 0)
+            fail("a delivered job has no record, or a record is not written and answered");
           if (consumed.exists(phase) ? consumed[phase] != expected_count(phase) :
               expected_count(phase) != 0)
             fail($sformatf("%0d records consumed, %0d expected",
@@ -1256,10 +1258,11 @@ module tb_top;
     return seen == earlier ? earlier : latest;
   endfunction
 
-  // Records enter the ring in production order, so a refusal or a BUS_ERROR may pass the
-  // records of earlier jobs that have started, while DONE records keep encode-ring order.
+  // Records enter the ring in production order, so a refusal may pass the DONE or BUS_ERROR
+  // of an earlier job and a BUS_ERROR may pass an earlier DONE, and nothing else passes.
   function automatic int encode_expected_for(int in_phase, bit [511:0] record);
     int found = -1;
+    bit [3:0] earlier;
     foreach (enc_expect_phase[i])
     if (enc_expect_phase[i] == in_phase && !enc_expect_taken[i] &&
         enc_expect_record[i][31:16] == record[31:16]) begin
@@ -1269,8 +1272,10 @@ module tb_top;
     if (found < 0) return -1;
     for (int i = 0; i < found; i++)
     if (enc_expect_phase[i] == in_phase && !enc_expect_taken[i]) begin
-      if (enc_expect_record[i][3:0] != 4'd8 && enc_expect_record[i][3:0] != 4'd9) return -1;
-      if (record[3:0] == 4'd8 && enc_expect_record[i][3:0] == 4'd8) return -1;
+      earlier = enc_expect_record[i][3:0];
+      if (record[3:0] == 4'd8) return -1;
+      if (record[3:0] == 4'd9 && earlier != 4'd8) return -1;
+      if (earlier != 4'd8 && earlier != 4'd9) return -1;
     end
     return found;
   endfunction
