@@ -18,7 +18,8 @@ from fslmodel.topcase import (CPL_BASE, CREDITS_RESET, ENC_BASE, ID_VALUE,
                               REG_CPL_SIZE,
                               REG_CREDITS, REG_CTRL, REG_DEC_BASE_LO, REG_DEC_CONS, REG_DEC_PROD,
                               REG_DEC_SIZE, REG_ENC_BASE_LO, REG_ENC_PROD, REG_ENC_SIZE, REG_ERROR,
-                              REG_ID, REG_IRQ_COUNT, REG_IRQ_ENABLE, REG_IRQ_TIMEOUT,
+                              REG_ID, REG_IRQ_COUNT, REG_IRQ_ENABLE, REG_IRQ_STATUS,
+                              REG_IRQ_TIMEOUT,
                               REG_OCC_DROPS, REG_OCC_RELEASE, REG_OCC_STATUS, REG_OCC_WATERMARK,
                               REG_STATUS, DEC_BASE, REG_ENC_CONS, SLVERR, EncodeTopCase,
                               build_register)
@@ -32,6 +33,7 @@ BUILDS = {"ue": job.UE_BUILD, "ue_w16": job.Build(2, 512, False, 8, 16), "gnb": 
 DCI, BCH, UCI = 0, 1, 2
 REG_SLOT_TIME = 0x0C0
 REG_STROBE_CYCLE = 0x0C4
+REG_CYCLE = 0x0C8
 ERROR_RECORD_WRITE = 1 << 2
 ERROR_DOORBELL = 1 << 3
 DECERR = 3
@@ -729,17 +731,163 @@ class RandomCase:
         case.poll(REG_CPL_FREE, 1 << 7)
         case.poll(REG_STATUS, 0x20, 0x3F)
         case.finish_encode()
+        drops = job.occasion_drops(case.run_model(0, case.phase, False)[1])
+        case.expect_reg(REG_OCC_DROPS, drops)
+        case.expect_reg(REG_ERROR, 0, ~case.cfg["allowed_errors"] & 0xFFFFFFFF)
+        case.expect_reg(REG_DEC_CONS, case.producer)
+
+        # a reset in the middle of a blind search, then traffic from the first cycle after it
+        self.reset_in_traffic(finished + 25000)
+        self.after_reset()
         case.solve()
-        self.check_release_slack()
-        case.expect_reg(REG_OCC_DROPS, job.occasion_drops(case.phase.fates))
-        case.finish()
-        case.cfg["timeout"] = finished + 300000
+        self.check_release_slack(case.phases[0])
         return case
 
-    def check_release_slack(self):
-        """Firmware releases land a few cycles after their wait, and no record may depend on it."""
+    # reset in mid-traffic
+    def search(self, seq, start, llrs, count):
+        """At least count candidates of one CORESET, every one of which passes the checks."""
+        for _ in range(50):
+            descs, end = self.coreset(draw(self.rng, 0, 40), seq, start, llrs)
+            descs = [d for d in descs if job.check_decode(d, self.build)[0] is None]
+            if len(descs) >= count:
+                return descs[:count], end
+        raise ValueError(f"{self.case.name}: no CORESET of {count} candidates")
+
+    def long_encodes(self, start, count):
+        """UCI encode jobs of at least 64 beats each, so that one is streaming at any time."""
+        rng = self.rng
+        items = []
+        for _ in range(count):
+            while True:
+                a = draw(rng, 20, 150)
+                e = draw(rng, 4096, 8192)
+                if legal(UCI, a, e):
+                    break
+            desc = self.case.enc_desc(UCI, a, e, start, self.far, self.new_tag(0xA000))
+            items.append((desc, self.case.payload(self.case.random_bits(a)), False))
+        return items
+
+    def reset_in_traffic(self, begin):
+        """Phase 0 ends with a search decoding, its occasion held, the next occasion arriving,
+        the next search's descriptors being read and encode jobs streaming, and a reset hits
+        all of them on one cycle."""
+        rng = self.rng
         case = self.case
         phase = case.phase
+        slot = max([s for _, s in phase.strobes] + self.slot_values) + 2
+        # the search that decodes while the reset comes
+        seq = self.new_seq()
+        llrs = self.occasion_llrs(job.OCC_BUFFER_LLRS)
+        descs, end = self.search(seq, slot, llrs, draw(rng, 8, 12))
+        descs[-1].last_of_occasion = True
+        ready = begin + READY_MARGIN
+        for desc in descs:
+            ready += self.figure_cost(desc)
+        tick = ready + 500
+        case.strobe(tick, slot)
+        case.occasion(seq, llrs[:-(-(end + 50) // job.LLRS_PER_BEAT) * job.LLRS_PER_BEAT],
+                      present=begin)
+        case.submit(descs, begin, ready=(begin, ready))
+        case.submit_encode(self.long_encodes(slot, draw(rng, 5, 7)), begin)
+        decisions = {r.desc.tag: r.decision for r in case.run_model(0, phase, False)[0]}
+        searched = [decisions[d.tag] for d in descs]
+        if any(d.status != job.FOUND for d in searched):
+            raise ValueError(f"{case.name}: a job of the search before the reset is refused")
+        first = min(d.dec_start for d in searched) + 20
+        last = max(d.done for d in searched) - 100
+        if last < first + 1500:
+            raise ValueError(f"{case.name}: the search before the reset is too short")
+        # the next occasion streams from the first decode on, the next search is read on a
+        # later cycle, and the bench resets once the reads, that occasion and an encode job
+        # are all in flight
+        next_seq = self.new_seq()
+        later_llrs = self.occasion_llrs(job.OCC_BUFFER_LLRS)
+        later, _ = self.search(next_seq, slot + 1, later_llrs, draw(rng, 10, 14))
+        later_ready = last + READY_MARGIN + sum(self.figure_cost(d) for d in later)
+        case.strobe(later_ready + 1000, slot + 1)
+        case.occasion(next_seq, later_llrs, present=first - 50)
+        case.wait(first)
+        case.fw.append(f"V 8 {last - first}")
+        case.submit(later, first, ready=(first, last + READY_MARGIN))
+        self.cut_occasion = next_seq
+        case.cfg["reset_in_traffic"] = 1
+        case.cfg["reset_in_stream"] = 1
+        case.reset(draw(rng, 2, 12), window=(first, last))
+
+    def after_reset(self):
+        """First-cycle access and LLR beat, the reset values, and a short run of every kind."""
+        rng = self.rng
+        case = self.case
+        first_seq = min(o.seq for o in case.phases[0].occasions)
+        access = draw(rng, 0, 5)
+        if access == 0:
+            case.expect_reg(REG_ID, ID_VALUE)
+        elif access == 1:
+            # the read handshake comes on the first cycle, on which the counter is zero
+            case.expect_reg(REG_CYCLE, 0)
+        elif access == 2:
+            case.expect_reg(REG_STATUS, 0, 0x3F)
+        elif access == 3:
+            case.write(REG_IRQ_COUNT, 0x1234)
+            case.expect_reg(REG_IRQ_COUNT, 0x1234)
+        elif access == 4:
+            case.expect_reg(REG_OCC_WATERMARK, 0)
+        else:
+            case.expect_reg(REG_CREDITS, CREDITS_RESET)
+        for address, value in ((REG_CTRL, 0), (REG_DEC_PROD, 0), (REG_DEC_CONS, 0),
+                               (REG_ENC_PROD, 0), (REG_ENC_CONS, 0), (REG_CPL_PROD, 0),
+                               (REG_CPL_CONS, 0), (REG_ERROR, 0), (REG_IRQ_STATUS, 0),
+                               (REG_IRQ_ENABLE, 0), (REG_IRQ_TIMEOUT, 0), (REG_CREDITS, CREDITS_RESET),
+                               (REG_OCC_DROPS, 0), (REG_CPL_FREE, 0), (REG_OCC_WATERMARK, 0),
+                               (REG_SLOT_TIME, 0), (REG_STROBE_CYCLE, 0), (REG_DEC_BASE_LO, 0),
+                               (REG_DEC_SIZE, 0), (REG_CPL_SIZE, 0), (REG_ENC_SIZE, 0)):
+            case.expect_reg(address, value)
+        case.expect_reg(REG_STATUS, 0, 0x3F)
+
+        # the occasion cut by the reset arrives again from its first beat, and one at or below
+        # the old watermark is stored, because the watermark has no value after reset
+        slot = draw(rng, 1, 1000)
+        descs = []
+        occasions = []
+        for seq in (self.cut_occasion, first_seq):
+            llrs = self.occasion_llrs(job.OCC_BUFFER_LLRS)
+            if self.build.uplink:
+                group, end = self.uci_group(draw(rng, 0, 40), seq, slot, llrs, draw(rng, 1, 3))
+            else:
+                group, end = self.search(seq, slot, llrs, draw(rng, 2, 5))
+            descs += group
+            occasions.append(job.Occasion(seq, llrs[:-(-(end + 20) // job.LLRS_PER_BEAT)
+                                                   * job.LLRS_PER_BEAT], 0))
+        self.case.phase.occasions += occasions
+        submit = 400
+        ready = submit + READY_MARGIN
+        for desc in descs:
+            ready += self.figure_cost(desc)
+        case.strobe(ready + 700, slot)
+        case.program(irq_count=1)
+        case.program_encode()
+        case.submit(descs, submit, ready=(submit, ready))
+        encodes = [self.encode_job(slot, self.far) for _ in range(draw(rng, 1, 3))]
+        for item in encodes:
+            item[2] = False
+        case.submit_encode(encodes, submit + 100)
+        case.consume(len(descs), timeout=ready + 100000)
+        case.consume_encode(len(encodes), timeout=100000)
+        top = max(self.cut_occasion, first_seq)
+        case.release(ready + 20000, top)
+        case.poll(REG_OCC_STATUS, 0)
+        case.expect_reg(REG_OCC_WATERMARK, 0x80000000 | top)
+        case.expect_reg(REG_CPL_PROD, len(descs) + len(encodes))
+        case.poll(REG_CREDITS, CREDITS_RESET)
+        case.poll(REG_CPL_FREE, 1 << 7)
+        case.poll(REG_STATUS, 0x20, 0x3F)
+        case.finish_encode()
+        case.expect_reg(REG_OCC_DROPS, 0)
+        case.finish()
+
+    def check_release_slack(self, phase):
+        """Firmware releases land a few cycles after their wait, and no record may depend on it."""
+        case = self.case
         late = [(cycle + RELEASE_SLACK, q) for cycle, q in phase.releases]
         for end in (0, 1):
             jobs = [job.JobInput(s.desc, s.ready[end]) for s in phase.submissions]

@@ -838,13 +838,20 @@ module tb_top;
     if (worst > target) fail("completion interval over its cycle target");
   endtask
 
-  task automatic do_reset(int cycles);
-    @(posedge clk);
-    $display("tb_top reset at cycle %0d: %0d reads and %0d writes outstanding, beat %0d of an occasion",
-             cyc, reads_outstanding, writes_outstanding, occasion_beat);
+  // traffic that a reset in mid-traffic must hit
+  function automatic bit traffic_in_flight();
+    return reads_outstanding != 0 && occasion_beat != 0 &&
+        (cfg.get("reset_in_stream", 0) == 0 || enc_beat != 0);
+  endfunction
+
+  task automatic do_reset(int cycles, bit aligned = 1'b0);
+    if (!aligned) @(posedge clk);
+    $display("tb_top reset at cycle %0d: %0d reads and %0d writes outstanding, beat %0d of an occasion, beat %0d of an encode job",
+             cyc, reads_outstanding, writes_outstanding, occasion_beat, enc_beat);
     if (cfg.get("reset_in_traffic", 0) != 0 && (reads_outstanding == 0 || occasion_beat == 0))
       fail("reset did not hit a read and an occasion in flight");
-    #0.5 rst = 1'b1;
+    if (aligned) rst = 1'b1;
+    else #0.5 rst = 1'b1;
     axil_idle();
     repeat (cycles) @(posedge clk);
     phase++;
@@ -989,6 +996,18 @@ module tb_top;
         "X": begin
           void'($fscanf(fd, "%d", count));
           do_reset(int'(count));
+        end
+        "Y": begin
+          // reset on the first cycle from address to data on which reads, an occasion and,
+          // where the case asks for it, an encode job are all in flight
+          void'($fscanf(fd, "%d %d %d", address, data, count));
+          while (cyc < longint'(address)) @(posedge clk);
+          forever begin
+            @(posedge clk);
+            #0.5;
+            if (traffic_in_flight() || cyc >= longint'(data)) break;
+          end
+          do_reset(int'(count), 1'b1);
         end
         "S": begin
           void'($fscanf(fd, "%s", text));

@@ -177,8 +177,13 @@ class TopCase:
     def measure_interval(self, jobs, target):
         self.fw.append(f"I {jobs} {target}")
 
-    def reset(self, cycles=5):
-        self.fw.append(f"X {cycles}")
+    def reset(self, cycles=5, window=None):
+        """A reset of cycles cycles, or, with window (first, last), one on the first cycle of
+        that window on which the bench sees the traffic the case asks for in flight."""
+        if window is None:
+            self.fw.append(f"X {cycles}")
+        else:
+            self.fw.append(f"Y {window[0]} {window[1]} {cycles}")
         self.phases.append(Phase())
 
     def finish(self, checks=True):
@@ -253,6 +258,9 @@ class TopCase:
             words = command.split()
             if words[0] == "X":
                 number += 1
+            elif words[0] == "Y":
+                ends[number] = max(ends[number], int(words[2]))
+                number += 1
             elif words[0] == "T":
                 ends[number] = max(ends[number], int(words[1]))
         for number, phase in enumerate(self.phases):
@@ -271,7 +279,7 @@ class TopCase:
         consumed within a few hundred cycles of their production, so a bench that runs into
         this limit waits for something that will never come.
         """
-        resets = sum(int(c.split()[1]) for c in self.fw if c.startswith("X "))
+        resets = sum(int(c.split()[-1]) for c in self.fw if c.startswith(("X ", "Y ")))
         return RESET_CYCLES + resets + sum(end + end // 8 + CYCLE_MARGIN for end in self.phase_ends())
 
     def write_files(self, root):
@@ -362,8 +370,8 @@ class EncodeTopCase(TopCase):
     def enc_phase(self):
         return self.enc_phases[-1]
 
-    def reset(self, cycles=5):
-        super().reset(cycles)
+    def reset(self, cycles=5, window=None):
+        super().reset(cycles, window)
         self.enc_phases.append(EncodePhase())
         self.enc_producer = 0
         self.payload_slot = 0

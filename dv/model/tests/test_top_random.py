@@ -81,3 +81,26 @@ def test_both_builds_and_readable_names(built):
     for name, random_case in built.items():
         assert name == f"top_random_{random_case.build_name}_{random_case.seed}"
         assert random_case.case.cfg["seed"] == random_case.seed
+
+
+def test_every_case_resets_in_mid_search(built):
+    for name, random_case in built.items():
+        case = random_case.case
+        resets = [c for c in case.fw if c.startswith(("X ", "Y "))]
+        assert len(resets) == 1 and resets[0].startswith("Y "), name
+        first, last = (int(v) for v in resets[0].split()[1:3])
+        # some admitted job loads or decodes on every cycle of the reset window
+        spans = sorted((r.decision.load_start, r.decision.done) for r in case.phases[0].results
+                       if r.decision.load_start is not None and r.status != job.DEADLINE)
+        covered = first
+        for begin, end in spans:
+            if begin <= covered < end:
+                covered = end
+        assert covered > last, name
+        assert case.cfg["reset_in_traffic"] == 1 and case.cfg["reset_in_stream"] == 1, name
+        # an access and an LLR beat on the first cycle after reset, on the occasion cut by it
+        after = case.fw[case.fw.index(resets[0]) + 1]
+        assert after.split()[0] in ("R", "W"), name
+        assert any(o.present == 0 and o.seq == random_case.cut_occasion
+                   for o in case.phases[1].occasions), name
+        assert {r.status for r in case.phases[1].results} & {job.FOUND, job.NOT_FOUND}, name
