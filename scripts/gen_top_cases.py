@@ -507,10 +507,44 @@ def cpl_resize():
     return case
 
 
+def passed_tick(name="top_passed_tick", build=job.UE_BUILD):
+    """Jobs that reach the head after their scheduled decision cycle, behind nothing, behind a
+    BAD_DESCRIPTOR and behind a DEADLINE refusal, each followed by a job of a later tick."""
+    case = TopCase(name, 50, build)
+    tag = iter(range(0x5100, 0x5200))
+
+    def job_at(start, budget=BIG_BUDGET, first=0):
+        return dci(40, 1, first, 8, start=start, budget=budget, occasion=1, tag=next(tag))
+
+    admitted = job_at(8, first=2)
+    one_occasion(case, admitted, present=100)
+    ticks = {7: 1000, 8: 7000, 9: 13000, 10: 19000, 11: 25000, 12: 31000, 13: 31002,
+             14: 40000, 15: 46000}
+    for slot, cycle in ticks.items():
+        case.strobe(cycle, slot)
+    # two and then three jobs of a passed tick, and a job of the next tick behind them
+    case.submit([job_at(7), job_at(7, first=4), admitted], 2000)
+    case.submit([job_at(9), job_at(9, first=4), job_at(9, first=6), job_at(10)], 13500)
+    # a passed-tick job behind a BAD_DESCRIPTOR
+    case.submit([job.DecodeDescriptor(opcode=0, start=10, tag=next(tag)), job_at(10, first=4),
+                 job_at(11)], 21000)
+    # The job behind the DEADLINE refusal is scheduled on 31004, and the strobe of slot 13
+    # on 31002 makes it LATE there, so the job of slot 13 behind it runs from 31008.
+    case.submit([job_at(12, budget=0), job_at(12, first=4), job_at(13, first=6)], 25500)
+    # a passed-tick job that reaches the head after a DEADLINE refusal
+    case.submit([job_at(14, budget=0)], 34000)
+    last = job_at(15, first=6)
+    last.last_of_occasion = True
+    case.submit([job_at(14, first=2), last], 40500)
+    case.consume(len(case.phase.submissions))
+    case.finish()
+    return case
+
+
 CASES = [single_dci, bch_decode, blind_search, deadline_boundary, refuse_then_admit, sixty_four,
          all_fail_crc, tick_passed, idle_gap, reset_mid_search, full_completion_ring,
          overflow_then_normal, backpressured_occasion, two_symbol_coreset, random_backpressure,
-         bus_errors, interleaved_coreset, cpl_resize]
+         bus_errors, interleaved_coreset, cpl_resize, passed_tick]
 
 
 # gNB build
@@ -788,9 +822,13 @@ def ue_uci_unsupported():
     return case
 
 
+def gnb_passed_tick():
+    return passed_tick("top_gnb_passed_tick", GNB)
+
+
 GNB_CASES = [gnb_uci_rate_matching, gnb_back_to_back, gnb_all_fail_crc, gnb_deadline_boundary,
              gnb_reset_mid_decode, gnb_interleaver_banks, gnb_random_backpressure,
-             gnb_uci_random, ue_uci_unsupported]
+             gnb_uci_random, ue_uci_unsupported, gnb_passed_tick]
 
 
 # encode cases
