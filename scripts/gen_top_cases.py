@@ -519,7 +519,7 @@ def passed_tick(name="top_passed_tick", build=job.UE_BUILD):
     admitted = job_at(8, first=2)
     one_occasion(case, admitted, present=100)
     ticks = {7: 1000, 8: 7000, 9: 13000, 10: 19000, 11: 25000, 12: 31000, 13: 31002,
-             14: 40000, 15: 46000}
+             14: 40000, 15: 46000, 16: 52000, 17: 58000, 19: 64000}
     for slot, cycle in ticks.items():
         case.strobe(cycle, slot)
     # two and then three jobs of a passed tick, and a job of the next tick behind them
@@ -533,9 +533,15 @@ def passed_tick(name="top_passed_tick", build=job.UE_BUILD):
     case.submit([job_at(12, budget=0), job_at(12, first=4), job_at(13, first=6)], 25500)
     # a passed-tick job that reaches the head after a DEADLINE refusal
     case.submit([job_at(14, budget=0)], 34000)
-    last = job_at(15, first=6)
+    case.submit([job_at(14, first=2), job_at(15, first=6)], 40500)
+    # a job that fails its checks inside a run keeps the schedule of the jobs around it
+    case.submit([job_at(16), job.DecodeDescriptor(opcode=0, start=16, tag=next(tag)),
+                 job_at(16, first=4)], 47500)
+    # slot 18 is never strobed: its job is LATE on the strobe of slot 19, which runs the
+    # job behind it four cycles later
+    last = job_at(19, first=6)
     last.last_of_occasion = True
-    case.submit([job_at(14, first=2), last], 40500)
+    case.submit([job_at(17), job_at(18, first=2), last], 53500)
     case.consume(len(case.phase.submissions))
     case.finish()
     return case
@@ -1048,6 +1054,26 @@ def enc_bad_and_bus_error():
 PAYLOAD_SLOT_MISALIGNED = 0x0004_F010
 
 
+def enc_order_behind_stall():
+    case = encode_case("top_enc_order_behind_stall", 51, read_latency_min=5, read_latency_max=25)
+    case.strobes_every(5000, 20000, 2, 3)
+    # the first job streams into a held modulator, and the refusal and the failed payload
+    # read behind it are recorded before its DONE
+    case.hold(4000, True)
+    items = [plain(case, 2, 100, 4000, 3, 0xE900),
+             (case.enc_desc(0, 40, 216, 3, FAR_START, 0xE901, UE_RNTI), None, True),
+             plain(case, 0, 40, 216, 3, 0xE902, rnti=UE_RNTI, latest=0),
+             plain(case, 1, 32, 864, 3, 0xE903)]
+    case.submit_encode(items, 300)
+    case.hold(9000, False)
+    case.consume_encode(len(items))
+    case.finish_encode()
+    case.finish()
+    return case
+
+
+
+
 def enc_reset_mid_stream():
     case = encode_case("top_enc_reset_mid_stream", 47, enc_ready_percent=50, reset_in_stream=1)
     case.strobes_every(3000, 6000, 3, 3)
@@ -1110,7 +1136,7 @@ def enc_loopback():
 
 CASES += [enc_dci_levels, enc_uci_straddle, enc_rate_32, enc_rate_n64, enc_stall_blind_search,
           enc_full_decode_queue, enc_late, enc_bad_and_bus_error, enc_reset_mid_stream,
-          enc_loopback]
+          enc_loopback, enc_order_behind_stall]
 
 
 # the encoder is the same unit in the gNB build
