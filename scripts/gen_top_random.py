@@ -867,6 +867,9 @@ class RandomCase:
         case.program(irq_count=1)
         case.program_encode()
         case.submit(descs, submit, ready=(submit, ready))
+        # payloads go past the slots of phase 0, so that a read error planted for a payload
+        # read that the reset cut off never meets a job of this phase
+        case.payload_slot = len(case.enc_phases[0].jobs)
         encodes = [self.encode_job(slot, self.far) for _ in range(draw(rng, 1, 3))]
         for item in encodes:
             item[2] = False
