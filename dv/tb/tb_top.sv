@@ -838,13 +838,20 @@ module tb_top;
     if (worst > target) fail("completion interval over its cycle target");
   endtask
 
-  task automatic do_reset(int cycles);
-    @(posedge clk);
-    $display("tb_top reset at cycle %0d: %0d reads and %0d writes outstanding, beat %0d of an occasion",
-             cyc, reads_outstanding, writes_outstanding, occasion_beat);
+  // traffic that a reset in mid-traffic must hit
+  function automatic bit traffic_in_flight();
+    return reads_outstanding != 0 && occasion_beat != 0 &&
+        (cfg.get("reset_in_stream", 0) == 0 || enc_beat != 0);
+  endfunction
+
+  task automatic do_reset(int cycles, bit aligned = 1'b0);
+    if (!aligned) @(posedge clk);
+    $display("tb_top reset at cycle %0d: %0d reads and %0d writes outstanding, beat %0d of an occasion, beat %0d of an encode job",
+             cyc, reads_outstanding, writes_outstanding, occasion_beat, enc_beat);
     if (cfg.get("reset_in_traffic", 0) != 0 && (reads_outstanding == 0 || occasion_beat == 0))
       fail("reset did not hit a read and an occasion in flight");
-    #0.5 rst = 1'b1;
+    if (aligned) rst = 1'b1;
+    else #0.5 rst = 1'b1;
     axil_idle();
     repeat (cycles) @(posedge clk);
     phase++;
@@ -990,6 +997,18 @@ module tb_top;
           void'($fscanf(fd, "%d", count));
           do_reset(int'(count));
         end
+        "Y": begin
+          // reset on the first cycle from address to data on which reads, an occasion and,
+          // where the case asks for it, an encode job are all in flight
+          void'($fscanf(fd, "%d %d %d", address, data, count));
+          while (cyc < longint'(address)) @(posedge clk);
+          forever begin
+            @(posedge clk);
+            #0.5;
+            if (traffic_in_flight() || cyc >= longint'(data)) break;
+          end
+          do_reset(int'(count), 1'b1);
+        end
         "S": begin
           void'($fscanf(fd, "%s", text));
           $display("tb_top step %s at cycle %0d", text, cyc);
@@ -1028,6 +1047,8 @@ module tb_top;
         end
         "Q": begin
           finish_encode();
+          if (u_dut.u_fsl_top_ring_chk.unfinished_jobs() != 0)
+            fail("a delivered job has no record, or a record is not written and answered");
           if (consumed.exists(phase) ? consumed[phase] != expected_count(phase) :
               expected_count(phase) != 0)
             fail($sformatf("%0d records consumed, %0d expected",
@@ -1256,10 +1277,11 @@ module tb_top;
     return seen == earlier ? earlier : latest;
   endfunction
 
-  // Records enter the ring in production order, so a refusal or a BUS_ERROR may pass the
-  // records of earlier jobs that have started, while DONE records keep encode-ring order.
+  // Records enter the ring in production order, so a refusal may pass the DONE or BUS_ERROR
+  // of an earlier job and a BUS_ERROR may pass an earlier DONE, and nothing else passes.
   function automatic int encode_expected_for(int in_phase, bit [511:0] record);
     int found = -1;
+    bit [3:0] earlier;
     foreach (enc_expect_phase[i])
     if (enc_expect_phase[i] == in_phase && !enc_expect_taken[i] &&
         enc_expect_record[i][31:16] == record[31:16]) begin
@@ -1269,8 +1291,10 @@ module tb_top;
     if (found < 0) return -1;
     for (int i = 0; i < found; i++)
     if (enc_expect_phase[i] == in_phase && !enc_expect_taken[i]) begin
-      if (enc_expect_record[i][3:0] != 4'd8 && enc_expect_record[i][3:0] != 4'd9) return -1;
-      if (record[3:0] == 4'd8 && enc_expect_record[i][3:0] == 4'd8) return -1;
+      earlier = enc_expect_record[i][3:0];
+      if (record[3:0] == 4'd8) return -1;
+      if (record[3:0] == 4'd9 && earlier != 4'd8) return -1;
+      if (earlier != 4'd8 && earlier != 4'd9) return -1;
     end
     return found;
   endfunction
