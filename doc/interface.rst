@@ -1303,7 +1303,10 @@ record of k can come before the ``DONE`` record of j, because it is produced
 when k's payload read ends. ``DONE`` records are therefore in encode-ring
 order, which is the encoder's issue order. Firmware matches encode records to
 jobs by ``KIND`` and ``TAG``, so the ``TAG`` of an encode job must differ
-from those of the other encode jobs that hold a result credit.
+from that of every other encode job that firmware has submitted and whose
+record it has not yet read. The decode results of an engine keep issue order,
+and the encoder's ``DONE`` records do too. A ``BUS_ERROR`` record is a result
+of a started encode job that can pass an earlier job's ``DONE``.
 
 
 Time and admission
@@ -1352,9 +1355,12 @@ on cycle d_k + 1.
        production of a refusal record.
 
 Every decode job has a scheduled decision cycle s_k that follows from the
-strobes, the descriptors and the ring order alone. Let a_k be the cycle of the
-first strobe since reset whose ``slot_time`` is at or past the job's
-``START``. Then
+strobes, the descriptors and the ring order alone. Let c_k be s_(k-1) + C_ADM,
+or the first cycle after reset when there is no s_(k-1). If the latest strobe on
+cycle c_k, counting a strobe on that cycle, has a ``slot_time`` at or past the
+job's ``START``, a_k is the cycle of that strobe. Otherwise a_k is the first
+cycle after c_k with a strobe whose ``slot_time`` is at or past ``START``.
+Then
 
 .. code-block:: text
 
@@ -1370,7 +1376,8 @@ reset failed them too.
 Let r_k be the first cycle on which job k is at the head of the queue with its
 checks and latency figure done, and which is at least d_(k-1) + C_ADM. The
 job is decided on d_k = max(r_k, s_k), or on r_k when s_k is absent. The job
-is on schedule when r_k <= s_k. The outcome is:
+is on schedule when r_k <= s_k. The outcome is given by the first row that
+applies:
 
 .. list-table:: Decision of job k
    :header-rows: 1
@@ -1395,10 +1402,24 @@ is on schedule when r_k <= s_k. The outcome is:
 
 In the last row the latest strobe on s_k carries ``START``, and its cycle is
 the job's tick, tick_k = a_k. The third row covers a ``START`` that no strobe
-carries and a later strobe that comes between a_k and s_k. The completion of
-an admitted job is therefore fixed by the strobes, the descriptors and the
-ring order, and memory timing can only turn an admission into a ``LATE``
-refusal.
+carries and a later strobe that comes between a_k and s_k. Cycles in this
+section are compared as true times, so a strobe or stamp from before an idle
+gap of 2^31 cycles or more is earlier, never later. The definition of a_k
+follows the latest strobe only, so a ``slot_time`` that repeats or steps back
+changes the outcome of the jobs that wait for it exactly as the latest strobe
+register shows.
+
+The decision cycle of every job is therefore fixed by the strobes, the
+descriptors and the ring order, and memory timing can only turn an admission
+into a ``LATE`` refusal. A job refused ``LATE`` or ``DEADLINE`` reserves no
+engine or load time, so its refusal changes the load start and completion of
+the admitted jobs behind it. The completion of an admitted job is fixed by
+the strobes, the descriptors, the ring order and the outcomes of the jobs
+ahead of it. Firmware that submits every job early enough for it to be on
+schedule, by the doorbell-to-head times below, gets exactly the completions it
+computed. A job that is late by x cycles makes every job behind it with the
+same tick late by at least x cycles too, because decisions stay C_ADM apart
+while the scheduled cycles of one tick also advance by C_ADM.
 
 The time from a doorbell to r_k depends on memory latency and on the
 scheduler's construction cache, which keeps the figures of eight
