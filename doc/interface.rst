@@ -1354,7 +1354,7 @@ on cycle d_k + 1.
 Every decode job has a scheduled decision cycle s_k that follows from the
 strobes, the descriptors and the ring order alone. Let a_k be the cycle of the
 first strobe since reset whose ``slot_time`` is at or past the job's
-``START``. Then
+``START`` in 32-bit serial order. Then
 
 .. code-block:: text
 
@@ -1395,10 +1395,10 @@ is on schedule when r_k <= s_k. The outcome is:
 
 In the last row the latest strobe on s_k carries ``START``, and its cycle is
 the job's tick, tick_k = a_k. The third row covers a ``START`` that no strobe
-carries and a later strobe that comes between a_k and s_k. The completion of
-an admitted job is therefore fixed by the strobes, the descriptors and the
-ring order, and memory timing can only turn an admission into a ``LATE``
-refusal.
+carries, and a later strobe that comes after a_k and no later than s_k. The
+completion of an admitted job is therefore fixed by the strobes, the
+descriptors and the ring order. Memory timing can only turn an admission or a
+``DEADLINE`` refusal into a ``LATE`` refusal.
 
 The time from a doorbell to r_k depends on memory latency and on the
 scheduler's construction cache, which keeps the figures of eight
