@@ -1402,7 +1402,7 @@ applies:
 
 In the last row the latest strobe on s_k carries ``START``, and its cycle is
 the job's tick, tick_k = a_k. The third row covers a ``START`` that no strobe
-carries and a later strobe that comes between a_k and s_k. Cycles in this
+carries, and a later strobe that comes after a_k and no later than s_k. Cycles in this
 section are compared as true times, so a strobe or stamp from before an idle
 gap of 2^31 cycles or more is earlier, never later. The definition of a_k
 follows the latest strobe only, so a ``slot_time`` that repeats or steps back
@@ -1411,7 +1411,7 @@ register shows.
 
 The decision cycle of every job is therefore fixed by the strobes, the
 descriptors and the ring order, and memory timing can only turn an admission
-into a ``LATE`` refusal. A job refused ``LATE`` or ``DEADLINE`` reserves no
+or a ``DEADLINE`` refusal into a ``LATE`` refusal. A job refused ``LATE`` or ``DEADLINE`` reserves no
 engine or load time, so its refusal changes the load start and completion of
 the admitted jobs behind it. The completion of an admitted job is fixed by
 the strobes, the descriptors, the ring order and the outcomes of the jobs
