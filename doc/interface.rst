@@ -1402,9 +1402,10 @@ applies:
 
 In the last row the latest strobe on s_k carries ``START``, and its cycle is
 the job's tick, tick_k = a_k. The third row covers a ``START`` that no strobe
-carries, and a later strobe that comes after a_k and no later than s_k. Cycles in this
-section are compared as true times, so a strobe or stamp from before an idle
-gap of 2^31 cycles or more is earlier, never later. The definition of a_k
+carries, and a later strobe that comes after a_k and no later than s_k.
+Cycles in this section are compared as true times, so a strobe or stamp from
+before an idle gap of 2^31 cycles or more is earlier, never later. The
+definition of a_k
 follows the latest strobe only, so a ``slot_time`` that repeats or steps back
 changes the outcome of the jobs that wait for it exactly as the latest strobe
 register shows.
