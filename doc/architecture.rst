@@ -178,7 +178,8 @@ Memories
        fsl_pe.
    * - Stage LLRs of 128 or more
      - fsl_pe
-     - (N/64 - 2) x 512 bits per path
+     - N/64 - 2 words of 512 bits per path for ``DEC_N_MAX`` = N >= 256,
+       none below
      - Single port.
    * - Stage LLRs of 64 or fewer, partial sums
      - fsl_pe, fsl_psum
@@ -265,10 +266,8 @@ The engine's load start, decode start and done still come, and the engine
 decodes whatever its shadow channel buffer holds, so later commitments hold.
 Its result is replaced by the cancellation status.
 
-The decode start cycle D and the cycle after it are initialization cycles. The
-stores swap at the end of D, and on D + 1 fsl_pe takes the first channel word,
-read on D, into its node registers for a root node. Instruction 0 starts on
-D + 2, each instruction takes exactly its cost,
+The decode start cycle D is an initialization cycle, at whose end the stores
+swap. Instruction 0 starts on D + 1, each instruction takes exactly its cost,
 read-out starts on D + T_core and done is on D + T_core + T_out. Read-out
 samples the live and failed flags and the CRC states on its first cycle, the
 metrics on the second, so that the update of a final R0 or PC instruction is
@@ -276,8 +275,8 @@ seen, and the winner's decision row on the third.
 
 fsl_ratercv and the engine's fsl_construct write only the shadow side of the
 channel, schedule and leaf-map stores. No store write may fall on a decode
-start cycle, because the first channel word and schedule word are read on that
-cycle from the side that is about to become active. A load start may fall on
+start cycle, because the first schedule word is read on that cycle from the
+side that is about to become active. A load start may fall on
 the decode start cycle, since the new shadow side is the old active one and
 its writes begin a cycle later. fsl_construct takes a new start on its own done
 cycle, so one load can follow another after exactly T_cons cycles.
@@ -417,36 +416,26 @@ breaks this is an error of the construction, never a legal code.
 For engine tests without the job path there is a RAW mode with no CRC. Every
 information leaf is PAYLOAD with ``cidx`` equal to its ordinal among the
 information leaves, and there is no PC bit. RAW is never a job mode, and its
-results carry at most 192 information bits.
+results carry at most 192 information bits. A RAW code at N <= 64 whose
+leaves are all FROZEN, all PAYLOAD, FROZEN but the last, or PAYLOAD but the
+first makes its root a node, and the engine cannot decode it (see Node
+schedule).
 
 The worked example of "Architectures of Polar Decoders" (N = 8, frozen set
 {0, 1, 2, 4}) is decoded in RAW mode. Its channel LLRs are multiplied by 8,
 rounded half away from zero and saturated to [-32, 31], which gives 11, -2, 7,
 0, 28, -22, -3 and -13. Its schedule is F(3) REP(2) G(3) SPC(2) C(3) END, with
-T_core = 34 and T_out = 7, and it decodes u6 = u7 = 1.
+T_core = 33 and T_out = 7, and it decodes u6 = u7 = 1.
 
 
 Node schedule
 =============
 
-The decoder walks the code tree as a list of instructions built by one
-recursive decomposition. A node at stage s covers leaves [b, b + 2^s). The
-root is stage n at b = 0, and the list ends with END. The rules are checked
-in this order:
-
-#. When s <= 6 and every leaf is FROZEN, the node is R0(s).
-#. When s = 0, a PAYLOAD, CRC or CRC_MASKED leaf is LEAF, and a PC leaf is PC.
-#. When s <= 6 and the node holds no CRC, CRC_MASKED or PC leaf, the node is
-   R1(s) when every leaf is PAYLOAD, REP(s) when only the last leaf is
-   PAYLOAD and the rest are FROZEN, and SPC(s) when s >= 2, only the first
-   leaf is FROZEN and the rest are PAYLOAD.
-#. Otherwise the node emits F(s), the left child's decomposition at b, G(s),
-   the right child's decomposition at b + 2^(s-1), and C(s).
-
-Special nodes are capped at 64 leaves, so their LLRs always sit in registers.
-A CRC or PC leaf is never merged into a special node. Under this order a
-two-leaf node of FROZEN then PAYLOAD is REP(1), and a single frozen leaf is
-R0(0).
+The decoder walks the code tree as a list of instructions, the node
+schedule, built by the recursive decomposition that the interface
+specification gives under Node schedule. fsl_construct emits it from the leaf
+map. Special nodes are capped at 64 leaves, so their LLRs always sit in
+registers, and a CRC or PC leaf is never merged into a special node.
 
 .. list-table:: Instruction word, 32 bits
    :header-rows: 1
@@ -496,11 +485,180 @@ The bound checker of fsl_pe asserts that the registered selects equal those
 of the running stage and pointer rows on every read.
 
 A node instruction reads no stage bank. Each slot's node registers take the
-64 results of every F or G that writes stage 6 or below, and the channel word
-of a root node on the cycle after decode start. A node below the root always
+64 results of every F or G that writes stage 6 or below. A node always
 follows the F or G that wrote its LLRs, so its registers hold exactly the
 slot's own stage-s LLRs, and the node's first step reduces them through
-balanced trees of adders and minimum selectors.
+balanced trees of adders and minimum selectors. The root is never a node,
+so no path leads from the channel buffer into the node registers. A node
+above stage 6 does not exist, and at n <= 6 every legal code has at least six
+CRC leaves (CRC6, CRC11 or CRC24), so only the split rule applies to the root
+and the first instruction of every legal job is F(n), which reads the channel
+buffer. ``make sweep`` checks this over every legal configuration, the case
+generator refuses any other schedule, and the checker of fsl_pe asserts that
+no node instruction runs at stage n.
+
+The PEs compute all 64 lanes of every F and G, but only the first 2^(s-1)
+results of an F(s) or G(s) at s <= 7 are LLRs of stage s - 1. Those lanes are
+written to the stage registers, and the node registers keep a lane mask with
+exactly those lanes set (all 64 at s >= 7). The first-level reductions of a
+node read the mask, and a masked lane adds 0 to the negative and positive
+sums and to the parity, and enters the minimum as 511, above every magnitude,
+so the minimum position always names a lane of the node. For example, REP(2)
+after F(3) reduces lanes 0 to 3 only.
+
+Write timing
+------------
+
+Steps are counted from 0 on an instruction's first cycle. A write "at step k"
+takes effect at the clock edge that ends step k, so an instruction reads it
+from step k + 1 on, and the next instruction sees every write made on the
+last step of the one before. An F or G at stage s has B = beats(s) beats, and
+a node with a split list has its splits j = 0, 1, and so on. The penalties of
+a split are formed on step c, fsl_path gets them on c + 1, and the selection
+is valid on c + 3, at whose end every slot's state is updated from its
+parent.
+
+.. list-table:: Register and RAM writes per instruction
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Instruction
+     - Writes and the step at which they take effect
+   * - F(s), G(s), source in registers (s <= 6)
+     - Operands and, for G, the partial-sum bits loaded at step 0. Stage
+       s - 1 registers, node registers and lane mask at step 1. Pointer
+       entry ``ptr[l][s-1] = l`` at step 1, the last step.
+   * - F(n), G(n), source in the channel buffer
+     - Channel word b is read on step b and, for G, the partial-sum bits of
+       beat b loaded at step b. Beat b is computed on step b + 1. At n <= 7
+       the stage n - 1 registers and node registers are written at step 1.
+       At n >= 8 the result of beat b is registered at step b + 1 and
+       written to RAM word b of stage n - 1 on step b + 2. The pointer entry
+       is written at step B + 1, the last step.
+   * - F(s), G(s), source in the stage RAM (7 <= s < n)
+     - Upper word of beat b read on step 3b, lower word on step 3b + 1,
+       operands loaded at steps 3b + 1 and 3b + 2, partial-sum bits for G at
+       step 3b + 2, and beat b computed on step 3b + 3. At s = 7 the stage 6
+       registers and node registers are written at step 3. At s >= 8 the
+       result of beat b is registered at step 3b + 3 and written to the RAM
+       on step 3b + 5, or on step 3B + 1 for the last beat. The pointer entry
+       is written at step 3B + 1, the last step.
+   * - C(s)
+     - At step 0, when s < n, the combined partial sums of stage s: into
+       the slot's own left register and ``ptr[l][s] = l`` in the pointer
+       table of fsl_psum for a left child, and into the slot's right
+       register for a right child.
+   * - R0(s)
+     - Node registers and first-level reductions at step 0, with the node
+       pointers reset to each slot's own index and x = 0. m, \|alpha_m\|
+       and the parity at step 1. Metric update formed on step 1. The node's
+       codeword is stored as partial sums at step 2, as for C.
+   * - LEAF
+     - Node registers at step 0, split formed on step 0, selection at step
+       3, codeword stored at step 4.
+   * - PC
+     - Node registers at step 0, x = u at step 1 with the metric update
+       formed on step 1, codeword stored at step 2.
+   * - REP(s)
+     - Node registers at step 0, split formed on step 1 from the reduced
+       sums, selection at step 4, u computed at step 6, fold beats after
+       it, codeword stored at the last step.
+   * - R1(s)
+     - Node registers at step 0, x = h at step 2, split j formed on step 4j
+       (split 0 from the node's input LLRs on step 0) with its selection at
+       step 4j + 3, u computed at step 4 x 2^s + 1, codeword stored at the
+       last step.
+   * - SPC(s)
+     - Node registers at step 0, m, \|alpha_m\| and the parity at step 1,
+       metric update formed on step 1, x = h with x_m flipped on odd parity
+       at step 2, split j formed on step 4j + 3 with its selection at step
+       4j + 6, u computed at step 4 x 2^s - 1, codeword stored at the last
+       step.
+
+So a two-cycle F(s - 1) after a two-cycle F(s) loads, on its step 0, the
+stage s - 1 registers that F(s) wrote at its step 1, and G(s + 1) after a
+one-cycle C(s) loads, on its step 0, the partial sums and pointer entry
+that C(s) wrote at its step 0. Both are one edge apart and read the new
+values. No selection falls inside an F, G or C, so the pointer rows are
+still while they run.
+
+G's partial-sum operand is the left child's codeword of stage s - 1, read
+through the pointer table of fsl_psum and not through the stage selects of
+fsl_pe. G(s) always follows the left child's last instruction (its C or its
+node), which at its last step stores that codeword into every slot's own
+left register of stage s - 1 and points ``ptr[l][s-1]`` at the slot itself.
+So after any lazy copy inside the left subtree, G reads each slot's own
+register, written one edge before its first step. The bits of beat b are
+taken on the load step given above and registered for the compute of the
+next step. The pointer table matters to C(s), which combines those left bits
+with the right child's codeword after the right subtree's selections, each
+of which copies the table from the parent. When the source is the channel
+buffer, G(n) takes its LLRs from the channel word that all slots share, with
+no slot select, and its partial-sum bits through ``ptr[l][n-1]`` as above.
+The stage selects that fsl_pe registers for G(n) are not used.
+
+Stage RAM port schedule
+-----------------------
+
+The stage RAM of each path is one single-port macro column, and the engine
+makes at most one access a cycle. Stage s >= 7 of the RAM starts at word
+2^(s-6) - 2 and holds its upper halves in words 0 to B - 1 and its lower
+halves in words B to 2B - 1 of that range, B = beats(s). The table shows the
+last beat of F(8) followed by F(7) at N >= 512, where F(8) has B = 2 and
+cost 8 and F(7) has B = 1 and cost 5. Every path's RAM gets the same
+address, and each path reads through its own bank select.
+
+.. list-table:: Port use, last beat of F(8) and then F(7)
+   :header-rows: 1
+   :widths: 16 16 30 38
+
+   * - Instruction
+     - Step
+     - RAM access
+     - Datapath
+   * - F(8)
+     - 3
+     - Read word 3 (stage 8, upper half of beat 1)
+     - Compute beat 0
+   * - F(8)
+     - 4
+     - Read word 5 (stage 8, lower half of beat 1)
+     - Load upper operand
+   * - F(8)
+     - 5
+     - Write word 0 (stage 7, beat 0)
+     - Load lower operand
+   * - F(8)
+     - 6
+     - None
+     - Compute beat 1
+   * - F(8)
+     - 7
+     - Write word 1 (stage 7, beat 1)
+     - Pointer entry of stage 7 written
+   * - F(7)
+     - 0
+     - Read word 0 (stage 7, upper half)
+     -
+   * - F(7)
+     - 1
+     - Read word 1 (stage 7, lower half), written two cycles before
+     - Load upper operand
+   * - F(7)
+     - 2
+     - None
+     - Load lower operand
+   * - F(7)
+     - 3
+     - None
+     - Compute, stage 6 and node registers written
+   * - F(7)
+     - 4
+     - None
+     -
+
+The port is therefore never asked for two accesses in one cycle. Steps 0 to
+2 of F(8) read words 2 and 4 for beat 0 and leave the port idle on step 2.
 
 
 Node semantics
@@ -578,9 +736,31 @@ lazy-copy safety checks. Only left-child partial sums are stored, and a right
 child's result is combined upward in a cascade, so it never overwrites a slot
 that another path still references.
 
-A split is issued in cycle c, its selection is valid in cycle c + 2, every
-slot's state is updated at the end of that cycle, and the next split can be
-issued in cycle c + 4. A metric-only update issued in cycle c has stable
+A split is issued to fsl_path in cycle c, its selection is valid in cycle
+c + 2, every slot's state is updated at the end of that cycle, and the next
+split can be issued in cycle c + 4 (see Write timing for the steps of each
+node).
+
+Inside an R1 or SPC node a selection copies only part of a slot's node
+state. The node codeword x is copied, so the slot that takes a copy gets its
+parent's x with the decided bit at position j set to the branch, and for SPC
+with x_m toggled when the branch differs from h_j. The flag that tells
+whether x_m still equals h_m is copied in the same way. The node registers
+(the magnitudes and hard decisions of alpha, m, \|alpha_m\| and the
+parity) are not copied. They stay in the slot that loaded them, and each slot
+has a node pointer, reset to its own index at the node's first step and
+copied from the parent on every selection, that names the slot whose node
+registers its penalties read. Every slot's magnitude and hard-decision
+registers shift down one lane on each selection of the node, so lane 0 holds
+position j of split j, and lane 1 position j + 1 for an SPC split past m.
+The split's m is read through the parent's node pointer when its penalties
+are formed and registered with them, and the x update at selection takes m
+from the parent's registered split. A copy into a slot that held another
+live path therefore needs no move of node data. The cases
+``dec_dci_a40_al2_r1_copy_l8`` and ``_l2`` and ``dec_dci_a40_al2_spc_copy_l8``
+and ``_l2`` make one parent keep both children at the first split of an R1
+or SPC node with the list full, and the generator refuses them if they lose
+that event. A metric-only update issued in cycle c has stable
 metrics from cycle c + 2.
 
 At decode start slot 0 is live with metric 0, failed flag clear and the

@@ -320,29 +320,35 @@ case, or says why there is none.
        split copies a slot's node registers and x and m values to the
        slot that takes the copy.
      - high
-     - Open in the documentation. The engine matches the model on every
-       case of ``make test-dec`` and on 2,012 random frames at L = 8, but
-       no case was built to make one parent win two children at the first
-       split of an R1 or SPC node.
-     - None targeted yet. ``make test-dec`` and ``make test-dec-frames``.
+     - Documented in the architecture, List decisions. A split copies x and
+       the flag of x_m directly from the parent. The node registers, m and
+       \|alpha_m\| stay in the slot that loaded them and are read through
+       node pointers that every selection copies from the parent.
+     - ``dec_dci_a40_al2_r1_copy_l8``, ``dec_dci_a40_al2_r1_copy_l2``,
+       ``dec_dci_a40_al2_spc_copy_l8`` and ``dec_dci_a40_al2_spc_copy_l2``
+       in ``make test-dec``, whose generator refuses a case that loses the
+       event, and the covers ``c_r1_first_split_copy`` and
+       ``c_spc_first_split_copy`` of ``fsl_pe_owner_chk``.
    * - Same review. The step on which each write of the registered write
        stage takes effect (stage registers, node registers, pointer rows,
        partial sums) is not given per instruction, so a two-cycle F(s - 1)
        after F(s), or G(s + 1) after a one-cycle C(s), could read a stale
        value as far as the text goes.
      - high
-     - Open in the documentation. The checker of ``fsl_pe`` asserts on
-       every read that the registered selects equal what the running stage
-       and pointer rows give, and every engine case compares each decision
-       with the model.
+     - Documented in the architecture, Write timing, with the step of every
+       write per instruction. Both sequences read values written one edge
+       before. The checker of ``fsl_pe`` asserts on every read that the
+       registered selects equal what the running stage and pointer rows
+       give, and every engine case compares each decision with the model.
      - ``fsl_pe_chk`` in ``make test-dec``.
    * - Same review. The single-port stage RAM is busy on every cycle at
        three cycles a beat, and the text gives no cycle-by-cycle port
        schedule for the last beat of F(8) followed by F(7) at N >= 512.
      - high
-     - Open in the documentation. The single-port wrapper takes one address
-       a cycle by construction, and the checker of ``fsl_pe`` asserts that no
-       stage is read from the RAM while it is being written.
+     - Documented in the architecture, Stage RAM port schedule, cycle by
+       cycle. The port makes one access a cycle. The checker of ``fsl_pe``
+       asserts that no stage is read from the RAM while it is being
+       written.
      - ``a_no_sram_read_of_written_stage`` of ``fsl_pe_chk`` in the N = 512
        builds of ``make test-dec``.
    * - Same review. The predicted select "G(s + 1) through the pointer
@@ -350,15 +356,27 @@ case, or says why there is none.
        the text does not say how G's partial-sum operand is selected after a
        lazy copy.
      - medium
-     - Open in the documentation. Channel reads take no slot select.
+     - Documented in the architecture, Write timing. G takes its partial
+       sums through the pointer table of ``fsl_psum``, whose stage s - 1
+       entry the left child's last instruction points at the slot itself,
+       and G(n) takes its LLRs from the shared channel word with no slot
+       select.
      - ``make test-dec``.
    * - Same review. The second decode start cycle loads a root node's
        channel word. By the review's reading of the node schedule no legal
        code has a node instruction at its root, so every job would pay one
        cycle for a branch that cannot be reached.
      - low
-     - Kept. Removing the cycle changes T_core and every vector again.
-     - None. No case reaches the branch with legal descriptors.
+     - Confirmed and removed. Every legal code has at least six CRC leaves,
+       no node may hold a CRC leaf, and no node exists above stage 6, so
+       every legal schedule starts with F(n). No other step needs the
+       cycle, because F(n) reads the channel and no stage register. The
+       branch and the cycle are gone, T_core is one cycle shorter for every
+       job, and the specification, model, construction unit, sequencer,
+       checkers, sequencer proof and vectors changed together.
+     - ``make sweep`` over every legal configuration, the case generator's
+       check of the first instruction, and ``a_no_root_node`` of
+       ``fsl_pe_chk`` in ``make test-dec``.
    * - Same review. The added cycle in T_core moves both latency targets.
      - medium
      - Both were measured again from the model's predictions: 28,070 of
@@ -372,5 +390,8 @@ case, or says why there is none.
        which depends on the node schedule defined only in the architecture
        document.
      - low
-     - Open in the documentation.
-     - ``make test-dec``.
+     - Documented. The lane mask is in the architecture, Node schedule, the
+       size formula in Memories (no RAM below N = 256), and the node
+       schedule's rules moved to the interface specification, Node
+       schedule.
+     - ``a_node_valid`` of ``fsl_pe_chk`` in ``make test-dec``.

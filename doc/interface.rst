@@ -1293,7 +1293,6 @@ than one produced alone.
 leave in admission order, which is decode-ring order, and none is lost or
 duplicated.
 
-
 Time and admission
 ==================
 
@@ -1447,8 +1446,8 @@ Durations
    * - T_crc
      - CRC table build, A + 26.
    * - T_core
-     - 2 + the sum of the costs below over the job's node schedule, which
-       is defined in the architecture document, Node schedule.
+     - 1 + the sum of the costs below over the job's node schedule (see
+       Node schedule below).
    * - T_out
      - 6 + ceil(K / 8). Winner read-out, payload extraction and CRC
        recheck.
@@ -1483,6 +1482,31 @@ Durations
      - 0
 
 Here beats(s) = max(1, 2^(s-1) / 64) and fold(s) = 1 + ceil(2^s / 8).
+
+Node schedule
+-------------
+
+The node schedule is a list of instructions given by one recursive
+decomposition of the code tree. Each u index of the job's code (0 to N - 1)
+is a leaf of one type. It is PAYLOAD when it carries a payload bit, CRC when
+it carries a CRC parity bit that is not masked by the RNTI, CRC_MASKED when
+it carries one of the 16 RNTI-masked parity bits of a DCI job, PC when it
+carries a parity-check bit, and FROZEN otherwise. A node at stage s covers
+leaves [b, b + 2^s). The root is stage n at b = 0, and the list ends with
+END. The rules are checked in this order:
+
+#. When s <= 6 and every leaf is FROZEN, the node is R0(s).
+#. When s = 0, a PAYLOAD, CRC or CRC_MASKED leaf is LEAF, and a PC leaf is PC.
+#. When s <= 6 and the node holds no CRC, CRC_MASKED or PC leaf, the node is
+   R1(s) when every leaf is PAYLOAD, REP(s) when only the last leaf is
+   PAYLOAD and the rest are FROZEN, and SPC(s) when s >= 2, only the first
+   leaf is FROZEN and the rest are PAYLOAD.
+#. Otherwise the node emits F(s), the left child's decomposition at b, G(s),
+   the right child's decomposition at b + 2^(s-1), and C(s).
+
+Under this order a two-leaf node of FROZEN then PAYLOAD is REP(1), and a
+single frozen leaf is R0(0). Every legal code has CRC leaves, so its root is
+split and its schedule starts with F(n).
 
 Encode timing
 -------------

@@ -70,7 +70,7 @@
 `define FSL_INSTR_CIDX      28:21
 
 // instruction costs in cycles
-`define FSL_COST_INIT       2
+`define FSL_COST_INIT       1
 `define FSL_COST_FG_FIXED   2
 `define FSL_COST_SRAM_BEAT  3
 `define FSL_COST_C          1

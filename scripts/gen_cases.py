@@ -45,12 +45,44 @@ class CaseError(RuntimeError):
 
 
 def case(name, mode, a, e, seed, snr=None, list_size=8, rntis=None, tx=0,
-         expect=None, noise=False, tx_rnti=None, scale=channel.DEFAULT_SCALE):
+         expect=None, noise=False, tx_rnti=None, scale=channel.DEFAULT_SCALE, event=None):
     return {
         "name": name, "mode": mode, "a": a, "e": e, "seed": seed, "snr": snr,
         "list_size": list_size, "rntis": rntis, "tx": tx, "expect": expect,
-        "noise": noise, "tx_rnti": tx_rnti, "scale": scale,
+        "noise": noise, "tx_rnti": tx_rnti, "scale": scale, "event": event,
     }
+
+
+class FirstSplitWatch(scl.Decoder):
+    """Records the first splits of R1 and SPC nodes at which, with every slot live,
+    one parent keeps both children and its copy goes to a slot whose own node state
+    (h, magnitudes, m and x) differs from the parent's."""
+
+    def __init__(self, job, list_size):
+        super().__init__(job, list_size, trace=True)
+        self.node = None
+        self.copies = []
+
+    def op_r1(self, instr):
+        self.node = instr
+        super().op_r1(instr)
+
+    def op_spc(self, instr):
+        self.node = instr
+        super().op_spc(instr)
+
+    def split(self, penalties, apply):
+        node, self.node = self.node, None
+        if node is None:
+            return super().split(penalties, apply)
+        before = [None if slot is None else
+                  (slot.node.m, tuple(slot.node.h), tuple(slot.node.mag), tuple(slot.node.x))
+                  for slot in self.slots]
+        super().split(penalties, apply)
+        if all(state is not None for state in before):
+            for target, entry in enumerate(self.trace[-1][1]):
+                if entry[0] != target and before[target] != before[entry[0]]:
+                    self.copies.append((node.op, target, entry[0]))
 
 
 def directed_cases():
@@ -97,6 +129,14 @@ def directed_cases():
         case("dec_uci_crc11_a50_e256", "UCI", 50, 256, 37, 0.0, expect="found"),
         case("dec_uci_crc11_a50_e257", "UCI", 50, 257, 37, 0.0, expect="found"),
         case("dec_uci_a180_n1024", "UCI", 180, 1500, 38, -4.0, expect="found"),
+        case("dec_dci_a40_al2_r1_copy_l8", "DCI", 40, 216, 100, 0.0, rntis=three,
+             expect="found", event=sch.OP_R1),
+        case("dec_dci_a40_al2_r1_copy_l2", "DCI", 40, 216, 100, 0.0, 2, three,
+             expect="found", event=sch.OP_R1),
+        case("dec_dci_a40_al2_spc_copy_l8", "DCI", 40, 216, 101, 0.0, rntis=three,
+             expect="found", event=sch.OP_SPC),
+        case("dec_dci_a40_al2_spc_copy_l2", "DCI", 40, 216, 102, 0.0, 2, three,
+             expect="found", event=sch.OP_SPC),
         case("dec_noise_allfail_dci_a40_al2", "DCI", 40, 216, 41, rntis=three, noise=True,
              expect="allfail"),
         case("dec_noise_allfail_dci_a136_al8", "DCI", 136, 864, 46, rntis=[RNTI_LIST[0]],
@@ -190,7 +230,17 @@ def generate(spec, out_dir, trace_dir=None):
     rntis = spec["rntis"] or []
     job = scl.job_from_code(code, rntis)
     program = sch.decompose(code.leafmap)
-    result = scl.decode(job, buffer, program, spec["list_size"], trace=trace_dir is not None)
+    # the engine splits its root with F and cannot run a code that is one node
+    if program[0].op != sch.OP_F or program[0].stage != code.n:
+        raise CaseError("case %s has a node instruction at its root" % spec["name"])
+    if spec["event"] is None:
+        result = scl.decode(job, buffer, program, spec["list_size"], trace=trace_dir is not None)
+    else:
+        watch = FirstSplitWatch(job, spec["list_size"])
+        result = watch.run(buffer, program)
+        if not any(op == spec["event"] for op, _, _ in watch.copies):
+            raise CaseError("case %s has no first %s split that copies a parent into "
+                            "another live slot" % (spec["name"], sch.OP_NAMES[spec["event"]]))
     check_intent(spec, result, sent)
 
     k = sch.info_count(code.leafmap)
@@ -332,6 +382,8 @@ def sweep_point(item):
     except nr.ConstructionError:
         return None
     program = sch.decompose(code.leafmap)
+    if program[0].op != sch.OP_F or program[0].stage != code.n:
+        raise CaseError("%s A=%d E=%d has a node instruction at its root" % (mode, a, e))
     k = sch.info_count(code.leafmap)
     return (mode, a, e, code.N, len(program), sch.t_core(program, code.n), sch.t_out(k))
 

@@ -141,11 +141,10 @@ module fsl_dec_seq_formal #(
   end
 
   // reference timeline: instruction i runs for exactly its cost, the first one
-  // from dec_start + 2, read-out starts after the last one and done T_out later
+  // from dec_start + 1, read-out starts after the last one and done T_out later
   localparam logic [1:0] REF_IDLE = 2'd0;
   localparam logic [1:0] REF_RUN = 2'd1;
   localparam logic [1:0] REF_OUT = 2'd2;
-  localparam logic [1:0] REF_INIT = 2'd3;
   localparam int FIFO_DEPTH = 4;
 
   wire [15:0] t_out = 16'd6 + 16'(k_reg[7:3]) + 16'(k_reg[2:0] != 3'd0);
@@ -170,7 +169,7 @@ module fsl_dec_seq_formal #(
       fifo_count <= '0;
       since <= '0;
     end else if (dec_start) begin
-      ref_phase <= REF_INIT;
+      ref_phase <= REF_RUN;
       ref_word <= {3'b000, first_instr};
       ref_left <= 16'(cost({3'b000, first_instr}, start_n_log));
       fifo_count <= '0;
@@ -186,15 +185,6 @@ module fsl_dec_seq_formal #(
         fifo[fifo_count] <= word;
       end
       fifo_count <= fifo_count + 3'(push) - 3'(step_end && have_next);
-
-      if (ref_phase == REF_INIT) begin
-        if (ref_word[3:0] == `FSL_OP_END) begin
-          ref_phase <= REF_OUT;
-          out_left <= t_out;
-        end else begin
-          ref_phase <= REF_RUN;
-        end
-      end
 
       if (step_end) begin
         ref_word <= next_word;
@@ -227,7 +217,6 @@ module fsl_dec_seq_formal #(
 
   wire checking = started && !rst;
   wire running = (ref_phase == REF_RUN);
-  wire starting = (ref_phase == REF_INIT);
   wire reading = (ref_phase == REF_OUT);
   wire [15:0] t_core_total = dec_start ? t_core_held : t_core_now;
   wire end_known = dec_start ? end_held : end_now;
@@ -258,7 +247,6 @@ module fsl_dec_seq_formal #(
   localparam logic [1:0] SEQ_IDLE = 2'd0;
   localparam logic [1:0] SEQ_RUN = 2'd1;
   localparam logic [1:0] SEQ_OUT = 2'd2;
-  localparam logic [1:0] SEQ_INIT = 2'd3;
 
   logic fifo_shapes_ok;
   logic fifo_matches;
@@ -283,15 +271,7 @@ module fsl_dec_seq_formal #(
   wire [1:0] seq_state = dut.state_reg;
 
   a_link_state : assert property (@(posedge clk)
-      !checking || seq_state == (running ? SEQ_RUN : starting ? SEQ_INIT :
-                                 (reading && out_left != 16'd0) ? SEQ_OUT : SEQ_IDLE));
-  a_link_start : assert property (@(posedge clk)
-      !checking || !starting || (dut.instr_reg == ref_word[28:0] && ref_word[31:29] == 3'b000 &&
-                                 shape_ok(ref_word, n_log_reg) && ref_word[3:0] != `FSL_OP_END &&
-                                 dut.step_reg == '0 && ref_left == 16'(cost(ref_word, n_log_reg)) &&
-                                 dut.queue_count_reg == 2'd0 && dut.fetch_inflight_reg &&
-                                 fifo_count == 3'd0 && since == 16'd1 && u_legal.active_reg &&
-                                 !u_legal.end_reg));
+      !checking || seq_state == (running ? SEQ_RUN : (reading && out_left != 16'd0) ? SEQ_OUT : SEQ_IDLE));
   a_link_instr : assert property (@(posedge clk)
       !checking || !running || (dut.instr_reg == ref_word[28:0] && ref_word[31:29] == 3'b000 &&
                                 shape_ok(ref_word, n_log_reg) && ref_word[3:0] != `FSL_OP_END &&
@@ -310,7 +290,7 @@ module fsl_dec_seq_formal #(
                                 u_legal.end_reg == fifo_has_end &&
                                 (fifo_has_end || fifo_count == 3'(dut.queue_count_reg))));
   a_link_job : assert property (@(posedge clk)
-      !checking || !(running || starting || reading) ||
+      !checking || !(running || reading) ||
       (int'(n_log_reg) >= N_LOG_MIN && int'(n_log_reg) <= N_LOG_MAX &&
        int'(k_reg) <= `FSL_K_MAX && u_legal.n_reg == n_log_reg));
   a_link_walk : assert property (@(posedge clk)

@@ -113,28 +113,22 @@ module fsl_dec_seq_chk #(
   int   expected_readout;
   int   expected_done;
   logic instr_active;
-  logic starting;
 
-  // instruction boundaries seen from outside the sequencer's own counters; the first
-  // instruction starts two cycles after dec_start
+  // instruction boundaries seen from outside the sequencer's own counters
   always_ff @(posedge clk) begin
     if (rst) begin
       cycle <= 0;
       instr_active <= 1'b0;
-      starting <= 1'b0;
       expected_readout <= -1;
       expected_done <= -1;
     end else begin
       cycle <= cycle + 1;
-      starting <= dec_start;
       if (dec_start) begin
         start_cycle <= cycle;
-        t_core <= 2;
-        instr_active <= 1'b0;
-        instr_start <= cycle + 2;
-        expected_readout <= (first_instr[3:0] == `FSL_OP_END) ? cycle + 2 : -1;
-      end else if (starting) begin
-        instr_active <= (instr_reg[3:0] != `FSL_OP_END);
+        t_core <= 1;
+        instr_active <= (first_instr[3:0] != `FSL_OP_END);
+        instr_start <= cycle + 1;
+        expected_readout <= (first_instr[3:0] == `FSL_OP_END) ? cycle + 1 : -1;
       end else if (consume) begin
         t_core <= t_core + cost(instr_reg, int'(n_log));
         if (head_end) begin
@@ -205,9 +199,6 @@ module fsl_dec_seq_chk #(
 
   a_run_state :
   assert property (@(posedge clk) disable iff (rst) instr_active |-> (state_reg == 2'd1));
-
-  a_start_state :
-  assert property (@(posedge clk) disable iff (rst) starting |-> (state_reg == 2'd3 && !consume));
 
 endmodule
 

@@ -127,16 +127,18 @@ module fsl_pe_chk #(
         fg_load_reg |-> read_stage[l] == `FSL_NODE_LOG_MAX'(1) << (stage - 4'd1))
     else $error("slot %0d reads stage one-hot %b at stage %0d", l, read_stage[l], stage);
 
-    // a node below the root finds the llrs of its own bank in its node registers
     a_node_llr_own :
-    assert property (@(posedge clk) disable iff (rst) node_load && stage != n_log |-> node_llr_miss(
-        l
-    ) < 0)
+    assert property (@(posedge clk) disable iff (rst) node_load |-> node_llr_miss(l) < 0)
     else
       $error(
           "slot %0d node register %0d differs from its own stage %0d", l, node_llr_miss(l), stage
       );
   end
+
+  // node registers hold only f and g results, so the root is always split by F
+  a_no_root_node :
+  assert property (@(posedge clk) disable iff (rst) node_load |-> stage != n_log)
+  else $error("node instruction at the root, stage %0d", stage);
 
   c_sram_stage_write :
   cover property (@(posedge clk) sram_write);
@@ -184,6 +186,7 @@ module fsl_pe_owner_chk #(
     input logic rst,
     input logic dec_start,
     input logic [`FSL_N_LOG_W-1:0] n_log,
+    input logic [`FSL_OP_W-1:0] op,
     input logic [3:0] stage,
     input logic fg_load_reg,
     input logic fg_load_upper,
@@ -196,7 +199,8 @@ module fsl_pe_owner_chk #(
     input logic [LIST_SIZE*$clog2(LIST_SIZE)-1:0] sel_parent,
     input logic [LIST_SIZE-1:0] live,
     input logic [$clog2(DEC_N_MAX)*$clog2(LIST_SIZE)-1:0] ptr_row[LIST_SIZE],
-    input logic [$clog2(LIST_SIZE)-1:0] node_ptr[LIST_SIZE]
+    input logic [$clog2(LIST_SIZE)-1:0] node_ptr[LIST_SIZE],
+    input logic [6:0] split_count
 );
 
   localparam int SLOT_W = $clog2(LIST_SIZE);
@@ -324,6 +328,22 @@ module fsl_pe_owner_chk #(
   ) < 0)
   else $error("path %0d updates its metric from node registers it does not own", node_miss(1'b0));
 
+  // a full list where one parent keeps both children at a node's first split, so its
+  // copy lands in a live slot whose node registers and x hold another path's node
+  function automatic bit copy_to_other_slot();
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      if (int'(sel_parent[l*SLOT_W+:SLOT_W]) != l) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  wire first_split_copy = sel_valid && split_count == '0 && &live && copy_to_other_slot();
+
+  c_r1_first_split_copy :
+  cover property (@(posedge clk) first_split_copy && op == `FSL_OP_R1);
+  c_spc_first_split_copy :
+  cover property (@(posedge clk) first_split_copy && op == `FSL_OP_SPC);
+
   c_foreign_stage_read :
   cover property (@(posedge clk) stage_read && live[1] && int'(stage) < N_LOG_MAX &&
                   ptr_row[1][int'(stage)*SLOT_W+:SLOT_W] != SLOT_W'(1));
@@ -338,6 +358,7 @@ bind fsl_dec fsl_pe_owner_chk #(
     .rst(rst),
     .dec_start(dec_start),
     .n_log(active_n_log_reg),
+    .op(op),
     .stage(stage),
     .fg_load_reg(fg_load_reg),
     .fg_load_upper(fg_load_upper),
@@ -350,5 +371,6 @@ bind fsl_dec fsl_pe_owner_chk #(
     .sel_parent(sel_parent),
     .live(live),
     .ptr_row(u_pe.ptr_row),
-    .node_ptr(u_pe.node_ptr)
+    .node_ptr(u_pe.node_ptr),
+    .split_count(u_pe.split_count_reg)
 );

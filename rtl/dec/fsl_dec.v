@@ -248,7 +248,7 @@ module fsl_dec #(
       .wr_addr(ch_wr_addr),
       .wr_data(ch_wr_data),
       .rd_en(ch_rd_en),
-      .rd_buffer(dec_start ? !active_sel_reg : active_sel_reg),
+      .rd_buffer(active_sel_reg),
       .rd_word(ch_rd_word),
       .rd_upper(ch_upper),
       .rd_lower(ch_lower)

@@ -62,7 +62,6 @@ module fsl_dec_seq #(
   localparam [1:0] SEQ_IDLE = 2'd0;
   localparam [1:0] SEQ_RUN = 2'd1;
   localparam [1:0] SEQ_OUT = 2'd2;
-  localparam [1:0] SEQ_INIT = 2'd3;
   localparam STEP_W = 9;
   localparam [SRAM_AW-1:0] SRAM_ONE = {{(SRAM_AW - 1) {1'b0}}, 1'b1};
 
@@ -149,6 +148,7 @@ module fsl_dec_seq #(
   wire [1:0] left_after = avail - {1'b0, consume};
   wire fetch = dec_start || (run && (left_after < 2'd2));
   wire head_end = (head[`FSL_INSTR_OP] == `FSL_OP_END);
+  wire first_end = (first_instr[`FSL_INSTR_OP] == `FSL_OP_END);
 
   assign sch_rd_en   = fetch;
   assign sch_rd_addr = dec_start ? {{(SCH_AW - 1) {1'b0}}, 1'b1} : fetch_addr_reg;
@@ -180,18 +180,13 @@ module fsl_dec_seq #(
         beat_reg <= 4'd0;
         phase_reg <= 2'd0;
         queue_count_reg <= 2'd0;
-        state_reg <= SEQ_INIT;
-      end else begin
-        // second start cycle, on which fsl_pe takes the root node from the channel
-        if (state_reg == SEQ_INIT) begin
-          if (cur_op == `FSL_OP_END) begin
-            state_reg <= SEQ_OUT;
-            readout_start <= 1'b1;
-          end else begin
-            state_reg <= SEQ_RUN;
-          end
+        if (first_end) begin
+          state_reg <= SEQ_OUT;
+          readout_start <= 1'b1;
+        end else begin
+          state_reg <= SEQ_RUN;
         end
-
+      end else begin
         // queue update: drop the consumed head, keep the arriving word unless bypassed
         if (consume && !bypass) begin
           queue_reg[0] <= queue_reg[1];
@@ -260,8 +255,8 @@ module fsl_dec_seq #(
   wire step_in_beats = (step_reg < beats_wide);
   wire beat_in_range = (beat_reg < fg_beats);
 
-  assign ch_rd_en = dec_start || (is_fg && src_chan && step_in_beats);
-  assign ch_rd_word = dec_start ? {CH_WORD_AW{1'b0}} : step_reg[CH_WORD_AW-1:0];
+  assign ch_rd_en = is_fg && src_chan && step_in_beats;
+  assign ch_rd_word = step_reg[CH_WORD_AW-1:0];
 
   assign fg_load_reg = is_fg && src_reg && (step_reg == 0);
   assign fg_load_upper = is_fg && src_sram && (phase_reg == 2'd1) && beat_in_range;

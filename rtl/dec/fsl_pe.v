@@ -148,7 +148,6 @@ module fsl_pe #(
   reg [L-1:0] read_bank_reg[0:L-1];
   reg [READ_STAGES-1:0] read_stage_reg[0:L-1];
   reg [WRITE_PARTS-1:0] write_stage_reg[0:L-1];
-  reg init_reg;
 
   always @(posedge clk) begin : b_select
     integer slot;
@@ -220,15 +219,8 @@ module fsl_pe #(
     end
   end
 
-  // root node input from the channel, taken on the second cycle of the decode start
-  wire [3:0] root_half_log = n_log - 1'b1;
-  wire [VEC_W-1:0] chan_node =
-      (ch_upper & ~({VEC_W{1'b1}} << (LLR_W << root_half_log))) |
-      (ch_lower << (LLR_W << root_half_log));
-  wire [PE-1:0] root_valid = (n_log >= 4'd6) ? {PE{1'b1}} : ~({PE{1'b1}} << (7'd1 << n_log));
-
-  // node registers: every node below the root takes the llrs that the f or g just
-  // before it wrote into its own bank, so those results are kept here as well
+  // node registers: a node takes the llrs that the f or g just before it wrote into
+  // its own bank, so those results are kept here as well. The root is never a node.
   wire dest_reg = (stage <= 4'd7);
   wire [PE-1:0] dest_valid = (stage >= 4'd7) ? {PE{1'b1}} :
       ~({PE{1'b1}} << (7'd1 << (stage - 4'd1)));
@@ -390,9 +382,7 @@ module fsl_pe #(
         end
       end
 
-      if (init_reg) begin
-        node_llr[slot] <= chan_node;
-      end else if (fg_compute && dest_reg) begin
+      if (fg_compute && dest_reg) begin
         node_llr[slot] <= pe_out[slot];
       end
     end
@@ -400,15 +390,9 @@ module fsl_pe #(
 
   always @(posedge clk) begin
     if (rst) begin
-      init_reg <= 1'b0;
       node_valid_reg <= {PE{1'b0}};
-    end else begin
-      init_reg <= dec_init;
-      if (init_reg) begin
-        node_valid_reg <= root_valid;
-      end else if (fg_compute && dest_reg) begin
-        node_valid_reg <= dest_valid;
-      end
+    end else if (fg_compute && dest_reg) begin
+      node_valid_reg <= dest_valid;
     end
   end
 

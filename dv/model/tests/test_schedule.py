@@ -49,9 +49,9 @@ def test_worked_example_schedule():
     program = sch.decompose(leafmap)
     assert shape(program) == [("F", 3, 0), ("REP", 2, 0), ("G", 3, 0), ("SPC", 2, 4),
                               ("C", 3, 0), ("END", 0, 0)]
-    # F(3) 3, REP(2) 2+4+2, G(3) 3, SPC(2) 3+12+2, C(3) 1, plus the two start cycles
+    # F(3) 3, REP(2) 2+4+2, G(3) 3, SPC(2) 3+12+2, C(3) 1, plus the start cycle
     assert [sch.cost(i, 3) for i in program] == [3, 8, 3, 17, 1, 0]
-    assert sch.t_core(program, 3) == 34
+    assert sch.t_core(program, 3) == 33
     assert sch.t_out(4) == 7
 
 
@@ -132,7 +132,7 @@ def test_schedule_properties(index):
     assert sum(sch.split_count(i) for i in program) == sch.info_count(leafmap)
 
     costs = [sch.cost(i, n) for i in program]
-    assert sch.t_core(program, n) == 2 + sum(costs)
+    assert sch.t_core(program, n) == 1 + sum(costs)
     assert all(c > 0 for c in costs[:-1]) and costs[-1] == 0
 
 

@@ -321,9 +321,11 @@ longer than on an idle machine:
   operand reads use bank and stage selects registered on the instruction
   before, its node instructions reduce the results of the preceding F or G
   from per-slot node registers through balanced trees, and its stage and
-  pointer-row writes use a registered write stage. The root node's channel
-  word is taken on a second decode start cycle, so T_core grew by one cycle
-  and no instruction cost changed. `fsl_pe` alone now meets the clock with
+  pointer-row writes use a registered write stage. No legal code has a node
+  at its root, so the node registers have no path from the channel buffer,
+  and T_core keeps its single decode start cycle. Those synthesis runs were
+  made with a root-node load from the channel on a second start cycle, which
+  has since been removed. `fsl_pe` alone now meets the clock with
   488 ps of setup slack (801 ps flop to flop, `make synth-pe`, run
   `pe_n512_l8`), at the price of 87,000 more cells and the node registers'
   flops. The worst paths start at the sequencer's `fg_use_chan` and are
