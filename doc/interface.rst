@@ -1293,6 +1293,54 @@ than one produced alone.
 leave in admission order, which is decode-ring order, and none is lost or
 duplicated.
 
+CRC bits and the result
+-----------------------
+
+The decoder keeps a list of L = ``LIST_SIZE`` paths. A path that decides an
+unmasked CRC bit against the CRC is marked failed and keeps its slot, its
+metric and its place in every later selection. Its slot is never refilled
+from a surviving path, and a failed path is never the result. Refilling
+would make each checked CRC bit one more list decision, so the list would
+keep only paths that agree with the CRC bits seen so far and the final check
+would rarely reject a wrong path. Kept this way, every CRC bit still
+protects against false alarms, and only the final choice among up to L
+paths, log2 L bits, and for DCI the match against R listed RNTIs, log2 R
+bits, are spent on it. The 16 RNTI-masked bits of a DCI CRC are checked only
+at the end, against the listed RNTIs. Parity-check bits decide bits during
+decoding and detect nothing.
+
+``FOUND`` names the path of smallest metric, the lower slot on a tie, among
+the paths that are not failed and, for DCI, whose masked bits match a listed
+RNTI (the lowest matching index is reported). For pure noise at the input,
+the probability of ``FOUND`` is about 2^-d, with d the CRC bits left for
+detection.
+
+.. list-table:: CRC bits left for detection, d, at L = 8
+   :header-rows: 1
+   :widths: 22 16 22 40
+
+   * - Code
+     - CRC bits
+     - Checked during decoding
+     - d
+   * - DCI, R listed RNTIs
+     - 24
+     - 8
+     - 24 - 3 - log2 R, so 21 for one RNTI and 19 for four
+   * - BCH
+     - 24
+     - 24
+     - 21
+   * - UCI, A >= 20 (CRC11)
+     - 11
+     - 11
+     - 8
+   * - UCI, A <= 19 (CRC6 and 3 PC bits)
+     - 6
+     - 6
+     - 3
+
+
 Time and admission
 ==================
 

@@ -43,7 +43,13 @@ one engine, N up to 1,024, uplink):
   pipelined 2L-to-L selector, 12-bit saturating metrics normalized to a
   minimum of zero, CRC and parity-check bit handling with a CRC table read in
   leaf order and a lazy store of decided bits, an RNTI list of up to four
-  entries matched at read-out, and an LFSR recheck. List sizes 2, 4 and 8, N
+  entries matched at read-out, and an LFSR recheck. A path that fails an
+  unmasked CRC bit keeps its slot, is marked failed and is left out of the
+  final choice rather than refilled, so that the CRC keeps its protection
+  against false alarms: at L = 8 the list spends log2 L = 3 CRC bits, which
+  leaves 21 bits for detection with DCI (CRC24 with 16 RNTI-masked bits, one
+  listed RNTI, 19 with four) and BCH, 8 with UCI CRC11 and 3 with UCI CRC6
+  (`doc/interface.rst`, CRC bits and the result). List sizes 2, 4 and 8, N
   from 8 to `DEC_N_MAX`. Every decode ends on exactly
   `dec_start + T_core + T_out` cycles, whatever the data.
 - Code construction in hardware (`fsl_construct`): N, the frozen set from the
