@@ -159,9 +159,9 @@ case, or says why there is none.
        estimate, about 34,000 of 72,000 cycles for the UE and about 1,600 of
        3,000 for the gNB.
      - ``make test-dec`` checks the done cycle of every engine case, N = 1024
-       included (T_core + T_out is 1,677 cycles for
+       included (T_core + T_out is 1,676 cycles for
        ``dec_uci_a189_e1500_*``).
-       ``top_blind_search_48`` measures 28,070 cycles against 72,000. The gNB
+       ``top_blind_search_48`` measures 28,046 cycles against 72,000. The gNB
        rate is not measured at the top level, because UCI is refused there.
    * - A slot whose path fails an unmasked CRC bit is refilled with a copy of
        a surviving path. For BCH and UCI, where every CRC bit is unmasked,
@@ -379,9 +379,10 @@ case, or says why there is none.
        ``fsl_pe_chk`` in ``make test-dec``.
    * - Same review. The added cycle in T_core moves both latency targets.
      - medium
-     - Both were measured again from the model's predictions: 28,070 of
-       72,000 cycles for the UE blind search and 1,677 of 3,000 for the gNB
-       back-to-back interval.
+     - Both were measured again from the model's predictions after the cycle
+       was removed (see the row above): 28,046 of 72,000 cycles for
+       the UE blind search and 1,676 of 3,000 for the gNB back-to-back
+       interval.
      - ``top_blind_search_48`` and ``top_gnb_back_to_back`` in
        ``make test-top``.
    * - Same review, low findings. The reductions' lane mask for F(s) at

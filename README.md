@@ -49,7 +49,7 @@ one engine, N up to 1,024, uplink):
   against false alarms: at L = 8 the list spends log2 L = 3 CRC bits, which
   leaves 21 bits for detection with DCI (CRC24 with 16 RNTI-masked bits, one
   listed RNTI, 19 with four) and BCH, 8 with UCI CRC11 and 3 with UCI CRC6
-  (`doc/interface.rst`, CRC bits and the result). List sizes 2, 4 and 8, N
+  (interface specification, CRC bits and the result). List sizes 2, 4 and 8, N
   from 8 to `DEC_N_MAX`. Every decode ends on exactly
   `dec_start + T_core + T_out` cycles, whatever the data.
 - Code construction in hardware (`fsl_construct`): N, the frozen set from the
@@ -240,17 +240,17 @@ RNTI mask, so it cannot serve as the reference for these codes.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| UE blind search, 48 candidates at N = 512 with shared CCEs and PDCCH scrambling, first start tick to last completion | 28,070 cycles | 72,000 | `make test-top` (cases `top_blind_search_48` and `top_enc_stall_blind_search`, the second with `m_axis_enc` held throughout) |
-| gNB back-to-back UCI decodes, 20 at N = 1024 with K up to 200, longest interval between consecutive completions with the record channel unstalled | 1,677 cycles | 3,000 | `make test-top` (case `top_gnb_back_to_back`) |
+| UE blind search, 48 candidates at N = 512 with shared CCEs and PDCCH scrambling, first start tick to last completion | 28,046 cycles | 72,000 | `make test-top` (cases `top_blind_search_48` and `top_enc_stall_blind_search`, the second with `m_axis_enc` held throughout) |
+| gNB back-to-back UCI decodes, 20 at N = 1024 with K up to 200, longest interval between consecutive completions with the record channel unstalled | 1,676 cycles | 3,000 | `make test-top` (case `top_gnb_back_to_back`) |
 | predicted minus observed completion, every decode of every top-level case in both builds | 0 cycles | 0 | `make test-top` |
 | engine done cycle, payload, status and metric against the model, every `dec_*` case in five builds | exact | exact | `make test-dec` |
-| engine against the model on 2,000 random frames (seed 1), after the last engine change (the `fsl_pe` pipeline and the CRC row table in a RAM) | 2,012 of 2,012 jobs equal | equal | `make test-dec-frames` |
+| engine against the model on 2,000 random frames (seed 1), after the last engine change (the removal of the second decode start cycle) | 2,012 of 2,012 jobs equal | equal | `make test-dec-frames` |
 | encoder streams against the model at the top level: DCI at every aggregation level, BCH, UCI with CRC6, PC bits and CRC11 across repetition, puncturing and shortening, loopback through the decoder | exact | exact | `make test-top` (`top_enc_*`, and `top_gnb_enc_*` in the gNB build) |
 | encoder interval, first beats of DCI jobs k and k + 2 over 32 back-to-back jobs of a run of 36 on one tick (A = 40, E = 216, N = 256), every pair checked | 9 cycles at most, 8.97 on average | 2I = max(2W, W + 5, 2B, 2R) = 9 (interface specification, Encode timing) | `make test-top` (case `top_enc_rate_32`) |
 | encoder interval as above over 36 jobs of a run of 40 at N = 64 (A = 12, E = 60), where the read data channel's 2R is the largest term | 8 cycles at most, 6.97 on average | 2I = 8 | `make test-top` (case `top_enc_rate_n64`) |
 | encoder interval in back-to-back runs of one configuration with descriptors queued, unit bench | 20 of 20 pairs equal to the encoder's own pace max(2W, W + 5, 2B) | equal | `make test-enc` (`tb_enc`) |
 | encoder start offset of a job waiting for its tick at an idle encoder | 2 cycles | | `make test-enc` (`tb_enc`) |
-| decode time T_core + T_out, DCI A = 136 (K = 160), N = 512 | 1,355 cycles | | `make sweep` |
+| decode time T_core + T_out, DCI A = 136 (K = 160), N = 512 | 1,354 cycles | | `make sweep` |
 | longest schedule over every legal configuration | 370 words (store 384) | | `make test-construct` |
 
 Scheduler and ring runs of `make formal`, measured on a shared, heavily
