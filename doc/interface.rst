@@ -1308,6 +1308,53 @@ record it has not yet read. The decode results of an engine keep issue order,
 and the encoder's ``DONE`` records do too. A ``BUS_ERROR`` record is a result
 of a started encode job that can pass an earlier job's ``DONE``.
 
+CRC bits and the result
+-----------------------
+
+The decoder keeps a list of L = ``LIST_SIZE`` paths. A path that decides an
+unmasked CRC bit against the CRC is marked failed and keeps its slot, its
+metric and its place in every later selection. Its slot is never refilled
+from a surviving path, and a failed path is never the result. Refilling
+would make each checked CRC bit one more list decision, so the list would
+keep only paths that agree with the CRC bits seen so far and the final check
+would rarely reject a wrong path. Kept this way, every CRC bit still
+protects against false alarms, and only the final choice among up to L
+paths, log2 L bits, and for DCI the match against R listed RNTIs, log2 R
+bits, are spent on it. The 16 RNTI-masked bits of a DCI CRC are checked only
+at the end, against the listed RNTIs. Parity-check bits decide bits during
+decoding and detect nothing.
+
+``FOUND`` names the path of smallest metric, the lower slot on a tie, among
+the paths that are not failed and, for DCI, whose masked bits match a listed
+RNTI (the lowest matching index is reported). For pure noise at the input,
+the probability of ``FOUND`` is about 2^-d, with d the CRC bits left for
+detection.
+
+.. list-table:: CRC bits left for detection, d, at L = 8
+   :header-rows: 1
+   :widths: 22 16 22 40
+
+   * - Code
+     - CRC bits
+     - Checked during decoding
+     - d
+   * - DCI, R listed RNTIs
+     - 24
+     - 8
+     - 24 - 3 - log2 R, so 21 for one RNTI and 19 for four
+   * - BCH
+     - 24
+     - 24
+     - 21
+   * - UCI, A >= 20 (CRC11)
+     - 11
+     - 11
+     - 8
+   * - UCI, A <= 19 (CRC6 and 3 PC bits)
+     - 6
+     - 6
+     - 3
+
 
 Time and admission
 ==================
@@ -1506,8 +1553,8 @@ Durations
    * - T_crc
      - CRC table build, A + 26.
    * - T_core
-     - 2 + the sum of the costs below over the job's node schedule, which
-       is defined in the architecture document, Node schedule.
+     - 1 + the sum of the costs below over the job's node schedule (see
+       Node schedule below).
    * - T_out
      - 6 + ceil(K / 8). Winner read-out, payload extraction and CRC
        recheck.
@@ -1542,6 +1589,31 @@ Durations
      - 0
 
 Here beats(s) = max(1, 2^(s-1) / 64) and fold(s) = 1 + ceil(2^s / 8).
+
+Node schedule
+-------------
+
+The node schedule is a list of instructions given by one recursive
+decomposition of the code tree. Each u index of the job's code (0 to N - 1)
+is a leaf of one type. It is PAYLOAD when it carries a payload bit, CRC when
+it carries a CRC parity bit that is not masked by the RNTI, CRC_MASKED when
+it carries one of the 16 RNTI-masked parity bits of a DCI job, PC when it
+carries a parity-check bit, and FROZEN otherwise. A node at stage s covers
+leaves [b, b + 2^s). The root is stage n at b = 0, and the list ends with
+END. The rules are checked in this order:
+
+#. When s <= 6 and every leaf is FROZEN, the node is R0(s).
+#. When s = 0, a PAYLOAD, CRC or CRC_MASKED leaf is LEAF, and a PC leaf is PC.
+#. When s <= 6 and the node holds no CRC, CRC_MASKED or PC leaf, the node is
+   R1(s) when every leaf is PAYLOAD, REP(s) when only the last leaf is
+   PAYLOAD and the rest are FROZEN, and SPC(s) when s >= 2, only the first
+   leaf is FROZEN and the rest are PAYLOAD.
+#. Otherwise the node emits F(s), the left child's decomposition at b, G(s),
+   the right child's decomposition at b + 2^(s-1), and C(s).
+
+Under this order a two-leaf node of FROZEN then PAYLOAD is REP(1), and a
+single frozen leaf is R0(0). Every legal code has CRC leaves, so its root is
+split and its schedule starts with F(n).
 
 Encode timing
 -------------

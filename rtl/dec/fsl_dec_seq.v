@@ -63,7 +63,6 @@ module fsl_dec_seq #(
   localparam [1:0] SEQ_IDLE = 2'd0;
   localparam [1:0] SEQ_RUN = 2'd1;
   localparam [1:0] SEQ_OUT = 2'd2;
-  localparam [1:0] SEQ_INIT = 2'd3;
   localparam STEP_W = 9;
   localparam [SRAM_AW-1:0] SRAM_ONE = {{(SRAM_AW - 1) {1'b0}}, 1'b1};
 
@@ -150,6 +149,7 @@ module fsl_dec_seq #(
   wire [1:0] left_after = avail - {1'b0, consume};
   wire fetch = dec_start || (run && (left_after < 2'd2));
   wire head_end = (head[`FSL_INSTR_OP] == `FSL_OP_END);
+  wire first_end = (first_instr[`FSL_INSTR_OP] == `FSL_OP_END);
 
   assign sch_rd_en   = fetch;
   assign sch_rd_addr = dec_start ? {{(SCH_AW - 1) {1'b0}}, 1'b1} : fetch_addr_reg;
@@ -181,18 +181,13 @@ module fsl_dec_seq #(
         beat_reg <= 4'd0;
         phase_reg <= 2'd0;
         queue_count_reg <= 2'd0;
-        state_reg <= SEQ_INIT;
-      end else begin
-        // second start cycle, on which fsl_pe takes the root node from the channel
-        if (state_reg == SEQ_INIT) begin
-          if (cur_op == `FSL_OP_END) begin
-            state_reg <= SEQ_OUT;
-            readout_start <= 1'b1;
-          end else begin
-            state_reg <= SEQ_RUN;
-          end
+        if (first_end) begin
+          state_reg <= SEQ_OUT;
+          readout_start <= 1'b1;
+        end else begin
+          state_reg <= SEQ_RUN;
         end
-
+      end else begin
         // queue update: drop the consumed head, keep the arriving word unless bypassed
         if (consume && !bypass) begin
           queue_reg[0] <= queue_reg[1];
@@ -260,8 +255,8 @@ module fsl_dec_seq #(
   wire step_in_beats = (step_reg < beats_wide);
   wire beat_in_range = (beat_reg < fg_beats);
 
-  assign ch_rd_en = dec_start || (is_fg && src_chan && step_in_beats);
-  assign ch_rd_word = dec_start ? {CH_WORD_AW{1'b0}} : step_reg[CH_WORD_AW-1:0];
+  assign ch_rd_en = is_fg && src_chan && step_in_beats;
+  assign ch_rd_word = step_reg[CH_WORD_AW-1:0];
 
   assign fg_load_reg = is_fg && src_reg && (step_reg == 0);
   assign fg_load_upper = is_fg && src_sram && (phase_reg == 2'd1) && beat_in_range;
@@ -279,12 +274,13 @@ module fsl_dec_seq #(
   // Stage RAM controls are decoded from the next cycle's instruction and step, and each
   // bank registers its own copy. The copies are kept apart in synthesis, so that no
   // register drives more than one bank's macros.
-  wire next_same = run && !step_last;
-  wire next_new = run && step_last;
-  wire next_run = !dec_start && (next_same || (next_new && !head_end) ||
-                                 ((state_reg == SEQ_INIT) && (cur_op != `FSL_OP_END)));
-  wire [`FSL_OP_W-1:0] next_op = next_new ? head[`FSL_INSTR_OP] : cur_op;
-  wire [3:0] next_stage = next_new ? head[`FSL_INSTR_STAGE] : cur_stage;
+  wire next_same = !dec_start && run && !step_last;
+  wire next_new = !dec_start && run && step_last;
+  wire next_run = (dec_start && !first_end) || next_same || (next_new && !head_end);
+  wire [`FSL_OP_W-1:0] next_op = dec_start ? first_instr[`FSL_INSTR_OP] :
+                                 next_new ? head[`FSL_INSTR_OP] : cur_op;
+  wire [3:0] next_stage = dec_start ? first_instr[`FSL_INSTR_STAGE] :
+                          next_new ? head[`FSL_INSTR_STAGE] : cur_stage;
   wire [STEP_W-1:0] next_step = next_same ? step_reg + 1'b1 : {STEP_W{1'b0}};
   wire [1:0] next_phase = (next_same && (phase_reg != 2'd2)) ? phase_reg + 1'b1 : 2'd0;
   wire [3:0] next_beat = next_same ? beat_reg + {3'd0, phase_reg == 2'd2} : 4'd0;
