@@ -416,9 +416,12 @@ case, or says why there is none.
        sharing one tick.
      - The bound checker of fsl_sched_admit recomputes the decision cycle,
        the schedule stamp and the ``LATE`` outcome of every pop in every
-       top-level case. Cases for the failing case, a refusal by the checks
+       top-level case. ``top_passed_tick`` and ``top_gnb_passed_tick`` in
+       ``make test-top`` run the failing case with two and three jobs, a
+       job of the next tick behind them, passed-tick jobs behind a
+       ``BAD_DESCRIPTOR`` and a ``DEADLINE`` refusal, a refusal by the checks
        inside a run, a strobe passing during a backlog and a ``START`` that
-       no strobe carries are to be written by the top-level tests.
+       no strobe carries.
    * - Encode job 1 is refused ``LATE``, or its payload read returns an
        error, while encode job 0 is still streaming. Its record is written
        before job 0's ``DONE``, and the interface specification gave no order
@@ -432,5 +435,77 @@ case, or says why there is none.
        must for decode records. The RTL already behaves so. Holding refusals
        and bus errors behind earlier ``DONE`` records would report them up to
        a whole job later and need a reorder table in the encoder.
-     - To be written by the top-level tests: a ``LATE`` and a ``BUS_ERROR``
-       behind a job held on a stalled ``m_axis_enc``.
+     - ``top_enc_order_behind_stall`` in ``make test-top`` (a ``LATE`` and a
+       ``BUS_ERROR`` behind a ``DONE`` held on a stalled ``m_axis_enc``),
+       with the record order checked by ``fsl_top_ring_chk`` in every
+       top-level case. The case accepts every order the rule allows, so it
+       does not show that the refusal passed the held ``DONE``.
+   * - Review of the scheduled decision rule. A refused job reserves no
+       engine time, so whether job j is refused ``LATE`` changes the
+       completion of later jobs. gNB, strobes S, S + 1, S + 2 at 1000, 1100,
+       1200, one job per tick and a budget between L + 2C - 196 and
+       L + 2C - 96 (T_load = L, T_core + T_out = C): job 0 ready on 990 gives
+       admitted, ``DEADLINE``, admitted, and job 0 ready on 1001 gives
+       ``LATE``, admitted, ``DEADLINE``.
+     - high
+     - Not fixed. The specification now states that an admitted job's
+       completion depends on the outcomes of the jobs ahead of it, and that
+       firmware which submits every job in time to be on schedule gets the
+       completions it computed. A full fix reserves, for a job refused
+       ``LATE`` because it was not ready by s_k, the engine time it would
+       have had if decided on s_k, which needs the tick and strobe history at
+       r_k. Listed in the known issues.
+     - None.
+   * - Same review. A job that is late by x cycles makes every later job of
+       the same tick late too, because decisions stay C_ADM apart while the
+       scheduled cycles of one tick advance by C_ADM. One late descriptor in
+       a 48-candidate search refuses the rest.
+     - medium
+     - Not changed. The specification states the effect. Spacing the
+       schedule wider than the decisions would let a backlog recover, at the
+       price of the cadence of every run.
+     - ``top_passed_tick`` (three jobs of one passed tick, all ``LATE``).
+   * - Same review. a_k was defined as the first strobe since reset at or
+       past ``START``, while the scheduler compares the latest strobe only. A
+       ``slot_time`` that steps back, repeats, or has advanced 2^31 slots
+       since reset separates the two.
+     - medium
+     - The specification defines a_k from the latest strobe on
+       s_(k-1) + C_ADM or the first strobe after it, as the scheduler does,
+       and says that cycles are compared as true times.
+     - ``a_decision_cycle`` of the admission checker in every top-level
+       case. No case steps ``slot_time`` back.
+   * - Same review. Several rows of the decision table can apply (a job
+       that fails its checks and is also late).
+     - low
+     - The first row that applies decides.
+     - ``top_passed_tick`` (a failed-checks job inside a run).
+   * - Same review. The ``TAG`` rule for encode jobs named result credits,
+       which firmware cannot see, and a ``BUS_ERROR`` of a started job can
+       pass an earlier ``DONE`` although results per engine keep issue
+       order.
+     - medium
+     - The rule now names the jobs whose record firmware has not read. The
+       per-engine order applies to the decode engines and to the encoder's
+       ``DONE`` records, and the specification says that a ``BUS_ERROR``
+       can pass. Carrying the error through the encoder's ordered path
+       would keep issue order and is not built.
+     - ``top_enc_order_behind_stall`` and ``top_enc_bad_and_bus_error``.
+   * - Same review. With a 16-bit counter, a chain of about 8,200 decisions
+       on one tick without a strobe makes done minus tick pass 2^15 and the
+       deadline compare wrap.
+     - low
+     - Not changed. The shipped counter is 32 bits, where the chain would
+       need 2^29 decisions. Listed in the known issues.
+     - None.
+   * - Review of the single decode start cycle and the engine's write
+       timing. The channel-source row of the write timing omitted the lane
+       mask written on F(n), the pointer-row stability sentence contradicted
+       the F and G pointer writes, the right child's partial-sum register
+       was not in Memories, the per-path stage RAM at ``DEC_N_MAX`` = 512 is
+       below the macro threshold, the channel reaches the node registers
+       through the PEs, and a RAW code with a root node has no outcome.
+     - low
+     - Open in the documentation. No decode differs, because every engine
+       case and frame run compares each decision with the model.
+     - ``make test-dec``, ``fsl_pe_chk``.
