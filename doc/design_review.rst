@@ -473,7 +473,7 @@ case, or says why there is none.
      - The specification defines a_k from the latest strobe on
        s_(k-1) + C_ADM or the first strobe after it, as the scheduler does,
        and says that cycles are compared as true times.
-     - ``a_decision_cycle`` of the admission checker in every top-level
+     - ``a_decide_rule`` and ``a_chain_matches`` of ``fsl_sched_chk`` in every top-level
        case. No case steps ``slot_time`` back.
    * - Same review. Several rows of the decision table can apply (a job
        that fails its checks and is also late).
