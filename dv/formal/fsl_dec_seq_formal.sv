@@ -57,6 +57,7 @@ module fsl_dec_seq_formal #(
       .dec_start(dec_start),
       .first_instr(first_instr),
       .n_log(n_log_reg),
+      .start_n_log(start_n_log),
       .k(k_reg),
       .sch_rd_en(sch_rd_en),
       .sch_rd_addr(sch_rd_addr),

@@ -259,6 +259,7 @@ module fsl_sched_formal #(
           .dec_start(eng_dec_start[unit]),
           .first_instr(first_instr[unit]),
           .n_log(active_n_log),
+          .start_n_log(shadow_n_log),
           .k(active_k),
           .sch_rd_en(sch_rd_en),
           .sch_rd_addr(sch_rd_addr),

@@ -1,3 +1,5 @@
+`include "fsl_defs.vh"
+
 module fsl_dma_chk (
     input logic clk,
     input logic rst,

@@ -139,6 +139,7 @@ module fsl_dec #(
       .dec_start(dec_start),
       .first_instr(first_instr_reg),
       .n_log(active_n_log_reg),
+      .start_n_log(shadow_n_log_reg),
       .k(active_k_reg),
       .sch_rd_en(sch_rd_en),
       .sch_rd_addr(sch_rd_addr),

@@ -13,6 +13,7 @@ module fsl_dec_seq #(
     input dec_start,
     input [28:0] first_instr,
     input [`FSL_N_LOG_W-1:0] n_log,
+    input [`FSL_N_LOG_W-1:0] start_n_log,
     input [`FSL_K_W-1:0] k,
 
     output sch_rd_en,
@@ -286,7 +287,9 @@ module fsl_dec_seq #(
   wire [3:0] next_beat = next_same ? beat_reg + {3'd0, phase_reg == 2'd2} : 4'd0;
 
   wire next_fg = next_run && ((next_op == `FSL_OP_F) || (next_op == `FSL_OP_G));
-  wire next_src_chan = (next_stage == n_log);
+  // n_log takes the new job's size only after dec_start
+  wire [`FSL_N_LOG_W-1:0] next_n_log = dec_start ? start_n_log : n_log;
+  wire next_src_chan = (next_stage == next_n_log);
   wire next_src_sram = (next_stage >= 4'd7) && !next_src_chan;
   wire next_dest_sram = (next_stage >= 4'd8);
   wire [3:0] next_beats = beats_of(next_stage);
