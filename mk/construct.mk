@@ -31,9 +31,10 @@ CONSTRUCT_RUNS := $(foreach build,1024 512,$(foreach seed,$(CONSTRUCT_SEEDS),n$(
 test-construct:
 	@$(call build_parallel,$(CONSTRUCT_DIR)/n1024/Vtb_construct $(CONSTRUCT_DIR)/n512/Vtb_construct \
 	  $(CONSTRUCT_DIR)/cases_1024.txt $(CONSTRUCT_DIR)/cases_512.txt) || { echo "FAIL test-construct: build"; exit 1; }
-	@$(call run_parallel,$(CONSTRUCT_RUNS),build=$${0%%-*}; seed=$${0##*seed}; log=$(CONSTRUCT_DIR)/$$0.log; rm -f $$log.status; \
+	@$(call run_parallel,$(CONSTRUCT_RUNS),build=$${0%%-*}; seed=$${0##*seed}; log=$(CONSTRUCT_DIR)/$$0.log; rm -f $$log.status $(CONSTRUCT_DIR)/$$0.dat; \
 	  $(CONSTRUCT_DIR)/$$build/Vtb_construct +cases=$(CONSTRUCT_DIR)/cases_$${build#n}.txt \
-	    +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 </dev/null >$$log 2>&1; echo $$? >$$log.status)
+	    +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $(call cov_file,$(CONSTRUCT_DIR)/$$0.dat) \
+	    </dev/null >$$log 2>&1; echo $$? >$$log.status)
 	@for run in $(CONSTRUCT_RUNS); do \
 	  log=$(CONSTRUCT_DIR)/$$run.log; grep -E '^(tb_construct|PASS|FAIL)' $$log; \
 	  if [ "$$(cat $$log.status)" != 0 ] || ! grep -q '^PASS tb_construct' $$log; then \

@@ -6,7 +6,7 @@ ENC_BACK_TB   := dv/tb/tb_enc_back.sv
 ENC_MODEL     := dv/tb/tb_enc_expect.py $(wildcard dv/model/fslmodel/*.py)
 ENC_SEEDS     := 1 2
 ENC_VFLAGS    := --binary --quiet-build -j 2 --timing --assert --x-assign unique --x-initial unique \
-                 -Wno-fatal -Wno-lint -Wno-style
+                 -Wno-fatal -Wno-lint -Wno-style $(COV_VFLAGS)
 
 .PHONY: test-enc test-enc-back test-enc-unit
 
@@ -32,9 +32,10 @@ $(ENC_DIR)/unit/cases.txt: $(ENC_MODEL)
 
 # one bench, every seed; a run that does not print its PASS line fails
 enc_run = for seed in $(ENC_SEEDS); do \
-	  log=$(ENC_DIR)/$(1)/seed$$seed.log; \
+	  log=$(ENC_DIR)/$(1)/seed$$seed.log; rm -f $(ENC_DIR)/$(1)/seed$$seed.dat; \
 	  timeout 900 $(ENC_DIR)/$(1)/V$(2) +cases=$(ENC_DIR)/$(1)/cases.txt +seed=$$seed \
-	    +verilator+seed+$$seed +verilator+rand+reset+2 </dev/null >$$log 2>&1; \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 $(call cov_file,$(ENC_DIR)/$(1)/seed$$seed.dat) \
+	    </dev/null >$$log 2>&1; \
 	  status=$$?; grep -E '^($(2)|PASS|FAIL|%Error)' $$log | head -n 20; \
 	  if [ $$status -ne 0 ] || ! grep -q '^PASS $(2)$$' $$log; then \
 	    echo "$(2) seed $$seed FAIL"; exit 1; \

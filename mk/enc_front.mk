@@ -13,7 +13,7 @@ ENC_FRONT_SEEDS := 1 2
 $(ENC_FRONT_DIR)/Vtb_enc_front: $(ENC_FRONT_RTL) $(ENC_FRONT_TB) $(ENC_FRONT_F)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary --quiet-build -j 2 --assert --x-assign unique --x-initial unique \
-	  -Wall -Wno-fatal --top-module tb_enc_front -Mdir $(@D) \
+	  -Wall -Wno-fatal $(COV_VFLAGS) --top-module tb_enc_front -Mdir $(@D) \
 	  -f $(ENC_FRONT_F) $(ENC_FRONT_TB) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
 # expected codewords come from the reference model
@@ -23,9 +23,10 @@ $(ENC_FRONT_CASES): $(ENC_FRONT_MODEL)
 
 test-enc-front: $(ENC_FRONT_DIR)/Vtb_enc_front $(ENC_FRONT_CASES)
 	@for seed in $(ENC_FRONT_SEEDS); do \
-	  log=$(ENC_FRONT_DIR)/seed$$seed.log; \
+	  log=$(ENC_FRONT_DIR)/seed$$seed.log; rm -f $(ENC_FRONT_DIR)/seed$$seed.dat; \
 	  $(ENC_FRONT_DIR)/Vtb_enc_front +cases=$(ENC_FRONT_CASES) +seed=$$seed \
-	    +verilator+seed+$$seed +verilator+rand+reset+2 </dev/null >$$log 2>&1; \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 $(call cov_file,$(ENC_FRONT_DIR)/seed$$seed.dat) \
+	    </dev/null >$$log 2>&1; \
 	  status=$$?; grep -E '^(tb_enc_front|%Error|%Warning)' $$log; \
 	  if [ $$status -ne 0 ] || ! grep -q '^tb_enc_front PASS' $$log; then \
 	    echo "test-enc-front seed $$seed FAIL"; exit 1; \

@@ -70,8 +70,9 @@ $(TB_COMMON_DIR)/Vtb_common: rtl/fsl_common.f $(TB_COMMON_SRCS)
 # the seeds run at the same time
 test-common:
 	@$(call build_parallel,$(TB_COMMON_DIR)/Vtb_common) || { echo "test-common FAIL: bench build"; exit 1; }
-	@$(call run_parallel,$(TB_COMMON_SEEDS),log=$(TB_COMMON_DIR)/seed$$0.log; rm -f $$log.status; \
-	  $(TB_COMMON_DIR)/Vtb_common +seed=$$0 +verilator+seed+$$0 +verilator+rand+reset+2 </dev/null >$$log 2>&1; echo $$? >$$log.status)
+	@$(call run_parallel,$(TB_COMMON_SEEDS),log=$(TB_COMMON_DIR)/seed$$0.log; rm -f $$log.status $(TB_COMMON_DIR)/seed$$0.dat; \
+	  $(TB_COMMON_DIR)/Vtb_common +seed=$$0 +verilator+seed+$$0 +verilator+rand+reset+2 \
+	    $(call cov_file,$(TB_COMMON_DIR)/seed$$0.dat) </dev/null >$$log 2>&1; echo $$? >$$log.status)
 	@for seed in $(TB_COMMON_SEEDS); do \
 	  log=$(TB_COMMON_DIR)/seed$$seed.log; cat $$log; \
 	  if [ "$$(cat $$log.status)" != 0 ] || ! grep -q '^tb_common PASS' $$log; then \

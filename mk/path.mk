@@ -24,9 +24,9 @@ PATH_RUNS := $(foreach l,$(PATH_LISTS),$(foreach s,$(PATH_SEEDS),path_l$(l)/seed
 test-path:
 	@$(call build_parallel,$(foreach l,$(PATH_LISTS),$(PATH_BUILD)/path_l$(l)/Vtb_path)) \
 	  || { echo "FAIL test-path: bench build"; exit 1; }
-	@$(call run_parallel,$(PATH_RUNS),seed=$${0##*seed}; log=$(PATH_BUILD)/$$0.log; rm -f $$log.status; \
+	@$(call run_parallel,$(PATH_RUNS),seed=$${0##*seed}; log=$(PATH_BUILD)/$$0.log; rm -f $$log.status $(PATH_BUILD)/$$0.dat; \
 	  $(PATH_BUILD)/$$(dirname $$0)/Vtb_path +verilator+seed+$$seed +verilator+rand+reset+2 +seed=$$seed \
-	    </dev/null >$$log 2>&1; echo $$? >$$log.status)
+	    $(call cov_file,$(PATH_BUILD)/$$0.dat) </dev/null >$$log 2>&1; echo $$? >$$log.status)
 	@for run in $(PATH_RUNS); do \
 	  log=$(PATH_BUILD)/$$run.log; \
 	  [ "$$(cat $$log.status)" = 0 ] || { tail -n 30 $$log; echo "FAIL test-path $$run"; exit 1; }; \

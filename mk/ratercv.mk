@@ -39,9 +39,10 @@ RATERCV_BUILDS = $(foreach run,$(RATERCV_RUNS),$(firstword $(subst :, ,$(run))))
 test-ratercv:
 	@$(call build_parallel,$(foreach build,$(RATERCV_BUILDS),$(RATERCV_DIR)/$(build)/Vtb_ratercv \
 	  $(RATERCV_DIR)/$(build)/cases.txt)) || { echo "test-ratercv FAIL: build"; exit 1; }
-	@$(call run_parallel,$(RATERCV_BUILDS),log=$(RATERCV_DIR)/$$0/run.log; rm -f $$log.status; \
+	@$(call run_parallel,$(RATERCV_BUILDS),log=$(RATERCV_DIR)/$$0/run.log; rm -f $$log.status $(RATERCV_DIR)/$$0/run.dat; \
 	  $(RATERCV_DIR)/$$0/Vtb_ratercv +cases=$(RATERCV_DIR)/$$0/cases.txt +seed=1 \
-	    +verilator+seed+1 +verilator+rand+reset+2 </dev/null >$$log 2>&1; echo $$? >$$log.status)
+	    +verilator+seed+1 +verilator+rand+reset+2 $(call cov_file,$(RATERCV_DIR)/$$0/run.dat) \
+	    </dev/null >$$log 2>&1; echo $$? >$$log.status)
 	@for build in $(RATERCV_BUILDS); do \
 	  log=$(RATERCV_DIR)/$$build/run.log; grep -E '^(PASS|FAIL)' $$log | head -20; \
 	  if [ "$$(cat $$log.status)" != 0 ] || ! grep -q '^PASS tb_ratercv' $$log; then \

@@ -40,8 +40,9 @@ test-top:
 	@benches=$$(for case in $(TOP_CASES); do $(TOP_BENCH_OF); echo $(TOP_DIR)/$$bench/Vtb_top; done | sort -u); \
 	$(call build_parallel,$$benches) || echo "test-top: a bench does not build"
 	@$(call run_parallel,$(TOP_CASES),case=$$0; $(TOP_BENCH_OF); log=$(TOP_DIR)/$$(basename $$case).log; \
-	  rm -f $$log.status; test -x $(TOP_DIR)/$$bench/Vtb_top || exit 0; \
-	  timeout 1800 $(TOP_DIR)/$$bench/Vtb_top +case=$$case </dev/null >$$log 2>&1; echo $$? >$$log.status)
+	  rm -f $$log.status $${log%.log}.dat; test -x $(TOP_DIR)/$$bench/Vtb_top || exit 0; \
+	  timeout 1800 $(TOP_DIR)/$$bench/Vtb_top +case=$$case $(call cov_file,$${log%.log}.dat) \
+	    </dev/null >$$log 2>&1; echo $$? >$$log.status)
 	@passed=0; failed=0; known=0; \
 	for case in $(TOP_CASES); do \
 	  $(TOP_BENCH_OF); name=$$(basename $$case); log=$(TOP_DIR)/$$name.log; \

@@ -89,6 +89,11 @@ def simulate(binary, args, log, timeout):
     return code, results
 
 
+def coverage_file(log):
+    """Each simulation writes its coverage data next to its log, not into the working folder."""
+    return "+verilator+coverage+file+" + log[:-len(".log")] + ".dat"
+
+
 def run_chunk(variant, index, folders, args):
     directory = os.path.join(args.build, variant)
     binary = os.path.join(directory, "Vtb_dec")
@@ -101,8 +106,8 @@ def run_chunk(variant, index, folders, args):
         handle.write("".join(os.path.abspath(f) + "\n" for f in folders))
     seed = ["+seed=%d" % args.seed, "+verilator+seed+%d" % args.seed, "+verilator+rand+reset+2"]
     log = os.path.join(directory, "%s.%d.log" % (args.tag, index))
-    code, results = simulate(binary, ["+caselist=" + listing, "+reset_test=%d" % (index == 0)]
-                             + seed, log, args.timeout)
+    code, results = simulate(binary, ["+caselist=" + listing, "+reset_test=%d" % (index == 0),
+                                      coverage_file(log)] + seed, log, args.timeout)
 
     for folder in folders:
         name = os.path.basename(folder)
@@ -129,8 +134,8 @@ def run_chunk(variant, index, folders, args):
                 continue
             solo_log = os.path.join(directory, "%s.%s%s.log" % (args.tag, name, "".join(extra)))
             solo_code, solo = simulate(binary, ["+case=" + os.path.abspath(folder),
-                                                "+reset_test=0"] + extra + seed, solo_log,
-                                       args.timeout)
+                                                "+reset_test=0", coverage_file(solo_log)]
+                                       + extra + seed, solo_log, args.timeout)
             solo_verdict, _ = solo.get(name, ("FAIL", ""))
             notes.append("%s %s" % (label, solo_verdict))
         rows[index] = (name, verdict, "%s [%s]" % (reason, "; ".join(notes)))
@@ -169,6 +174,13 @@ def main():
         print("0 passed, 1 failed")
         return 1
     chunks = split(groups, args.jobs)
+
+    # lists and coverage data of an earlier split would be taken for this run's
+    for variant in groups:
+        directory = os.path.join(args.build, variant)
+        for name in os.listdir(directory) if os.path.isdir(directory) else []:
+            if name.startswith(args.tag + ".") and name.endswith((".list", ".dat")):
+                os.remove(os.path.join(directory, name))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = pool.map(lambda chunk: (chunk[:2], run_chunk(*chunk, args)), chunks)
         for _, chunk_rows in sorted(results):
