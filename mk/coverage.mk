@@ -11,7 +11,11 @@ COV_DATA = $(foreach seed,$(TB_COMMON_SEEDS),$(TB_COMMON_DIR)/seed$(seed).dat) \
            $(foreach build,$(RATERCV_BUILDS),$(RATERCV_DIR)/$(build)/run.dat) \
            $(foreach unit,back unit,$(foreach seed,$(ENC_SEEDS),$(ENC_DIR)/$(unit)/seed$(seed).dat)) \
            $(foreach seed,$(ENC_FRONT_SEEDS),$(ENC_FRONT_DIR)/seed$(seed).dat) \
-           $(foreach case,$(TOP_CASES),$(TOP_DIR)/$(notdir $(case)).dat)
+           $(foreach case,$(filter-out $(COV_KNOWN),$(notdir $(TOP_CASES))),$(TOP_DIR)/$(case).dat) \
+           $(wildcard $(foreach case,$(filter $(COV_KNOWN),$(notdir $(TOP_CASES))),$(TOP_DIR)/$(case).dat))
+
+# a listed known failure may end before it writes its data
+COV_KNOWN = $(shell sed -n 's/^\(top_[^ ]*\) .*/\1/p' $(TOP_KNOWN) 2>/dev/null)
 
 .PHONY: coverage
 

@@ -126,11 +126,15 @@ def main():
     merged = os.path.join(args.out, "merged.dat")
     if os.path.exists(merged):
         os.remove(merged)
-    proc = subprocess.run(["verilator_coverage", "--write", merged] + present,
-                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    if proc.returncode != 0 or not os.path.isfile(merged):
-        print(proc.stdout)
-        print("FAIL verilator_coverage --write (exit %d)" % proc.returncode)
+    try:
+        proc = subprocess.run(["verilator_coverage", "--write", merged] + present,
+                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        output, code = proc.stdout, proc.returncode
+    except OSError as error:
+        output, code = str(error), -1
+    if code != 0 or not os.path.isfile(merged):
+        print(output)
+        print("FAIL verilator_coverage --write (exit %d)" % code)
         print("FAIL coverage")
         return 1
 
@@ -153,7 +157,7 @@ def main():
             if fields["t"] == "user":
                 user[(path, int(fields["l"]))] += count
                 continue
-            if fields["t"] != "line" or not path.startswith("rtl/"):
+            if fields["t"] not in ("line", "branch") or not path.startswith("rtl/"):
                 continue
             kind = fields.get("o", "")
             try:
@@ -163,7 +167,9 @@ def main():
                 continue
             for line in spanned:
                 line_counts[path][line] = max(line_counts[path][line], count)
-            if kind != "block":
+            # arms of if, else, case and the conditional operator; a line block that
+            # stands for the taken arm of an if chain counts as that arm
+            if fields["t"] == "branch" or kind != "block":
                 key = (path, int(fields["l"]), fields.get("n", ""), kind)
                 branches[key] += count
 
