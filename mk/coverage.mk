@@ -25,4 +25,4 @@ coverage:
 	test -n "$$chunks" || { echo "FAIL coverage: no test-dec run in $(DEC_BUILD)"; exit 1; }; \
 	$(PYTHON) scripts/coverage.py --waivers $(COV_WAIVERS) --out $(COV_BUILD) --minimum $(COV_MINIMUM) \
 	  --build ue=rtl/fsl_ue.f --build gnb=rtl/fsl_gnb.f --checkers $(sort $(wildcard dv/sva/*.sv)) \
-	  $(COV_DATA) $$chunks
+	  -- $(COV_DATA) $$chunks

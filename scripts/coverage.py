@@ -18,6 +18,7 @@ from collections import defaultdict
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 COVER = re.compile(r"^\s*(?:(\w+)\s*:\s*)?cover\s+property\b")
+LABEL = re.compile(r"^\s*(\w+)\s*:\s*$")
 RANGE = re.compile(r"^(\d+)(?:-(\d+))?$")
 
 
@@ -70,13 +71,19 @@ def build_files(path):
 
 
 def cover_properties(paths):
+    """(file, lines, label) of every cover property; a label may stand on the line before."""
     covers = []
     for path in paths:
+        label = None
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 match = COVER.match(text)
                 if match:
-                    covers.append((path, number, match.group(1) or "unnamed"))
+                    name = match.group(1) or (label[1] if label else "unnamed")
+                    lines = (number, label[0]) if label and not match.group(1) else (number,)
+                    covers.append((path, lines, name))
+                match = LABEL.match(text)
+                label = (number, match.group(1)) if match else None
     return covers
 
 
@@ -219,8 +226,9 @@ def main():
         lt = sum(per_file[p][1] for p in files if p in per_file)
         bh = sum(per_file[p][2] for p in files if p in per_file)
         bt = sum(per_file[p][3] for p in files if p in per_file)
-        report.append("build %-8s (%s, %d files)  lines %d/%d %.1f%%  branches %d/%d %.1f%%" % (
-            name, filelist, len(files), lh, lt, percent(lh, lt), bh, bt, percent(bh, bt)))
+        report.append("build %-8s (%s, %d files%s)  lines %d/%d %.1f%%  branches %d/%d %.1f%%" % (
+            name, filelist, len(files), ", %d without data" % len(absent) if absent else "",
+            lh, lt, percent(lh, lt), bh, bt, percent(bh, bt)))
         if not files:
             failures.append("build %s: no rtl/*.v file in %s" % (name, filelist))
         if percent(lh, lt) < args.minimum:
@@ -234,9 +242,11 @@ def main():
     covers = cover_properties(args.checkers)
     if args.checkers and not covers:
         failures.append("no cover property in %s" % " ".join(args.checkers))
-    for path, line, label in covers:
-        key = (os.path.normpath(path), line)
-        if key not in user:
+    for path, lines, label in covers:
+        line = lines[0]
+        found = [(os.path.normpath(path), number) for number in lines if (os.path.normpath(path), number) in user]
+        key = found[0] if found else None
+        if key is None:
             state = "not in the data"
             failures.append("cover %s (%s:%d) is not in the coverage data" % (label, path, line))
         elif not user[key]:
