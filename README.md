@@ -97,11 +97,16 @@ The test command is:
 make ci
 ```
 
-It runs the lint targets as one step and the elaboration targets as one step,
-each `JOBS` at a time with one PASS or FAIL line per file list top line and per
-bench, and then the test targets one after another. It prints the wall time and
-CPU seconds of each step with the job count and the load average, and ends with
-a `N passed, N failed` line. `bash .ci/run` installs the Python packages of
+It runs six steps in order: lint, test, elab, coverage, formal and mutants.
+The lint and elaboration steps run their targets `JOBS` at a time with one PASS
+or FAIL line per file list top line and per bench. The test step runs the test
+targets one after another, so one failure does not hide the rest. The coverage
+step merges the coverage data that the test runs wrote (see Coverage below).
+The formal step runs `make formal-ci` and the mutants step `make mutants`, whose
+rows build their own benches without coverage (`COVERAGE=0`). `make ci` prints
+the wall time and CPU seconds of each step and of each test target, with the
+job count and the load average, and ends with a `N passed, N failed` line over
+the six steps. `bash .ci/run` installs the Python packages of
 `dv/model/requirements.txt` into `build/ci/venv` and then runs `make ci`.
 
 The test targets use every core (`JOBS`, which defaults to the count from
@@ -123,6 +128,59 @@ runs the reset tests. `make mutants` runs `JOBS` rows at a time, each on its
 share of the cores and against the single case or seed that kills it, and
 fails on a killed row that survives and on any row that is neither killed,
 proved equivalent nor waived. Compiling the benches takes most of the time.
+
+### Coverage
+
+Every simulation bench is built with Verilator's line coverage and its
+cover-property counts (`--coverage-line --coverage-user`), and
+`dv/coverage.vlt` leaves the testbenches and checkers out of line coverage.
+Each run of `make test` writes its own data file next to its log, so the
+coverage figures come from the test runs themselves and nothing is simulated
+twice. `make coverage` only merges the files with
+`verilator_coverage --write` into `build/coverage/merged.dat` and reports
+from the merged file (`scripts/coverage.py`, with the report written to
+`build/coverage/report.txt`):
+
+- per RTL file, its lines (each source line that a line or branch point
+  spans, hit when a point on it was hit) and its branches (each arm of an
+  `if`, a `case` and a conditional operator that Verilator counts, merged over
+  instances, parameter sets and benches);
+- per build, the sums of those counts over the files of `rtl/fsl_ue.f` and of
+  `rtl/fsl_gnb.f`. The unit, engine and top-level benches of both builds all
+  feed one merged file, so a point counts as hit for a build when any bench
+  hit it, and a file that both builds list has the same figure in each;
+- the count of every cover property in `dv/sva`, found by its file and line.
+
+The target fails when either build is below 90% of its lines or of its
+branches, when a cover property is never hit or is missing from the data,
+when the data file of an expected run is missing (a run that did not end, or
+a test target that was not run), when a line of the merged file does not
+parse, and when an exclusion has no reason or matches no point. Exclusions
+are listed in `dv/coverage_waivers.txt`, one a line with the file, the line
+range and the reason. Verilator gives no line point to a continuous assignment
+without a conditional operator, so those are outside both figures. `COVERAGE=0`
+builds the benches without instrumentation, and `make coverage` then fails
+on the missing data.
+
+The instrumentation was timed on benches built with and without it, on a
+machine shared with other builds (load average 23 to 32 on eight cores), in
+CPU seconds. The engine bench (`v512_l8_u0`) took 3.75 s instead of 2.07 s for
+its 30 cases back to back, and 2.18 s instead of 1.44 s for a chunk of eight
+cases with the reset tests. The construction bench (`n512`) took 57 s instead
+of 38 s to build and 1.59 s instead of 1.36 s to run its cases. Most of the
+test step is bench compilation, so the build cost dominates. `test-dec`
+took 1,405 CPU seconds (1,753 s wall) with `JOBS` = 3 on that machine.
+
+The first measurement ran every test target except `test-top`, whose three
+benches had not finished compiling by the time of writing. On the unit and
+engine benches alone, the 44 RTL files that they reach have 3,183 of 3,186
+lines and 1,545 of 1,547 branches hit after the exclusions. The misses are
+the sequencer's branch for a schedule whose first word is `END`
+(`fsl_dec_seq.v`, lines 187 to 189, which no legal construction writes) and
+one conditional-operator arm in `fsl_pe.v`. The 17 files of the register,
+DMA, buffer, scheduler and top units have no data without the top-level runs,
+so `make coverage` fails there, and the per-build figures and the cover points
+of `dv/sva/fsl_cover_chk.sv` are not yet measured.
 
 The lint and elaboration targets were timed one at a time with `JOBS` = 2 on
 a machine shared with other builds (load average 5 to 26). The figures are CPU
@@ -201,6 +259,7 @@ less than about 67 minutes.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every file list with a `// top:` line, and Verilator's lint warnings (style off) on every testbench and bound checker with the file set and parameters of each bench build; waivers are in `rtl/lint_waivers.vlt` and `dv/lint_waivers.vlt`, each with its reason |
 | `make test` | model tests (`test-model`, `test-scl`), unit benches (`test-common`, `test-construct`, `test-path`, `test-ratercv`, `test-enc-front`, `test-enc`), the engine bench on every `dec_*` case (`test-dec`) and the top-level bench on every `top_*` case (`test-top`), all with assertions on and fixed seeds |
+| `make coverage` | merges the coverage data of the last `make test` run and reports line and branch coverage of the RTL per file and per build and the cover properties of `dv/sva`; fails below 90% of either build's lines or branches, on a cover property never hit, and on missing data (see Coverage) |
 | `make elab` | Yosys elaboration of every build: fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make cases`, `make top-cases` | regenerate the committed vectors from the model (`make top-random-cases` writes only the seeded random top-level cases `top_random_*`) |
 | `make sweep` | sweep every legal configuration through the model's schedule (schedule length, T_core, T_out) |
