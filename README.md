@@ -171,16 +171,15 @@ of 38 s to build and 1.59 s instead of 1.36 s to run its cases. Most of the
 test step is bench compilation, so the build cost dominates. `test-dec`
 took 1,405 CPU seconds (1,753 s wall) with `JOBS` = 3 on that machine.
 
-The first measurement ran every test target except `test-top`, whose three
-benches had not finished compiling by the time of writing. On the unit and
-engine benches alone, the 44 RTL files that they reach have 3,183 of 3,186
-lines and 1,545 of 1,547 branches hit after the exclusions. The misses are
-the sequencer's branch for a schedule whose first word is `END`
-(`fsl_dec_seq.v`, lines 187 to 189, which no legal construction writes) and
-one conditional-operator arm in `fsl_pe.v`. The 17 files of the register,
-DMA, buffer, scheduler and top units have no data without the top-level runs,
-so `make coverage` fails there, and the per-build figures and the cover points
-of `dv/sva/fsl_cover_chk.sv` are not yet measured.
+The first full measurement (every test target, then `make coverage`) gave
+each build 4,112 of 4,140 lines (99.3%) and 1,940 of 1,960 branches (99.0%)
+after the exclusions. Both file lists name the same 61 files, so the two
+figures are equal. Files below 100% are `fsl_sched_parse.v` (lines 74 to 89,
+the body of a constant function), `fsl_regs_ring.v` (84.8% of lines, 76.7%
+of branches), `fsl_regs.v`, `fsl_dec_seq.v` (the branch for a schedule that
+starts with `END`, which no legal construction writes), `fsl_sched_latency.v`
+and one arm in `fsl_pe.v`. Two cover points were never hit, `c_irq_by_timer`
+and `c_payload_read_decode_queue_full`, so `make coverage` fails.
 
 The lint and elaboration targets were timed one at a time with `JOBS` = 2 on
 a machine shared with other builds (load average 5 to 26). The figures are CPU
