@@ -1,29 +1,41 @@
 [tasks]
+prove
 bmc
 cover
+cover_two
 
 [options]
+prove: mode prove
+prove: depth 8
 bmc: mode bmc
-bmc: depth 31
+bmc: depth 34
 cover: mode cover
 cover: depth 36
+cover_two: mode cover
+cover_two: depth 60
 
 [engines]
-bmc: abc bmc3
-cover: btor btormc
+prove: smtbmc yices
+bmc: smtbmc yices
+cover: smtbmc yices
+cover_two: smtbmc yices
 
 [script]
-read_slang -I. --top fsl_sched_formal fsl_fifo.v fsl_ram_1r1w.v fsl_dec_seq.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_latency_free.sv fsl_schedule_legal.sv fsl_sched_formal.sv
+prove: read_slang -I. --top fsl_sched_formal fsl_fifo.v fsl_ram_1r1w.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_latency_free.sv fsl_sched_formal.sv
+bmc: read_slang -I. --top fsl_sched_formal fsl_fifo.v fsl_ram_1r1w.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_latency_free.sv fsl_sched_formal.sv
+cover: read_slang -I. --top fsl_sched_formal fsl_fifo.v fsl_ram_1r1w.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_latency_free.sv fsl_sched_formal.sv
+cover_two: read_slang -I. --top fsl_sched_formal -G MAX_JOBS=4 -G INVARIANTS=0 -G COVERS=2 fsl_fifo.v fsl_ram_1r1w.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_latency_free.sv fsl_sched_formal.sv
 prep -top fsl_sched_formal
-# small register arrays become flops, the 64-entry queue and pending stores stay arrays
+check -assert
 flatten
-memory_map t:$mem_v2 r:SIZE<64 %i
+prove: memory_map
+~prove: memory_map t:$mem_v2 r:SIZE<64 %i
+opt -fast
 
 [files]
 rtl/fsl_defs.vh
 rtl/common/fsl_fifo.v
 rtl/common/fsl_ram_1r1w.v
-rtl/dec/fsl_dec_seq.v
 rtl/job/fsl_sched.v
 rtl/job/fsl_sched_admit.v
 rtl/job/fsl_sched_engine.v
@@ -34,7 +46,5 @@ rtl/job/fsl_sched_queue.v
 rtl/job/fsl_sched_record.v
 rtl/job/fsl_sched_stamp.v
 rtl/job/fsl_sched_timer.v
-dv/formal/fsl_cost.svh
-dv/formal/fsl_schedule_legal.sv
 dv/formal/fsl_sched_latency_free.sv
 dv/formal/fsl_sched_formal.sv
