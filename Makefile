@@ -41,13 +41,13 @@ clean:
 
 # The lint and elab targets are single-threaded tools, so each group runs as one step with
 # JOBS of them at a time, every target printing its own PASS or FAIL line. The test targets
-# share the cores inside themselves and run one after another, so one failure does not hide
-# the rest.
+# and formal-ci share the cores inside themselves and run one after another, so one failure
+# does not hide the rest.
 .PHONY: ci
 ci:
 	@mkdir -p $(BUILD)
 	@passed=0; failed=0; \
-	for step in lint $(TEST_TARGETS) elab; do \
+	for step in lint $(TEST_TARGETS) elab formal-ci; do \
 	  case $$step in \
 	    lint) targets="$(LINT_TARGETS)"; flags="-k -j$(JOBS) --output-sync=target";; \
 	    elab) targets="$(ELAB_TARGETS)"; flags="-k -j$(JOBS) --output-sync=target";; \
