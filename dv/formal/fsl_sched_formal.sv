@@ -423,9 +423,9 @@ module fsl_sched_formal #(
   function automatic logic entry_ok(entry_t entry, logic [CYCLE_W-1:0] base);
     return entry.k == entry.a + 8'd6 && entry.done - entry.dec_start ==
         CYCLE_W'(decode_time({entry.a[0], entry.e[0]}, entry.k)) &&
-        at_or_after(entry.load_start, base) && near(entry.done, base) &&
-        at_or_after(entry.rr_free, entry.load_start + 2'd2) &&
-        at_or_after(entry.dec_start, entry.rr_free) && at_or_after(entry.done, entry.dec_start);
+        near(entry.load_start, base) && near(entry.done, base) &&
+        near(entry.rr_free, entry.load_start + 2'd2) && near(entry.dec_start, entry.rr_free) &&
+        near(entry.done, entry.dec_start);
   endfunction
 
   wire [6:0] queue_head = dut.u_queue.head_reg;
@@ -529,6 +529,7 @@ module fsl_sched_formal #(
        dut.u_admit.refuse_reg == head_figure_word[100] &&
        dut.u_admit.status_reg == head_figure_word[99:96] &&
        dut.hold_tag_reg == head_job.tag && dut.hold_a_reg == head_job.a &&
+       dut.hold_start_reg == head_job.start &&
        dut.hold_e_reg == head_job.e && dut.hold_k_reg == head_figure_word[91:84]));
 
   // a decision waits at most C_ADM cycles for the cadence, and a job
@@ -572,7 +573,7 @@ module fsl_sched_formal #(
       (entry_ok(oldest, now) && dut.u_admit.rr_busy && at_or_after(dut.u_admit.rr_stamp, oldest.rr_free)));
   a_launch_youngest : assert property (@(posedge clk)
       !INVARIANTS || !checking || buffered < 2'd2 ||
-      (entry_ok(youngest, now) && at_or_after(youngest.load_start, oldest.rr_free) &&
+      (entry_ok(youngest, now) && near(youngest.load_start, oldest.rr_free) &&
        at_or_after(dut.u_admit.rr_stamp, youngest.rr_free) &&
        (youngest.engine != oldest.engine ||
         (at_or_after(youngest.load_start, oldest.dec_start) &&
@@ -838,7 +839,7 @@ module fsl_sched_formal #(
           !INVARIANTS || !checking || !loaded ||
           (CYCLE_W'(shadow_time) == loaded_done - loaded_dec_start && shadow_time != 16'd0 &&
            shadow_time <= 16'd512 &&
-           at_or_after(loaded_dec_start, now) && near(loaded_done, now) &&
+           near(loaded_dec_start, now) && near(loaded_done, now) &&
            at_or_after(loaded_done, loaded_dec_start) &&
            (!decoding || at_or_after(loaded_dec_start, decoding_done)) &&
            engine_busy && at_or_after(engine_stamp, loaded_done) &&

@@ -3,7 +3,7 @@
 // formal stand-in for the scheduler's latency unit: it follows the unit's queue
 // handshake, but the figures come from the harness (fsl_sched_formal), so the
 // proof needs no construction unit. T_core of a job is a free constant of its
-// configuration class, which the harness also holds the engines' schedules to
+// configuration class, and the harness's engine stand-ins run for the same figure
 module fsl_sched_latency #(
     parameter DEC_N_MAX = 512,
     parameter UPLINK = 0
