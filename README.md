@@ -99,7 +99,8 @@ make ci
 
 It runs the lint targets as one step and the elaboration targets as one step,
 each `JOBS` at a time with one PASS or FAIL line per file list top line and per
-bench, and then the test targets one after another. It prints the wall time and
+bench, the test targets one after another between them, and last the proofs of
+`make formal-ci`, `JOBS` runs at a time. It prints the wall time and
 CPU seconds of each step with the job count and the load average, and ends with
 a `N passed, N failed` line. `bash .ci/run` installs the Python packages of
 `dv/model/requirements.txt` into `build/ci/venv` and then runs `make ci`.
@@ -207,7 +208,8 @@ less than about 67 minutes.
 | `make test-dec-frames` | the engine against the model on a batch of 2,000 random frames (outside CI) |
 | `make fer` | fixed-point model against the floating-point reference, 20,000 frames a point (outside CI, several CPU-hours) |
 | `make mutants` | re-runs every killed row of `dv/mutants.tsv` (deliberate one-line test bugs, each planted only in a copy of the tree) against the test named in its row and fails if one now survives |
-| `make formal` | SymbiYosys proofs at list sizes 2 and 4: the selector keeps the L smallest, lazy-copy safety at N = 32, and the engine's completion cycle, all unbounded by k-induction; the completion-slot accounting of `fsl_regs` with every firmware write allowed, unbounded by k-induction (`fsl_ring_room`): while any slot is reserved the completion ring keeps its base and size, `CPL_BUSY` reads set, and the written and reserved records fit in the ring; and two bounded runs with covers: the scheduler with two engine sequencers at N = 32, where every engine record carries OBSERVED equal to PREDICTED and to the engine's actual done cycle and `TIMING` never rises (`fsl_sched`), and the registers, descriptor fetch, record merge and record writer, where descriptors leave the decode ring in order and never from a failed read, records reach the completion ring in production order, each once, at consecutive slots and never over an unconsumed one, and `CPL_BUSY` reads set while a fetched job's record is unanswered (`fsl_ring`, encode ring idle), bounded to 31 and 25 steps; and the same path with both submission rings active and the encoder replaced by a stand-in (`fsl_ring_enc`), where encode descriptors also leave their ring in order and never from a failed read, payload beats and only they reach the encoder in issue order, encode records reach the completion ring each once in the encoder's order, and each write response returns its ring's result credit, bounded to 23 steps (outside CI) |
+| `make formal-ci` | the formal step of `make ci`: every unbounded SymbiYosys proof and the covers that fit the CI budget, `JOBS` runs at a time, one line per run with its result, depth and times (see Formal runs below) |
+| `make formal` | the runs of `make formal-ci` and the deeper runs outside CI: the scheduler cover of two records per engine and the bounded ring runs with their covers |
 | `make synth` | synthesis and static timing on ASAP7 (outside CI); `make synth-<unit>` runs one unit's list of runs, for example `make synth-pe` for `fsl_pe` alone |
 
 ## Reference model
@@ -247,24 +249,87 @@ RNTI mask, so it cannot serve as the reference for these codes.
 | decode time T_core + T_out, DCI A = 136 (K = 160), N = 512 | 1,355 cycles | | `make sweep` |
 | longest schedule over every legal configuration | 370 words (store 384) | | `make test-construct` |
 
-Scheduler and ring runs of `make formal`, measured on a shared, heavily
-loaded machine (wall times are of that machine). A bound of D checks steps 0
-to D - 1.
+Formal runs. `make formal-ci` is the last step of `make ci`. It runs every
+unbounded proof and the covers that fit the CI budget, `JOBS` runs at a time,
+and `make formal` adds the deeper runs. Each run prints one line with its
+result, mode, engine, depth or deepest cover step, and its wall and CPU
+seconds (user plus system of SymbiYosys and its solvers), and the target
+fails on any run that does not end in PASS or whose status cannot be read. A
+bound of D checks steps 0 to D - 1. The figures below were measured with the
+rule that `make formal-ci` uses, two runs at a time (`JOBS` = 2, and a prove
+task runs its base case and its induction side by side), on the shared
+machine at a load average of about 28 on its eight cores, so the wall times
+are longer than on an idle machine. `make formal-ci` as a whole has not been
+timed in one go.
 
-| run | result | depth | wall time |
-|---|---|---|---|
-| `fsl_sched-bmc` (abc bmc3) | no failure, read from a run at depth 35 that reached step 31 without failure after 45 minutes and was stopped in step 32 after 48 minutes | bounded, 31 | 36 minutes |
-| `fsl_sched-cover` (btormc) | `DEADLINE` refusal at step 15, cancelled record (`INPUT_MISSING`) and admitted record (`FOUND`) of engine 0 at step 30, admitted record of engine 1 at step 34, in a run made before the encoder record inputs were tied off and not repeated since | stopped after step 35 | 21 minutes |
-| `fsl_ring-bmc` (abc bmc3) | no failure | bounded, 25 | 44 minutes |
-| `fsl_ring-cover` (btormc) | all five covers: a fetch error after a delivered descriptor at step 16, a write that fills the completion ring at step 22, a refusal and an engine record written and a `STATUS` read of `CPL_BUSY` clear after a record at step 26, two records written at step 27 | all reached by step 27 | 6 minutes |
-| `fsl_ring_enc-bmc` (abc bmc3) | no failure, read from a run at depth 30 that reached step 22 without failure after 30 minutes and was stopped in step 23 after 35 minutes | bounded, 23 | 30 minutes |
-| `fsl_ring_enc-cover` (btormc) | all six covers: a decode descriptor read outstanding as an encode descriptor is delivered at step 11, an encode fetch error after a delivered encode descriptor and a payload read ending in an error at step 13, a write that fills the completion ring at step 20, an encode record's write response at step 22, an encode record written after a decode record at step 26 | all reached by step 26 | 4 minutes |
-| `fsl_ring_room-prove` (smtbmc yices) | passes | unbounded, k-induction at depth 6 | 2 minutes |
-| `fsl_ring_room-cover` (btormc) | both covers: a ring filled by written and reserved records, and a resize of the idle ring from eight entries to two | all reached by step 8 | under a minute |
+| run | what it shows | result | mode, engine and depth | wall (s) | CPU (s) |
+|---|---|---|---|---|---|
+| `fsl_path-l2` | the selector keeps the L smallest metrics, L = 2 | PASS | k-induction, smtbmc bitwuzla: unbounded, base case to depth 6, induction from step 2 | 47 | 9 |
+| `fsl_path-l4` | the same at L = 4 | PASS | k-induction, smtbmc bitwuzla: unbounded, base case to depth 6, induction from step 2 | 358 | 78 |
+| `fsl_path-cover_l2` | covers of the selector at L = 2 | PASS | cover, smtbmc bitwuzla: 4 covers reached, deepest at step 7 (bound 12) | 12 | 4 |
+| `fsl_path-cover_l4` | covers of the selector at L = 4 | PASS | cover, smtbmc bitwuzla: 4 covers reached, deepest at step 10 (bound 12) | 57 | 16 |
+| `fsl_lazy-l2` | no path reads a lazy-copy slot that another path has overwritten, N = 32, L = 2 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 10, induction from step 6 | 289 | 68 |
+| `fsl_lazy-l4` | the same at L = 4 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 10, induction from step 6 | 442 | 109 |
+| `fsl_lazy-cover_l2` | covers of the lazy copy at L = 2 | PASS | cover, smtbmc yices: 2 covers reached, deepest at step 20 (bound 24) | 450 | 107 |
+| `fsl_dec_seq-prove` | the engine sequencer finishes exactly T_core + T_out after its decode start, N = 8 to 32 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 8, induction from step 5 | 132 | 28 |
+| `fsl_dec_seq-prove_all_n` | the same at N = 8 to 1,024 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 8, induction from step 5 | 137 | 28 |
+| `fsl_dec_seq-cover` | covers of the sequencer | PASS | cover, smtbmc yices: 3 covers reached, deepest at step 41 (bound 60) | 100 | 21 |
+| `fsl_ring_room-prove` | completion-slot accounting of `fsl_regs` with every firmware write allowed | PASS | k-induction, smtbmc yices: unbounded, base case to depth 6, induction from step 3 | 232 | 72 |
+| `fsl_ring_room-cover` | a ring filled by written and reserved records, a resize of the idle ring | PASS | cover, btor btormc: 2 covers reached, deepest at step 8 (bound 20) | 10 | 2 |
+| `fsl_sched-bmc.d16` | the scheduler properties below, bounded | no failure through step 12; the run had not finished when this table was made | bmc, smtbmc yices, depth 16 | over 630 | |
+| `fsl_sched-prove` (outside CI) | the scheduler properties below, unbounded | not proved: the base case passes to depth 8, and the last completed induction found an unreachable state that breaks `a_launch_youngest`; a run with the stamps held near the counter was still in its last induction step after 8 minutes when this table was made | k-induction, smtbmc yices, depth 8 | about 560 | |
+| `fsl_sched-cover` (outside CI) | an engine record, a cancelled record and a `DEADLINE` refusal | `DEADLINE` refusal at step 15; the run was stopped at step 21 before the other two | smtbmc yices, bound 36 | over 500 | |
+| `fsl_sched-cover_two` (outside CI) | two records of each engine, four jobs without a record | not reached: the run was stopped at step 38 after about 40 minutes | smtbmc yices, bound 60 | | |
 
-The first engine record of the scheduler proof can appear at step 30, so the
-bounded run checks the record of one job on engine 0. Engine 1's first
-record (step 34) and a second job on one engine lie past its bound.
+The bounded ring runs and their covers (`fsl_ring-bmc` to depth 25,
+`fsl_ring_enc-bmc` to depth 23, `fsl_ring-cover`, `fsl_ring_enc-cover`) are
+in `make formal` only. They took 44, 30, 6 and 4 minutes in earlier runs on
+the loaded machine, which were not repeated here. The first record of a ring
+run is written at step 22 or later, so no depth that fits the CI budget
+reaches one.
+
+The scheduler proof (`fsl_sched`) keeps the whole of `fsl_sched`, from the
+descriptor intake through the job queue, the decision pipeline, the
+load-start queue and the engine trackers to the record merge, and replaces
+the latency unit and the engines by stand-ins. Each engine stand-in takes its
+job's figures at load start and finishes exactly T_core + T_out after its
+decode start, which is what `fsl_dec_seq-prove` proves of the engine's
+sequencer. T_core of each of four configuration classes is a free constant
+chosen in reset, and the latency stand-in writes the same T_core + T_out with
+free T_rr and T_load. T_rr is held to at least 2 cycles (the specification's
+is at least 42), because a job's tracker entry is written on the cycle after
+its load start, so a decode start one cycle after the load start would be
+missed. Jobs are UCI descriptors at N = 32 with CRC6, with any
+tag not held by a job that has no record, at most two jobs without a record
+(`MAX_JOBS`), and symbol strobes on free cycles carrying the cycle count. The
+scheduler has no list-size parameter and the stand-in's T_core is free, so
+one run serves L = 2 and L = 4. The cycle counter is narrowed to 16 bits
+(`CYCLE_W`, the narrowest that the admission arithmetic accepts), so slot
+times and stamps wrap every 65,536 cycles. The properties are that every
+engine record carries OBSERVED equal to PREDICTED and
+to the stand-in's done cycle counted from the job's tick, that `TIMING` never
+rises, that no engine is started while it decodes, that every record belongs
+to a job without one (a refusal to a job never issued, an engine record to a
+job issued to that engine), that records per engine leave in issue order,
+that every job is issued at most once, and that every job without a record is
+held in exactly one place in the scheduler, so none is lost. The prove task
+is meant to show them by k-induction at depth 8, with invariants that tie
+each long-lived state to the jobs it holds:
+the queue's descriptor, key and figure stores, the latency stand-in, the
+decision's head registers, the load-start queue, the trackers against the
+stand-ins' counters, and each free-time stamp against the jobs behind it.
+The decision pipeline, the tracker push and the record merge last a few
+cycles and are left to the induction depth. The induction does not close
+yet (see Known issues), so the scheduler is checked in CI only by the
+bounded run `fsl_sched-bmc.d16`, which checks the properties and the
+invariants from reset through step 15. Reckoned from the pipeline
+latencies, the first decision can come at step 8 and an engine record needs
+at least 27 steps, and the cover reached the first refusal record at step
+15, so that depth covers the intake, queueing, latency figures and
+decisions of up to two jobs, at most one refusal record, and no engine
+record on either engine. The `cover` task is to reach an engine record, a
+cancelled record and a `DEADLINE` refusal, and `cover_two`, which allows
+four jobs without a record, two records of each engine.
 
 Synthesis and static timing on ASAP7 at the slow corner (RVT), 2,083 ps
 clock, before placement and without wires, so these slacks are optimistic.
@@ -370,13 +435,28 @@ longer than on an idle machine:
 - Only `fsl_path` at list size 4 has been taken through layout, with the
   OpenROAD flow on `syn/config.mk` and `syn/fsl.sdc`. There is no `make pnr`
   target yet.
-- The scheduler and ring proofs are bounded (31, 25 and 23 steps), and
-  `make formal` has not been run end to end. A pdr run of the whole ring path
-  was stopped undecided after about 55 minutes and is not part of
-  `make formal`. Only the completion-slot accounting of
-  `fsl_regs` is proved unbounded. The scheduler proof replaces the latency
-  unit by a stand-in with free figures, cuts each engine to its sequencer with
-  a free legal schedule held to its job's T_core, and has no encoder records.
+- The scheduler proof (`fsl_sched-prove`) is not unbounded yet. Its
+  k-induction at depth 8 still finds unreachable states that break an
+  invariant (last `a_launch_youngest`, an ordering of two load-start queue
+  entries), so `make formal` fails on it, and CI checks the scheduler only to
+  depth 16 (`fsl_sched-bmc.d16`), which reaches no engine record. That run
+  alone took over ten minutes of wall time on the loaded machine, which is
+  past the formal step's share of the CI budget, and it has not been timed
+  to its end. Neither scheduler cover has completed: `cover` reached
+  the `DEADLINE` refusal at step 15 and was stopped at step 21, and
+  `cover_two` (two records of each engine) was stopped at step 38. The proof
+  holds at most two jobs without a record, UCI jobs at N = 32 only, a 16-bit
+  cycle counter and no encoder records, and its invariants read registers of
+  `fsl_sched_admit`, `fsl_sched_launch` and `fsl_fifo` by name, so a change
+  to the admission rule needs them revised. The per-engine issue order and
+  the open-job checks have no concurrent twin in `dv/sva/`; the top-level
+  checkers cover OBSERVED, PREDICTED and `TIMING` only.
+- The ring proofs are bounded (25 and 23 steps), and `make formal` has not
+  been run end to end. A pdr run of the whole ring path was stopped undecided
+  after about 55 minutes and is not part of `make formal`. The bounded ring
+  runs and their covers are not in `make formal-ci`: cut to a depth that fits
+  the CI budget they reach no record, and their covers alone take about ten
+  CPU minutes.
   The ring proof `fsl_ring` keeps the encode ring idle, leaves the decode
   ring's consumer index to the block, abstracts the job layer to records of
   popped jobs, and cuts the result queue to 16 entries. The encode ring proof
@@ -404,7 +484,7 @@ longer than on an idle machine:
 - The FER target (within 0.25 dB of the floating-point list decoder at FER
   1e-2) has not been measured at 20,000 frames a point. Only short smoke runs
   of `make fer` have been made.
-- Coverage and `make formal` are not part of CI.
+- Coverage is not part of CI.
 - `.ci/run` as a whole has not been timed on two cores. Its steps were, one
   after another on a clean clone (see Build and test), and took
   92 minutes on a loaded machine, before the construction bench stopped at
