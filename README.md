@@ -278,8 +278,8 @@ timed in one go.
 | `fsl_ring_room-cover` | a ring filled by written and reserved records, a resize of the idle ring | PASS | cover, btor btormc: 2 covers reached, deepest at step 8 (bound 20) | 10 | 2 |
 | `fsl_sched-bmc.d16` | the scheduler properties below, bounded | no failure through step 12; the run had not finished when this table was made | bmc, smtbmc yices, depth 16 | over 630 | |
 | `fsl_sched-prove` (outside CI) | the scheduler properties below, unbounded | not proved: the base case passes to depth 8, and the last completed induction found an unreachable state that breaks `a_launch_youngest`; a run with the stamps held near the counter was still in its last induction step after 8 minutes when this table was made | k-induction, smtbmc yices, depth 8 | about 560 | |
-| `fsl_sched-cover` (outside CI) | an engine record, a cancelled record and a `DEADLINE` refusal | `DEADLINE` refusal at step 15; the run was stopped at step 21 before the other two | smtbmc yices, bound 36 | over 500 | |
-| `fsl_sched-cover_two` (outside CI) | two records of each engine, four jobs without a record | not reached: the run was stopped at step 38 after about 40 minutes | smtbmc yices, bound 60 | | |
+| `fsl_sched-cover` (outside CI) | an engine record, a cancelled record and a `DEADLINE` refusal | `DEADLINE` refusal at step 15; the other two not yet reached when the run was at step 25 after 20 minutes | smtbmc yices, bound 36 | over 1,200 | |
+| `fsl_sched-cover_two` (outside CI) | two records of each engine, four jobs without a record | not reached by step 39; stopped in step 40 after 47 minutes | smtbmc yices, bound 60 | over 2,700 | |
 
 The bounded ring runs and their covers (`fsl_ring-bmc` to depth 25,
 `fsl_ring_enc-bmc` to depth 23, `fsl_ring-cover`, `fsl_ring_enc-cover`) are
@@ -443,8 +443,8 @@ longer than on an idle machine:
   alone took over ten minutes of wall time on the loaded machine, which is
   past the formal step's share of the CI budget, and it has not been timed
   to its end. Neither scheduler cover has completed: `cover` reached
-  the `DEADLINE` refusal at step 15 and was stopped at step 21, and
-  `cover_two` (two records of each engine) was stopped at step 38. The proof
+  the `DEADLINE` refusal at step 15 and was at step 25 after 20 minutes, and
+  `cover_two` (two records of each engine) was stopped in step 40. The proof
   holds at most two jobs without a record, UCI jobs at N = 32 only, a 16-bit
   cycle counter and no encoder records, and its invariants read registers of
   `fsl_sched_admit`, `fsl_sched_launch` and `fsl_fifo` by name, so a change
