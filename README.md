@@ -277,7 +277,7 @@ timed in one go.
 | `fsl_ring_room-prove` | completion-slot accounting of `fsl_regs` with every firmware write allowed | PASS | k-induction, smtbmc yices: unbounded, base case to depth 6, induction from step 3 | 232 | 72 |
 | `fsl_ring_room-cover` | a ring filled by written and reserved records, a resize of the idle ring | PASS | cover, btor btormc: 2 covers reached, deepest at step 8 (bound 20) | 10 | 2 |
 | `fsl_sched-bmc.d16` | the scheduler properties below, bounded | no failure through step 12; the run had not finished when this table was made | bmc, smtbmc yices, depth 16 | over 630 | |
-| `fsl_sched-prove` (outside CI) | the scheduler properties below, unbounded | not proved: the base case passes to depth 8, and the last completed induction found an unreachable state that breaks `a_launch_youngest`; a run with the stamps held near the counter was still in its last induction step after 8 minutes when this table was made | k-induction, smtbmc yices, depth 8 | about 560 | |
+| `fsl_sched-prove` (outside CI) | the scheduler properties below, unbounded | not proved: the base case passes to depth 8, and the induction finds unreachable states that break `a_launch_youngest` and an engine's `a_stamps` | k-induction, smtbmc yices, depth 8 | 800 | 353 |
 | `fsl_sched-cover` (outside CI) | an engine record, a cancelled record and a `DEADLINE` refusal | `DEADLINE` refusal at step 15; the other two not yet reached when the run was at step 25 after 20 minutes | smtbmc yices, bound 36 | over 1,200 | |
 | `fsl_sched-cover_two` (outside CI) | two records of each engine, four jobs without a record | not reached by step 39; stopped in step 40 after 47 minutes | smtbmc yices, bound 60 | over 2,700 | |
 
@@ -438,7 +438,7 @@ longer than on an idle machine:
 - The scheduler proof (`fsl_sched-prove`) is not unbounded yet. Its
   k-induction at depth 8 still finds unreachable states that break an
   invariant (last `a_launch_youngest`, an ordering of two load-start queue
-  entries), so `make formal` fails on it, and CI checks the scheduler only to
+  entries, and `a_stamps`, an engine's free-time stamps), so `make formal` fails on it, and CI checks the scheduler only to
   depth 16 (`fsl_sched-bmc.d16`), which reaches no engine record. That run
   alone took over ten minutes of wall time on the loaded machine, which is
   past the formal step's share of the CI budget, and it has not been timed
