@@ -260,3 +260,140 @@ bind fsl_dma_record fsl_dma_record_chk u_fsl_dma_record_chk (
     .rec_valid(staged_valid_reg),
     .queue_ready(queue_ready)
 );
+
+module fsl_dma_fetch_chk #(
+    parameter int COUNT_W = 4,
+    parameter int PTR_W = 3,
+    parameter int OUTSTANDING = 8
+) (
+    input logic clk,
+    input logic rst,
+    input logic [COUNT_W-1:0] dec_issued,
+    input logic [COUNT_W-1:0] enc_issued,
+    input logic [COUNT_W-1:0] dec_doomed,
+    input logic [COUNT_W-1:0] enc_doomed,
+    input logic [COUNT_W-1:0] payload,
+    input logic [COUNT_W-1:0] total,
+    input logic [COUNT_W-1:0] order_count,
+    input logic [PTR_W-1:0] order_head,
+    input logic [PTR_W-1:0] order_tail,
+    input logic retire,
+    input logic [1:0] beat
+);
+
+  // the issue counts add up to the order queue and the read being retired
+  a_fetch_total :
+  assert property (@(posedge clk) disable iff (rst) total == dec_issued + enc_issued + payload);
+
+  a_fetch_order_count :
+  assert property (@(posedge clk) disable iff (rst)
+      dec_issued + enc_issued + payload == order_count + COUNT_W'(retire));
+
+  a_fetch_order_pointers :
+  assert property (@(posedge clk) disable iff (rst) order_count <= COUNT_W'(OUTSTANDING)
+      && PTR_W'(order_tail - order_head) == PTR_W'(order_count));
+
+  a_fetch_doomed :
+  assert property (@(posedge clk) disable iff (rst) dec_doomed <= dec_issued
+      && enc_doomed <= enc_issued);
+
+  a_fetch_retire_beat :
+  assert property (@(posedge clk) disable iff (rst) retire |-> beat == 2'd0);
+
+endmodule
+
+module fsl_dma_record_state_chk #(
+    parameter int WRITES = 4,
+    parameter int WRITE_W = 3,
+    parameter int PTR_W = 2,
+    parameter int COUNT_W = 8,
+    parameter int QUEUE_PTR_W = 7
+) (
+    input logic clk,
+    input logic rst,
+    input logic [WRITE_W-1:0] pending,
+    input logic [PTR_W-1:0] kind_head,
+    input logic [PTR_W-1:0] kind_tail,
+    input logic address_staged,
+    input logic address_valid,
+    input logic address_done,
+    input logic data_staged,
+    input logic [1:0] beat,
+    input logic [COUNT_W-1:0] queue_count,
+    input logic [1:0] buffer_count,
+    input logic in_flight,
+    input logic [COUNT_W-1:0] ram_count,
+    input logic buffer_read,
+    input logic buffer_write,
+    input logic [QUEUE_PTR_W-1:0] ram_read,
+    input logic [QUEUE_PTR_W-1:0] ram_write
+);
+
+  // writes started and unanswered, with the kind of each
+  a_writer_pending :
+  assert property (@(posedge clk) disable iff (rst) pending <= WRITE_W'(WRITES)
+      && PTR_W'(kind_tail - kind_head) == PTR_W'(pending));
+
+  // a record's address is sent before its data, one record per stage
+  a_writer_stages :
+  assert property (@(posedge clk) disable iff (rst) (!address_valid || (address_staged && !address_done))
+      && (!address_done || address_staged) && (data_staged || beat == 2'd0));
+
+  // the result queue's words are in its output buffer, its RAM read and its RAM,
+  // and the buffer is full whenever the RAM holds a word
+  a_queue_parts :
+  assert property (@(posedge clk) disable iff (rst)
+      queue_count == COUNT_W'(buffer_count) + COUNT_W'(in_flight) + ram_count
+      && 3'(buffer_count) + 3'(in_flight) <= 3'd2
+      && (ram_count == '0 || 3'(buffer_count) + 3'(in_flight) == 3'd2)
+      && buffer_write == (buffer_read ^ buffer_count[0])
+      && QUEUE_PTR_W'(ram_write - ram_read) == QUEUE_PTR_W'(ram_count));
+
+endmodule
+
+bind fsl_dma_fetch fsl_dma_fetch_chk #(
+    .COUNT_W(COUNT_W),
+    .PTR_W(PTR_W),
+    .OUTSTANDING(OUTSTANDING)
+) u_fsl_dma_fetch_chk (
+    .clk(clk),
+    .rst(rst),
+    .dec_issued(issued_reg[0]),
+    .enc_issued(issued_reg[1]),
+    .dec_doomed(doomed_reg[0]),
+    .enc_doomed(doomed_reg[1]),
+    .payload(payload_reg),
+    .total(total_reg),
+    .order_count(order_count_reg),
+    .order_head(order_head_reg),
+    .order_tail(order_tail_reg),
+    .retire(retire_reg),
+    .beat(beat_reg)
+);
+
+bind fsl_dma_record fsl_dma_record_state_chk #(
+    .WRITES(WRITES),
+    .WRITE_W(WRITE_W),
+    .PTR_W(PTR_W),
+    .COUNT_W(COUNT_W),
+    .QUEUE_PTR_W($clog2(QUEUE_DEPTH))
+) u_fsl_dma_record_state_chk (
+    .clk(clk),
+    .rst(rst),
+    .pending(pending_reg),
+    .kind_head(kind_head_reg),
+    .kind_tail(kind_tail_reg),
+    .address_staged(address_staged_reg),
+    .address_valid(address_valid_reg),
+    .address_done(address_done_reg),
+    .data_staged(data_staged_reg),
+    .beat(beat_reg),
+    .queue_count(queue_count),
+    .buffer_count(u_queue.g_ram.buffer_count_reg),
+    .in_flight(u_queue.g_ram.in_flight_reg),
+    .ram_count(u_queue.g_ram.ram_count_reg),
+    .buffer_read(u_queue.g_ram.buffer_read_ptr_reg),
+    .buffer_write(u_queue.g_ram.buffer_write_ptr_reg),
+    .ram_read(u_queue.g_ram.ram_read_ptr_reg),
+    .ram_write(u_queue.g_ram.ram_write_ptr_reg)
+);

@@ -259,3 +259,50 @@ bind fsl_regs_credit fsl_regs_credit_chk u_fsl_regs_credit_chk (
     .cpl_advance(cpl_advance),
     .cpl_pending_reg(cpl_pending_reg)
 );
+
+module fsl_regs_slots_chk (
+    input logic clk,
+    input logic rst,
+    input logic dec_reserve,
+    input logic enc_reserve,
+    input logic dec_discard,
+    input logic enc_discard,
+    input logic cpl_advance,
+    input logic [8:0] cpl_pending,
+    input logic [3:0] cpl_size,
+    input logic [15:0] cpl_prod,
+    input logic [15:0] cpl_cons
+);
+
+  // completion slots reserved and not yet returned by a discard or a record's
+  // write response, and their room in the ring with the unconsumed records
+  int held;
+
+  always @(posedge clk) begin
+    if (rst) held <= 0;
+    else held <= held + int'(dec_reserve) + int'(enc_reserve) - int'(dec_discard) - int'(enc_discard)
+        - int'(cpl_advance);
+  end
+
+  a_pending_count :
+  assert property (@(posedge clk) disable iff (rst) int'(cpl_pending) == held);
+
+  a_reserved_room :
+  assert property (@(posedge clk) disable iff (rst) held != 0
+      |-> 17'(16'(cpl_prod - cpl_cons)) + 17'(held) <= (17'd1 << cpl_size));
+
+endmodule
+
+bind fsl_regs_credit fsl_regs_slots_chk u_fsl_regs_slots_chk (
+    .clk(clk),
+    .rst(rst),
+    .dec_reserve(dec_reserve),
+    .enc_reserve(enc_reserve),
+    .dec_discard(dec_discard),
+    .enc_discard(enc_discard),
+    .cpl_advance(cpl_advance),
+    .cpl_pending(cpl_pending_reg),
+    .cpl_size(cpl_size),
+    .cpl_prod(cpl_prod),
+    .cpl_cons(cpl_cons)
+);
