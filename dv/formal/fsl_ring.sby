@@ -1,19 +1,25 @@
 [tasks]
+prove
 bmc
 cover
 
 [options]
+prove: mode prove
+prove: depth 3
 bmc: mode bmc
-bmc: depth 25
+bmc: depth 12
 cover: mode cover
 cover: depth 30
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc yices
+bmc: smtbmc yices
 cover: btor btormc
 
 [script]
-read_slang -I. --top fsl_ring_formal fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
+prove: read_slang -I. --top fsl_ring_formal -G COVERS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
+bmc: read_slang -I. --top fsl_ring_formal -G COVERS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
+cover: read_slang -I. --top fsl_ring_formal fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
 prep -top fsl_ring_formal
 
 [files]

@@ -1,27 +1,26 @@
 [tasks]
+prove
 bmc
 cover
 
 [options]
+prove: mode prove
+prove: depth 3
 bmc: mode bmc
-bmc: depth 23
+bmc: depth 12
 cover: mode cover
 cover: depth 30
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc yices
+bmc: smtbmc yices
 cover: btor btormc
 
 [script]
-read_slang -I. --top fsl_ring_enc_formal fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_record.v fsl_sched_record.v fsl_ring_enc_formal.sv
-prep -top fsl_ring_enc_formal
-# the record fields that the harness ties to zero are dropped from the result
-# queues before sby gives every uninitialized flop a free start value. only
-# the bmc task does this, because btormc ran slower on the reduced design
-bmc: memory_map
-bmc: opt -fast
-bmc: simplemap t:$*dff*
-bmc: opt -fast
+prove: read_slang -I. --top fsl_ring_formal -G ENCODER=1 -G ENGINES=1 -G SIZE_MAX=1 -G COVERS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
+bmc: read_slang -I. --top fsl_ring_formal -G ENCODER=1 -G ENGINES=1 -G SIZE_MAX=1 -G COVERS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
+cover: read_slang -I. --top fsl_ring_formal -G ENCODER=1 -G ENGINES=1 -G SIZE_MAX=1 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
+prep -top fsl_ring_formal
 
 [files]
 rtl/fsl_defs.vh
@@ -35,4 +34,4 @@ rtl/job/fsl_dma.v
 rtl/job/fsl_dma_fetch.v
 rtl/job/fsl_dma_record.v
 rtl/job/fsl_sched_record.v
-dv/formal/fsl_ring_enc_formal.sv
+dv/formal/fsl_ring_formal.sv
