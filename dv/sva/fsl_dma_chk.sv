@@ -1,3 +1,5 @@
+`include "fsl_defs.vh"
+
 module fsl_dma_chk (
     input logic clk,
     input logic rst,
@@ -396,4 +398,70 @@ bind fsl_dma_record fsl_dma_record_state_chk #(
     .buffer_write(u_queue.g_ram.buffer_write_ptr_reg),
     .ram_read(u_queue.g_ram.ram_read_ptr_reg),
     .ram_write(u_queue.g_ram.ram_write_ptr_reg)
+);
+
+module fsl_dma_encode_order_chk (
+    input logic clk,
+    input logic rst,
+    input logic enc_desc_valid,
+    input logic [15:0] enc_desc_tag,
+    input logic rec_valid,
+    input logic [31:0] rec_word
+);
+
+  // encode jobs in ring order with their tag and, once it is produced, their
+  // record's class: 0 refusal, 1 BUS_ERROR, 2 DONE. a record of job k may pass
+  // the record of an earlier job j only if k's class is below j's
+  typedef struct {
+    logic [15:0] tag;
+    bit recorded;
+    int record_class;
+  } job_t;
+
+  job_t jobs[$];
+
+  wire rec_encode = rec_valid && rec_word[4];
+  wire [3:0] rec_status = rec_word[3:0];
+  wire [15:0] rec_tag = rec_word[31:16];
+  wire [1:0] rec_class = (rec_status == `FSL_STATUS_DONE) ? 2'd2 :
+      (rec_status == `FSL_STATUS_BUS_ERROR) ? 2'd1 : 2'd0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      jobs.delete();
+    end else begin
+      if (rec_encode) begin
+        int k;
+        k = -1;
+        for (int i = 0; i < jobs.size(); i++) begin
+          if (k < 0 && !jobs[i].recorded && jobs[i].tag == rec_tag) k = i;
+        end
+        a_encode_record_job :
+        assert (k >= 0)
+        else $error("fsl_dma encode record with tag %h has no delivered job without a record", rec_tag);
+        if (k >= 0) begin
+          for (int i = k + 1; i < jobs.size(); i++) begin
+            a_encode_record_order :
+            assert (!jobs[i].recorded || jobs[i].record_class < int'(rec_class))
+            else $error("fsl_dma encode record of tag %h class %0d passed by tag %h class %0d",
+                        rec_tag, rec_class, jobs[i].tag, jobs[i].record_class);
+          end
+          jobs[k].recorded = 1'b1;
+          jobs[k].record_class = int'(rec_class);
+        end
+        while (jobs.size() != 0 && jobs[0].recorded) void'(jobs.pop_front());
+      end
+      if (enc_desc_valid) jobs.push_back('{tag: enc_desc_tag, recorded: 1'b0, record_class: 0});
+    end
+  end
+
+endmodule
+
+bind fsl_dma fsl_dma_encode_order_chk u_fsl_dma_encode_order_chk (
+    .clk(clk),
+    .rst(rst),
+    .enc_desc_valid(enc_desc_valid),
+    .enc_desc_tag(enc_desc_data[31:16]),
+    .rec_valid(dec_rec_valid),
+    .rec_word(dec_rec_data[31:0])
 );
