@@ -262,3 +262,206 @@ bind fsl_dma_record fsl_dma_record_chk u_fsl_dma_record_chk (
     .rec_valid(staged_valid_reg),
     .queue_ready(queue_ready)
 );
+
+module fsl_dma_fetch_chk #(
+    parameter int COUNT_W = 4,
+    parameter int PTR_W = 3,
+    parameter int OUTSTANDING = 8
+) (
+    input logic clk,
+    input logic rst,
+    input logic [COUNT_W-1:0] dec_issued,
+    input logic [COUNT_W-1:0] enc_issued,
+    input logic [COUNT_W-1:0] dec_doomed,
+    input logic [COUNT_W-1:0] enc_doomed,
+    input logic [COUNT_W-1:0] payload,
+    input logic [COUNT_W-1:0] total,
+    input logic [COUNT_W-1:0] order_count,
+    input logic [PTR_W-1:0] order_head,
+    input logic [PTR_W-1:0] order_tail,
+    input logic retire,
+    input logic [1:0] beat
+);
+
+  // the issue counts add up to the order queue and the read being retired
+  a_fetch_total :
+  assert property (@(posedge clk) disable iff (rst) total == dec_issued + enc_issued + payload);
+
+  a_fetch_order_count :
+  assert property (@(posedge clk) disable iff (rst)
+      dec_issued + enc_issued + payload == order_count + COUNT_W'(retire));
+
+  a_fetch_order_pointers :
+  assert property (@(posedge clk) disable iff (rst) order_count <= COUNT_W'(OUTSTANDING)
+      && PTR_W'(order_tail - order_head) == PTR_W'(order_count));
+
+  a_fetch_doomed :
+  assert property (@(posedge clk) disable iff (rst) dec_doomed <= dec_issued
+      && enc_doomed <= enc_issued);
+
+  a_fetch_retire_beat :
+  assert property (@(posedge clk) disable iff (rst) retire |-> beat == 2'd0);
+
+endmodule
+
+module fsl_dma_record_state_chk #(
+    parameter int WRITES = 4,
+    parameter int WRITE_W = 3,
+    parameter int PTR_W = 2,
+    parameter int COUNT_W = 8,
+    parameter int QUEUE_PTR_W = 7
+) (
+    input logic clk,
+    input logic rst,
+    input logic [WRITE_W-1:0] pending,
+    input logic [PTR_W-1:0] kind_head,
+    input logic [PTR_W-1:0] kind_tail,
+    input logic address_staged,
+    input logic address_valid,
+    input logic address_done,
+    input logic data_staged,
+    input logic [1:0] beat,
+    input logic [COUNT_W-1:0] queue_count,
+    input logic [1:0] buffer_count,
+    input logic in_flight,
+    input logic [COUNT_W-1:0] ram_count,
+    input logic buffer_read,
+    input logic buffer_write,
+    input logic [QUEUE_PTR_W-1:0] ram_read,
+    input logic [QUEUE_PTR_W-1:0] ram_write
+);
+
+  // writes started and unanswered, with the kind of each
+  a_writer_pending :
+  assert property (@(posedge clk) disable iff (rst) pending <= WRITE_W'(WRITES)
+      && PTR_W'(kind_tail - kind_head) == PTR_W'(pending));
+
+  // a record's address is sent before its data, one record per stage
+  a_writer_stages :
+  assert property (@(posedge clk) disable iff (rst) (!address_valid || (address_staged && !address_done))
+      && (!address_done || address_staged) && (data_staged || beat == 2'd0));
+
+  // the result queue's words are in its output buffer, its RAM read and its RAM,
+  // and the buffer is full whenever the RAM holds a word
+  a_queue_parts :
+  assert property (@(posedge clk) disable iff (rst)
+      queue_count == COUNT_W'(buffer_count) + COUNT_W'(in_flight) + ram_count
+      && 3'(buffer_count) + 3'(in_flight) <= 3'd2
+      && (ram_count == '0 || 3'(buffer_count) + 3'(in_flight) == 3'd2)
+      && buffer_write == (buffer_read ^ buffer_count[0])
+      && QUEUE_PTR_W'(ram_write - ram_read) == QUEUE_PTR_W'(ram_count));
+
+endmodule
+
+bind fsl_dma_fetch fsl_dma_fetch_chk #(
+    .COUNT_W(COUNT_W),
+    .PTR_W(PTR_W),
+    .OUTSTANDING(OUTSTANDING)
+) u_fsl_dma_fetch_chk (
+    .clk(clk),
+    .rst(rst),
+    .dec_issued(issued_reg[0]),
+    .enc_issued(issued_reg[1]),
+    .dec_doomed(doomed_reg[0]),
+    .enc_doomed(doomed_reg[1]),
+    .payload(payload_reg),
+    .total(total_reg),
+    .order_count(order_count_reg),
+    .order_head(order_head_reg),
+    .order_tail(order_tail_reg),
+    .retire(retire_reg),
+    .beat(beat_reg)
+);
+
+bind fsl_dma_record fsl_dma_record_state_chk #(
+    .WRITES(WRITES),
+    .WRITE_W(WRITE_W),
+    .PTR_W(PTR_W),
+    .COUNT_W(COUNT_W),
+    .QUEUE_PTR_W($clog2(QUEUE_DEPTH))
+) u_fsl_dma_record_state_chk (
+    .clk(clk),
+    .rst(rst),
+    .pending(pending_reg),
+    .kind_head(kind_head_reg),
+    .kind_tail(kind_tail_reg),
+    .address_staged(address_staged_reg),
+    .address_valid(address_valid_reg),
+    .address_done(address_done_reg),
+    .data_staged(data_staged_reg),
+    .beat(beat_reg),
+    .queue_count(queue_count),
+    .buffer_count(u_queue.g_ram.buffer_count_reg),
+    .in_flight(u_queue.g_ram.in_flight_reg),
+    .ram_count(u_queue.g_ram.ram_count_reg),
+    .buffer_read(u_queue.g_ram.buffer_read_ptr_reg),
+    .buffer_write(u_queue.g_ram.buffer_write_ptr_reg),
+    .ram_read(u_queue.g_ram.ram_read_ptr_reg),
+    .ram_write(u_queue.g_ram.ram_write_ptr_reg)
+);
+
+module fsl_dma_encode_order_chk (
+    input logic clk,
+    input logic rst,
+    input logic enc_desc_valid,
+    input logic [15:0] enc_desc_tag,
+    input logic rec_valid,
+    input logic [31:0] rec_word
+);
+
+  // encode jobs in ring order with their tag and, once it is produced, their
+  // record's class: 0 refusal, 1 BUS_ERROR, 2 DONE. a record of job k may pass
+  // the record of an earlier job j only if k's class is below j's
+  typedef struct {
+    logic [15:0] tag;
+    bit recorded;
+    int record_class;
+  } job_t;
+
+  job_t jobs[$];
+
+  wire rec_encode = rec_valid && rec_word[4];
+  wire [3:0] rec_status = rec_word[3:0];
+  wire [15:0] rec_tag = rec_word[31:16];
+  wire [1:0] rec_class = (rec_status == `FSL_STATUS_DONE) ? 2'd2 :
+      (rec_status == `FSL_STATUS_BUS_ERROR) ? 2'd1 : 2'd0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      jobs.delete();
+    end else begin
+      if (rec_encode) begin
+        int k;
+        k = -1;
+        for (int i = 0; i < jobs.size(); i++) begin
+          if (k < 0 && !jobs[i].recorded && jobs[i].tag == rec_tag) k = i;
+        end
+        a_encode_record_job :
+        assert (k >= 0)
+        else $error("fsl_dma encode record with tag %h has no delivered job without a record", rec_tag);
+        if (k >= 0) begin
+          for (int i = k + 1; i < jobs.size(); i++) begin
+            a_encode_record_order :
+            assert (!jobs[i].recorded || jobs[i].record_class < int'(rec_class))
+            else $error("fsl_dma encode record of tag %h class %0d passed by tag %h class %0d",
+                        rec_tag, rec_class, jobs[i].tag, jobs[i].record_class);
+          end
+          jobs[k].recorded = 1'b1;
+          jobs[k].record_class = int'(rec_class);
+        end
+        while (jobs.size() != 0 && jobs[0].recorded) void'(jobs.pop_front());
+      end
+      if (enc_desc_valid) jobs.push_back('{tag: enc_desc_tag, recorded: 1'b0, record_class: 0});
+    end
+  end
+
+endmodule
+
+bind fsl_dma fsl_dma_encode_order_chk u_fsl_dma_encode_order_chk (
+    .clk(clk),
+    .rst(rst),
+    .enc_desc_valid(enc_desc_valid),
+    .enc_desc_tag(enc_desc_data[31:16]),
+    .rec_valid(dec_rec_valid),
+    .rec_word(dec_rec_data[31:0])
+);
