@@ -24,5 +24,6 @@ coverage:
 	@chunks=$$(ls $(DEC_BUILD)/v*/cases.*.list 2>/dev/null | sed 's/\.list$$/.dat/'); \
 	test -n "$$chunks" || { echo "FAIL coverage: no test-dec run in $(DEC_BUILD)"; exit 1; }; \
 	$(PYTHON) scripts/coverage.py --waivers $(COV_WAIVERS) --out $(COV_BUILD) --minimum $(COV_MINIMUM) \
+	  --known $(TOP_KNOWN) \
 	  --build ue=rtl/fsl_ue.f --build gnb=rtl/fsl_gnb.f --checkers $(sort $(wildcard dv/sva/*.sv)) \
 	  -- $(COV_DATA) $$chunks

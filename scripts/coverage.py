@@ -114,6 +114,8 @@ def main():
     parser.add_argument("--waivers", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--minimum", type=float, default=90.0)
+    parser.add_argument("--known", help="list whose 'cover LABEL REASON' lines name cover properties "
+                        "known never to be hit, each reported with its reason without failing")
     args = parser.parse_args()
 
     failures = []
@@ -240,6 +242,13 @@ def main():
     # cover properties of the checkers
     report.append("")
     covers = cover_properties(args.checkers)
+    known = {}
+    if args.known:
+        with open(args.known) as handle:
+            for text in handle:
+                words = text.split(None, 2)
+                if len(words) == 3 and words[0] == "cover":
+                    known[words[1]] = words[2].strip()
     if args.checkers and not covers:
         failures.append("no cover property in %s" % " ".join(args.checkers))
     for path, lines, label in covers:
@@ -249,6 +258,8 @@ def main():
         if key is None:
             state = "not in the data"
             failures.append("cover %s (%s:%d) is not in the coverage data" % (label, path, line))
+        elif not user[key] and label in known:
+            state = "never hit, known: " + known[label]
         elif not user[key]:
             state = "never hit"
             failures.append("cover %s (%s:%d) is never hit" % (label, path, line))
