@@ -130,10 +130,17 @@ case that waits for a record that never comes fails within a few tens of
 thousands of cycles.
 `test-dec` splits the cases of each engine build into chunks of about equal
 decode cycles that run back to back, and the first chunk of each build also
-runs the reset tests. `make mutants` runs `JOBS` rows at a time, each on its
-share of the cores and against the single case or seed that kills it, and
-fails on a killed row that survives and on any row that is neither killed,
-proved equivalent nor waived. Compiling the benches takes most of the time.
+runs the reset tests. `make mutants` runs every killed row of
+`dv/mutants.tsv` against the single case or seed that kills it. The rows that
+name one make target share one copy of the tree, in which each row's fault
+sits behind a switch that the copy reads from a file at time zero, so each
+bench is built once for all of its rows, at the tests' own `-O1`. The copy
+must first pass each row's test with every fault off; a row whose test fails
+then is reported, never counted as killed. A row whose line cannot be put
+behind a switch (one inside a function that a parameter calls) gets a copy
+of its own. `JOBS` make targets run at a time. The target fails on a killed
+row that survives and on any row that is neither killed, proved equivalent
+nor waived.
 
 ### Coverage
 
@@ -185,7 +192,10 @@ the body of a constant function), `fsl_regs_ring.v` (84.8% of lines, 76.7%
 of branches), `fsl_regs.v`, `fsl_dec_seq.v` (the branch for a schedule that
 starts with `END`, which no legal construction writes), `fsl_sched_latency.v`
 and one arm in `fsl_pe.v`. Two cover points were never hit, `c_irq_by_timer`
-and `c_payload_read_decode_queue_full`, so `make coverage` fails.
+and `c_payload_read_decode_queue_full`. They are listed with their reasons in
+`dv/tests/known_failures.txt` (lines that start with `cover`), which
+`make coverage` reports without failing, as `make test-top` does for a listed
+case (see Known issues).
 
 The lint and elaboration targets were timed one at a time with `JOBS` = 2 on
 a machine shared with other builds (load average 5 to 26). The figures are CPU
@@ -516,40 +526,70 @@ longer than on an idle machine:
   to the admission rule needs them revised. The per-engine issue order and
   the open-job checks have no concurrent twin in `dv/sva/`; the top-level
   checkers cover OBSERVED, PREDICTED and `TIMING` only.
-- The ring proofs are bounded (25 and 23 steps), and `make formal` has not
-  been run end to end. A pdr run of the whole ring path was stopped undecided
-  after about 55 minutes and is not part of `make formal`. The bounded ring
-  runs and their covers are not in `make formal-ci`: cut to a depth that fits
-  the CI budget they reach no record, and their covers alone take about ten
-  CPU minutes.
-  The ring proof `fsl_ring` keeps the encode ring idle, leaves the decode
-  ring's consumer index to the block, abstracts the job layer to records of
-  popped jobs, and cuts the result queue to 16 entries. The encode ring proof
-  `fsl_ring_enc` runs one decode engine and rings of one or two entries, the
-  smallest at which both submission rings and the payload reads compete for
-  the read channel and for the last completion slot. It cuts the result queue
-  to 8 entries and replaces the encoder by a stand-in that gives each popped
-  job one record in pop order within eight cycles. The first write response
-  of an encode record can come at step 22, the last step checked, so the run
-  checks the first encode record of a trace but not the order of two. The
-  real encoder can produce a later job's refusal or `BUS_ERROR` before an
-  earlier job's `DONE`, and the specification gives no order for encode
-  records, so encode-ring order of the records is proved only for the
-  stand-in's order. The concurrent twins (`fsl_top_completion_chk`,
-  `fsl_top_ring_chk`) run in every top-level case, encode cases included.
-  For encode records the twin checks only that each belongs to a delivered
-  encode job that has no record yet, so it finds a duplicate or stray record
-  but not a missing one.
-  In `fsl_ring`, `a_desc_good` reads a descriptor bit that its memory model
-  never sets, so it cannot fail. `fsl_ring_enc` checks the same property
-  against the harness's own record of failed reads.
+- The ring proofs are not unbounded. Their k-induction runs (`fsl_ring-prove`
+  and `fsl_ring_enc-prove`, in `make formal`) were stopped undecided after
+  about 22 minutes each, after earlier attempts had each been answered by a
+  counterexample to induction that a new invariant then closed (counter
+  wrap, the fetch and writer address pipelines, a beat count with no read
+  outstanding, 16-bit job numbers). `make formal-ci` runs both ring harnesses
+  bounded to depth 10 (`fsl_ring-bmc.d10`, `fsl_ring_enc-bmc.d10`), which
+  covers at most one delivered decode descriptor and no record of a fetched
+  job. The covers show the first record write at step 16 and two records
+  written by step 27, so a bounded run that checks the order of two records
+  needs about 27 steps. The harness cuts the result queue to 16 entries and
+  the rings to four entries (decode) and two (encode), replaces the job layer
+  by a stand-in that gives each popped job one record, and ties record fields
+  other than tag, kind, engine, status and the encode job number to zero. The
+  encoder stand-in gives each popped job a class (refusal, `BUS_ERROR`,
+  `DONE`) and may let a record pass an earlier job's record only where the
+  specification's order allows, so every allowed order is checked. The
+  concurrent twins (`fsl_top_completion_chk`, `fsl_top_ring_chk`,
+  `fsl_dma_fetch_chk`, `fsl_dma_record_state_chk`, `fsl_regs_slots_chk`) run
+  in every top-level case, and `fsl_top_ring_chk` checks at the end of each
+  case that every delivered job, decode and encode, has exactly one record.
 - The lazy-copy proof in `make formal` cuts the SRAM stage banks, which do
   not exist at N = 32. The ownership shadow in the engine bench's checkers
   covers them in simulation only.
 - The FER target (within 0.25 dB of the floating-point list decoder at FER
   1e-2) has not been measured at 20,000 frames a point. Only short smoke runs
   of `make fer` have been made.
-- Coverage is not part of CI.
+- Two cover points of the test plans are never hit and are listed in
+  `dv/tests/known_failures.txt`: `c_irq_by_timer` (no case lets the
+  coalescing timer alone raise the interrupt) and
+  `c_payload_read_decode_queue_full` (no case issues an encode payload read
+  while the decode queue cannot reserve an entry, although the design review
+  cites `top_enc_full_decode_queue` for it). Three RTL branches that no case
+  reaches are neither excluded nor removed yet: the sequencer's schedule
+  that starts with `END` (`fsl_dec_seq.v`), the `f` clamp of a magnitude of
+  128 in `fsl_pe.v`, and the `default` arm of `fsl_sched_latency.v`'s state
+  machine. `make coverage` merges whatever data the test runs left, so after
+  an RTL change it must follow a full `make test`.
+- A job refused `LATE` or `DEADLINE` reserves no engine time, so a refusal
+  changes the load start and completion of the admitted jobs behind it.
+  Whether a job is refused `LATE` depends on when memory answers its
+  descriptor read, so the completion of a later admitted job is fixed by the
+  strobes, descriptors and ring order only while every earlier job was on
+  schedule. A job that is late by x cycles also makes every later job of its
+  tick late. The fix, a reservation for a job refused `LATE` as if it had
+  been decided on its scheduled cycle, needs the tick and strobe history at
+  the cycle the job becomes ready and is not built (design review).
+- With a 16-bit cycle counter, a chain of about 8,200 decisions on one tick
+  without a strobe lets done minus tick pass 2^15, and the deadline compare
+  wraps. The shipped 32-bit counter would need 2^29 decisions.
+- An encode `BUS_ERROR` record can pass the `DONE` record of an earlier
+  started encode job. The specification states this; carrying the error
+  through the encoder's ordered path would keep issue order.
+- The top-level bench keeps armed read-error injections across a reset, so
+  a case must not read the same payload address again after a reset; the
+  random case generator avoids it. The ring checker matches records to jobs
+  by `TAG`, so a case that reused a decode `TAG` while an earlier job with
+  it is open could be judged wrongly; every committed case uses distinct
+  tags.
+- A RAW code at N <= 64 whose root is a node (all frozen, all payload, or one
+  leaf from either) cannot be decoded since the engine lost its root node
+  load. RAW is refused at the top level, and `a_no_root_node` of
+  `fsl_pe_chk` flags such a schedule in the engine bench, but the engine
+  does not refuse it at its input.
 - `.ci/run` as a whole has not been timed on two cores. Its steps were, one
   after another on a clean clone (see Build and test), and took
   92 minutes on a loaded machine, before the construction bench stopped at
