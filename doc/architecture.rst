@@ -120,20 +120,24 @@ Units
        below.
      - ``ENGINES``
    * - fsl_pe
-     - 64 min-sum processing elements per path, stage LLR banks, lazy-copy
-       read crossbar, node reductions.
+     - 64 min-sum processing elements per path, stage LLR banks and their
+       pointer rows, lazy-copy read crossbar, node registers with their node
+       pointers, node reductions.
      - per engine
    * - fsl_psum
-     - Partial sums per path, combine cascade, node codewords.
+     - Left and right partial sums per path, the pointer table of the left
+       partial sums, combine, node codewords.
      - per engine
    * - fsl_path
      - Path metrics, candidates, two-stage 2L-to-L selection, slot
-       assignment, pointer tables, normalization.
+       assignment (each slot's parent and branch), normalization. It holds
+       no pointer table. fsl_pe, fsl_psum and fsl_crc copy their own pointer
+       rows from the parents that it gives.
      - per engine
    * - fsl_crc
-     - Per-path CRC and PC state, failed flags, decision store, CRC table
-       and its row ROM, inverse table, RNTI match, winner choice, payload and
-       CRC recheck.
+     - Per-path CRC and PC state, failed flags, decision store and its word
+       pointers, CRC table and its row ROM, inverse table, RNTI match, winner
+       choice, payload and CRC recheck.
      - per engine
    * - fsl_enc
      - Encode job queue, CRC with RNTI mask, input interleaver, PC bits,
@@ -178,13 +182,24 @@ Memories
        fsl_pe.
    * - Stage LLRs of 128 or more
      - fsl_pe
-     - N/64 - 2 words of 512 bits per path for ``DEC_N_MAX`` = N >= 256,
-       none below
-     - Single port.
-   * - Stage LLRs of 64 or fewer, partial sums
-     - fsl_pe, fsl_psum
-     - 127 x 8 bits and N - 1 bits per path
+     - One ``fsl_ram_sp`` per path of N/64 - 2 words of 512 bits for
+       ``DEC_N_MAX`` = N >= 256, none below
+     - Single port. At N = 1,024 a path's 7,168 bits map to twelve 32 x 46
+       macros. At N = 512 (3,072 bits) and N = 256 (1,024 bits) they are
+       below the wrapper's threshold and are kept in flops.
+   * - Stage LLRs of 64 or fewer
+     - fsl_pe
+     - 127 x 8 bits per path
      - Registers.
+   * - Left partial sums
+     - fsl_psum
+     - N - 1 bits per path, one register of 2^s bits for each stage s < n
+     - Registers, read through the pointer table of fsl_psum.
+   * - Right partial sums
+     - fsl_psum
+     - N/2 bits per path
+     - Registers. Written by a right child's last instruction and read by
+       the C that follows it.
    * - Schedule
      - fsl_dec
      - 2 x 384 x 32 bits (``SCH_DEPTH``)
@@ -289,15 +304,23 @@ The decode start cycle D is an initialization cycle, at whose end the stores
 swap. Instruction 0 starts on D + 1, each instruction takes exactly its cost,
 read-out starts on D + T_core and done is on D + T_core + T_out. Read-out
 samples the live and failed flags and the CRC states on its first cycle, the
-metrics on the second, so that the update of a final R0 or PC instruction is
-seen, and the winner's decision row on the third.
+metrics on the second, and the winner's decision row on the third. The root of
+every legal code is split, so its schedule ends with C(n), which updates no
+metric, and the metrics are already final on the first cycle.
 
 fsl_ratercv and the engine's fsl_construct write only the shadow side of the
-channel, schedule and leaf-map stores. No store write may fall on a decode
-start cycle, because the first schedule word is read on that cycle from the
-side that is about to become active. A load start may fall on
-the decode start cycle, since the new shadow side is the old active one and
-its writes begin a cycle later. fsl_construct takes a new start on its own done
+channel, schedule and leaf-map stores, and every write of a load falls before
+its decode start. No store write may fall on a decode start cycle. The stores
+are not read on D, because words 0 and 1 of the schedule come from register
+copies. A schedule or leaf-map write made on D, however, is registered with
+the side of its own cycle, which becomes active at the end of D, and lands on
+D + 1, when the sequencer reads that side and the write would take the port.
+The channel store is written without a register and is not read on D, so it
+does not need the rule, although the engine's checker asserts it for all
+three stores (``a_no_write_on_start``). The CRC table keeps the rule because
+its RAM is read on D (see Decoding by ordinal). A load start may fall on the
+decode start cycle, since the new shadow side is the old active one and its
+writes begin a cycle later. fsl_construct takes a new start on its own done
 cycle, so one load can follow another after exactly T_cons cycles.
 
 Load durations
@@ -437,8 +460,12 @@ information leaf is PAYLOAD with ``cidx`` equal to its ordinal among the
 information leaves, and there is no PC bit. RAW is never a job mode, and its
 results carry at most 192 information bits. A RAW code at N <= 64 whose
 leaves are all FROZEN, all PAYLOAD, FROZEN but the last, or PAYLOAD but the
-first makes its root a node, and the engine cannot decode it (see Node
-schedule).
+first makes its root a node (N = 8 with frozen set {0} gives SPC(3) END). The
+engine does not refuse such a code. Its root node reduces whatever the node
+registers hold from an earlier F or G, which are not this job's LLRs, so its
+decisions, metric and payload are undefined, although the decode still ends
+on its committed cycle. ``a_no_root_node`` of the fsl_pe checker fails on it,
+and the case generator refuses such a case (see Node schedule).
 
 The worked example of "Architectures of Polar Decoders" (N = 8, frozen set
 {0, 1, 2, 4}) is decoded in RAW mode. Its channel LLRs are multiplied by 8,
@@ -496,12 +523,18 @@ loads its operands on its first step, and the bank and stage selects of that
 read are registered on the last step of the instruction before. The schedule
 fixes them. After F(s) or G(s) the next reader is F(s - 1), which reads the
 stage s - 1 LLRs that F(s) or G(s) has just written to the slot's own bank.
-After any other instruction at stage s it is G(s + 1), which reads stage
-s + 1 through the pointer rows, and neither the pointer rows nor the stage
-change on an instruction's last step. An operand from the single-port banks is
-loaded from the second step on, with the selects of the running instruction.
-The bound checker of fsl_pe asserts that the registered selects equal those
-of the running stage and pointer rows on every read.
+Its select names the slot's own bank directly and not through the pointer rows
+of fsl_pe, because F(s) and G(s) set ``ptr[l][s-1] = l`` at the edge that ends
+their last step. After any other instruction at stage s the next reader is
+G(s + 1), which reads stage s + 1 through the pointer rows of fsl_pe. C and
+the nodes change those rows only through selections, and no node has a
+selection on its last step, so the rows read on that step are the ones of
+G's first step. The writes that C and the nodes make on their last step go to
+the pointer table of fsl_psum, which G reads on its own load steps (see Write
+timing). An operand from the single-port banks is loaded from the second step
+on, with the selects of the running instruction. The bound checker of fsl_pe
+asserts that the registered selects equal those of the running stage and
+pointer rows on every read.
 
 Each path's stage bank has its own chip enable, write enable and address
 registers. The sequencer decodes their next values from the instruction and
@@ -511,17 +544,21 @@ twelve macros of one bank at N = 1,024. The sequencer's bound checker asserts
 in every engine case that each bank's controls equal that decode.
 
 A node instruction reads no stage bank. Each slot's node registers take the
-64 results of every F or G that writes stage 6 or below. A node always
-follows the F or G that wrote its LLRs, so its registers hold exactly the
-slot's own stage-s LLRs, and the node's first step reduces them through
-balanced trees of adders and minimum selectors. The root is never a node,
-so no path leads from the channel buffer into the node registers. A node
-above stage 6 does not exist, and at n <= 6 every legal code has at least six
-CRC leaves (CRC6, CRC11 or CRC24), so only the split rule applies to the root
-and the first instruction of every legal job is F(n), which reads the channel
-buffer. ``make sweep`` checks this over every legal configuration, the case
-generator refuses any other schedule, and the checker of fsl_pe asserts that
-no node instruction runs at stage n.
+64 PE results of every F or G that writes stage 6 or below, and nothing else
+loads them. A node always follows the F or G that wrote its LLRs, so its
+registers hold exactly the slot's own stage-s LLRs, and the node's first step
+reduces them through balanced trees of adders and minimum selectors. There is
+no direct load from the channel buffer that bypasses the PEs. At n <= 7 the
+channel LLRs reach the node registers only as the stage n - 1 results of F(n)
+or G(n). A node at the root would therefore find no LLRs of its job. The root
+is never a node in a legal code. A node above stage 6 does not exist, and at
+n <= 6 every legal code has at least six CRC leaves (CRC6, CRC11 or CRC24),
+so only the split rule applies to the root and the first instruction of every
+legal job is F(n), which reads the channel buffer. ``make sweep`` checks this
+over every legal configuration, the case generator refuses any other
+schedule, and ``a_no_root_node`` of the fsl_pe checker asserts that no node
+instruction runs at stage n. A RAW code with a root node is not refused by
+the engine, and its outcome is undefined (see Code construction).
 
 The PEs compute all 64 lanes of every F and G, but only the first 2^(s-1)
 results of an F(s) or G(s) at s <= 7 are LLRs of stage s - 1. Those lanes are
@@ -550,30 +587,31 @@ parent.
 
    * - Instruction
      - Writes and the step at which they take effect
-   * - F(s), G(s), source in registers (s <= 6)
+   * - F(s), G(s), source in registers (s <= 6 and s < n)
      - Operands and, for G, the partial-sum bits loaded at step 0. Stage
        s - 1 registers, node registers and lane mask at step 1. Pointer
        entry ``ptr[l][s-1] = l`` at step 1, the last step.
    * - F(n), G(n), source in the channel buffer
      - Channel word b is read on step b and, for G, the partial-sum bits of
        beat b loaded at step b. Beat b is computed on step b + 1. At n <= 7
-       the stage n - 1 registers and node registers are written at step 1.
-       At n >= 8 the result of beat b is registered at step b + 1 and
-       written to RAM word b of stage n - 1 on step b + 2. The pointer entry
-       is written at step B + 1, the last step.
+       (B = 1) the stage n - 1 registers, node registers and lane mask are
+       written at step 1. At n >= 8 the result of beat b is registered at
+       step b + 1 and written to RAM word b of stage n - 1 on step b + 2.
+       The pointer entry is written at step B + 1, the last step.
    * - F(s), G(s), source in the stage RAM (7 <= s < n)
      - Upper word of beat b read on step 3b, lower word on step 3b + 1,
        operands loaded at steps 3b + 1 and 3b + 2, partial-sum bits for G at
        step 3b + 2, and beat b computed on step 3b + 3. At s = 7 the stage 6
-       registers and node registers are written at step 3. At s >= 8 the
-       result of beat b is registered at step 3b + 3 and written to the RAM
-       on step 3b + 5, or on step 3B + 1 for the last beat. The pointer entry
-       is written at step 3B + 1, the last step.
+       registers, node registers and lane mask are written at step 3. At
+       s >= 8 the result of beat b is registered at step 3b + 3 and written
+       to the RAM on step 3b + 5, or on step 3B + 1 for the last beat. The
+       pointer entry is written at step 3B + 1, the last step.
    * - C(s)
-     - At step 0, when s < n, the combined partial sums of stage s: into
-       the slot's own left register and ``ptr[l][s] = l`` in the pointer
-       table of fsl_psum for a left child, and into the slot's right
-       register for a right child.
+     - At step 0, the last step, when s < n, the combined partial sums of
+       stage s: into the slot's own left register of stage s and
+       ``ptr[l][s] = l`` in the pointer table of fsl_psum for a left child,
+       and into the slot's right register (see Memories) for a right child.
+       C(n) writes nothing.
    * - R0(s)
      - Node registers and first-level reductions at step 0, with the node
        pointers reset to each slot's own index and x = 0. m, \|alpha_m\|
@@ -605,8 +643,9 @@ So a two-cycle F(s - 1) after a two-cycle F(s) loads, on its step 0, the
 stage s - 1 registers that F(s) wrote at its step 1, and G(s + 1) after a
 one-cycle C(s) loads, on its step 0, the partial sums and pointer entry
 that C(s) wrote at its step 0. Both are one edge apart and read the new
-values. No selection falls inside an F, G or C, so the pointer rows are
-still while they run.
+values. No selection falls inside an F, G or C, so the pointer rows change
+during them only by the entry that an F or G writes on its last step and, for
+C, the fsl_psum entry written on its single step.
 
 G's partial-sum operand is the left child's codeword of stage s - 1, read
 through the pointer table of fsl_psum and not through the stage selects of
@@ -626,9 +665,11 @@ The stage selects that fsl_pe registers for G(n) are not used.
 Stage RAM port schedule
 -----------------------
 
-The stage RAM of each path is one single-port macro column, and the engine
-makes at most one access a cycle. Stage s >= 7 of the RAM starts at word
-2^(s-6) - 2 and holds its upper halves in words 0 to B - 1 and its lower
+Each path has its own stage RAM, one single-port ``fsl_ram_sp`` wrapper,
+and the engine makes at most one access a cycle. The wrapper maps to a column
+of twelve macros only at N = 1,024 and is kept in flops at N = 256 and 512
+(see Memories), with the same port timing. Stage s >= 7 of the RAM starts at
+word 2^(s-6) - 2 and holds its upper halves in words 0 to B - 1 and its lower
 halves in words B to 2B - 1 of that range, B = beats(s). The table shows the
 last beat of F(8) followed by F(7) at N >= 512, where F(8) has B = 2 and
 cost 8 and F(7) has B = 1 and cost 5. Every path's RAM gets the same
@@ -758,9 +799,21 @@ instruction at stage s reads bank ``ptr[l][s]`` through the crossbar, writes
 stage s - 1 of slot l's own bank and sets ``ptr[l][s-1] = l``, and a clone
 copies its parent's pointer row. No bank's stage s - 1 is read while an
 instruction at stage s runs, which is the property that the formal proof of
-lazy-copy safety checks. Only left-child partial sums are stored, and a right
-child's result is combined upward in a cascade, so it never overwrites a slot
-that another path still references.
+lazy-copy safety checks.
+
+Partial sums are held in fsl_psum in two ways. A left child's codeword of
+stage s goes into the slot's own left register of stage s, with
+``ptr[l][s] = l`` in the pointer table of fsl_psum, and a selection copies
+the parent's row of that table, as for the stage banks. A right child's
+codeword goes into the slot's single right register of N/2 bits, which has no
+pointer and is not copied. It is written by the right child's last
+instruction and read by the C of its parent on the next cycle, with no
+selection in between. When that parent is itself a right child, its C writes
+the combined codeword back into the same register for the next C, so a run of
+right children combines upward in a cascade through one register. Every
+slot stores on the same step into its own registers, and a left register of
+stage s is rewritten only after the C(s + 1) that read it, so a store never
+replaces a value that another slot still reads.
 
 A split is issued to fsl_path in cycle c, its selection is valid in cycle
 c + 2, every slot's state is updated at the end of that cycle, and the next
