@@ -291,10 +291,11 @@ case, or says why there is none.
        on the decode start cycle would land in the side being activated.
      - low
      - No fix. Every decode start has its own load start, cancelled jobs
-       included, and no store write falls on a decode start cycle, the
-       rule that the channel and schedule stores already need. The checker
-       asserts both (``a_table_build_per_init``,
-       ``a_table_no_write_on_init``).
+       included, and no store write falls on a decode start cycle. The
+       checker of fsl_crc asserts both (``a_table_build_per_init``,
+       ``a_table_no_write_on_init``), and the engine's checker asserts the
+       second for the schedule, leaf-map and channel stores
+       (``a_no_write_on_start``).
      - Every case of ``make test-dec`` and ``make test-top``.
    * - Firmware enables a four-entry completion ring, and a descriptor read
        reserves a completion slot. Firmware clears ``CPL_EN``. No record has
@@ -501,11 +502,29 @@ case, or says why there is none.
    * - Review of the single decode start cycle and the engine's write
        timing. The channel-source row of the write timing omitted the lane
        mask written on F(n), the pointer-row stability sentence contradicted
-       the F and G pointer writes, the right child's partial-sum register
-       was not in Memories, the per-path stage RAM at ``DEC_N_MAX`` = 512 is
-       below the macro threshold, the channel reaches the node registers
-       through the PEs, and a RAW code with a root node has no outcome.
+       the F and G pointer writes, the Units table gave fsl_path pointer
+       tables, the right child's partial-sum register was not in Memories,
+       the per-path stage RAM at ``DEC_N_MAX`` = 512 is below the macro
+       threshold, the channel reaches the node registers through the PEs, a
+       RAW code with a root node had no stated outcome, and two rationales
+       were stale (the channel store's need of the no-write rule at decode
+       start, and the metric sampling for a final R0 or PC).
      - low
-     - Open in the documentation. No decode differs, because every engine
-       case and frame run compares each decision with the model.
-     - ``make test-dec``, ``fsl_pe_chk``.
+     - Corrected in the architecture from a reading of the RTL. The write
+       timing gives the lane mask on F(n) at n <= 7 and on F(7), and the
+       register-source row is s <= 6 and s < n. Node schedule says that
+       F and G select their own bank after writing their pointer entry and
+       that C and the nodes have no selection on their last step. The Units
+       table puts the stage pointer rows and node pointers in fsl_pe, the
+       left partial-sum pointer table in fsl_psum and the decision word
+       pointers in fsl_crc, and none in fsl_path. Memories and List
+       decisions give the N/2-bit right register and its cascade. The stage
+       RAM is one wrapper per path, in flops at N = 256 and 512 and on
+       twelve macros at N = 1,024. The node registers have no load that
+       bypasses the PEs. A RAW root node is not refused and decodes
+       undefined values, which ``a_no_root_node`` flags. The no-write rule
+       is explained by the schedule and leaf-map write register, and every
+       legal schedule ends with C(n). No decode changed and no new test was
+       run for these corrections.
+     - ``make test-dec`` with ``fsl_pe_chk`` (``a_no_root_node``) and
+       ``fsl_dec_chk`` (``a_no_write_on_start``), as already in the suite.
