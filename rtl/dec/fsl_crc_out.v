@@ -127,9 +127,7 @@ module fsl_crc_out #(
     end
   end
 
-  // winner, smallest metric then lower slot.
-  // metrics are read a cycle after readout_start, when an update from the last
-  // instruction has settled.
+  // winner, smallest metric then lower slot, from the metrics a cycle after readout_start
   reg [LIST_SIZE-1:0] winner_now;
   reg [RNTIS-1:0] winner_match;
   reg [IDX_W-1:0] winner_index;

@@ -138,9 +138,9 @@ module fsl_pe #(
   // read selects, registered one cycle ahead of the read. A register-source F or G
   // reads on its first step, so its selects are predicted from the instruction before:
   // after F or G at stage s the next reader is F(s - 1) on the slot's own bank, and after
-  // any other instruction it is G(s + 1) through the pointer rows. Neither the pointer
-  // rows nor the stage change on the last step of an instruction. A source in the
-  // stage banks is read from the second step on, with the selects of the running stage.
+  // any other instruction it is G(s + 1) through the pointer rows, which no selection
+  // changes on the last step of an instruction. A source in the stage banks is read from
+  // the second step on, with the selects of the running stage.
   wire is_fg_op = (op == `FSL_OP_F) || (op == `FSL_OP_G);
   wire fg_running = is_fg_op && !fg_done;
   wire [3:0] read_stage_next = fg_running ? stage : (is_fg_op ? stage - 4'd1 : stage + 4'd1);
