@@ -270,12 +270,13 @@ Synthesis and static timing on ASAP7 at the slow corner (RVT), 2,083 ps
 clock, before placement and without wires, so these slacks are optimistic.
 `make synth` maps the engine with its hierarchy kept and builds each top from
 the netlists of its engine, scheduler, rate recovery and construction units,
-which sta links and times as one design. Wall time is yosys plus sta on the
-shared build machine, given for the runs made with the current flow. The
-runs of `fsl_pe`, `fsl_crc`, `fsl_sched`, `fsl_dma`, the gNB rate recovery
-and the construction unit at DEC_N_MAX 1024 were made while the machine
-carried a load average of 15 to 28 on eight cores, so their wall times are
-longer than on an idle machine:
+one part run per parameter set of a module, which sta links and times as one
+design. Wall time is yosys plus sta on the shared build machine, given for the
+runs made with the current flow. The runs of `fsl_crc`, `fsl_sched`,
+`fsl_dma`, the gNB rate recovery and the construction unit at DEC_N_MAX 1024
+were made while the machine carried a load average of 15 to 28 on eight
+cores, and the `fsl_llr_buf` run at about 7, so their wall times are longer
+than on an idle machine:
 
 | unit | cells | flops | macros | worst setup slack (ps) | wall time | measured by |
 |---|---|---|---|---|---|---|
@@ -286,19 +287,13 @@ longer than on an idle machine:
 | fsl_crc, L = 8, uplink (was 156,262 cells) | 60,933 | 6,726 | 3 | 576 | 14 min | `make synth-crc` |
 | fsl_regs | 4,558 | 438 | 0 | 889 | | `make synth-job` |
 | fsl_dma, with the encode ring | 13,406 | 3,015 | 7 | 970 | 1 min | `make synth-job` |
-| fsl_llr_buf | 4,243 | 221 | 24 | 726 | | `make synth-job` |
+| fsl_llr_buf | 4,352 | 221 | 24 | 794 | under 1 min | `make synth-job` |
 | fsl_sched, UE (6,208 flops in the record merge) | 116,660 | 18,496 | 25 | 435 | 51 min | `make synth-job` |
 | fsl_sched, gNB | 115,884 | 18,695 | 25 | 564 | 50 min | `make synth-job` |
 | fsl_ratercv, UE | 41,835 | 6,125 | 0 | 618 | 3 min | `make synth-job` |
 | fsl_ratercv, gNB, with the coded-bit deinterleaver | 29,473 | 2,746 | 34 | 537 | 4 min | `make synth-job` |
 | fsl_enc_front | 92,033 | 10,159 | 9 | 776 | | `make synth-enc` |
 | fsl_enc_back | 56,744 | 3,695 | 0 | 984 | | `make synth-enc` |
-| fsl_pe alone, DEC_N_MAX 512, L = 8, pipelined (worst flop to flop 801 ps; the worst path starts at the sequencer's `fg_use_chan` input, timed with the SDC's 400 ps input delay) | 518,289 | 60,866 | 0 | 488 | 46 min | `make synth-pe` |
-| fsl_dec, N 512, L = 8, downlink, pipelined `fsl_pe` | 730,044 | 85,363 | 35 | 550 | 62 min | `make synth-dec` |
-| fsl_dec, N 512, L = 8, downlink, before the `fsl_pe` pipeline | 867,368 | 85,674 | 32 | -1,044 | 98 min | `make synth-dec` |
-| fsl_dec, N 1024, L = 8, uplink, before the `fsl_pe` pipeline (worst flop to flop outside the RAM controls -888 ps, in the old node load) | 795,303 | 75,928 | 136 | -3,607 | 172 min | `make synth-dec` |
-| fsl_top, UE, two engines, before the `fsl_pe` pipeline | 1,942,567 | 202,872 | 120 | -1,044 | 12 min after its parts | `make synth-top` |
-| fsl_top, gNB, one engine, before the `fsl_pe` pipeline | 1,180,867 | 126,550 | 235 | -3,607 | 17 min after its parts | `make synth-top` |
 
 ## Known issues
 
@@ -312,61 +307,51 @@ longer than on an idle machine:
   time of L, rather than the 16 encode result credits. Memory slower than
   about 13 cycles to answer a write therefore paces a long encode run, and
   more outstanding record writes would be needed to meet 2I there.
-- The engine missed the clock in its last full run (`make synth-dec`,
-  DEC_N_MAX 512, worst setup slack -1,044 ps before placement), and every
-  failing path was in `fsl_pe`: the node load from the channel buffer or
-  the stage banks through the crossbar into the reduction registers, the F
-  and G operand load through the crossbar, the pointer-row update, the stage
-  registers and the metric update. `fsl_pe` has since been pipelined. Its
-  operand reads use bank and stage selects registered on the instruction
-  before, its node instructions reduce the results of the preceding F or G
-  from per-slot node registers through balanced trees, and its stage and
-  pointer-row writes use a registered write stage. The root node's channel
-  word is taken on a second decode start cycle, so T_core grew by one cycle
-  and no instruction cost changed. `fsl_pe` alone now meets the clock with
-  488 ps of setup slack (801 ps flop to flop, `make synth-pe`, run
-  `pe_n512_l8`), at the price of 87,000 more cells and the node registers'
-  flops. The worst paths start at the sequencer's `fg_use_chan` and are
-  timed with the SDC's input delay of 400 ps. The whole UE engine on the
-  pipelined `fsl_pe` now meets the clock with 550 ps of setup slack
-  (`make synth-dec`, run `dec_n512_l8`, worst path from the sequencer's
-  stage register into the node registers, 31 cells). The gNB engine and both
-  tops have not been run on the pipelined `fsl_pe` (see below).
-- The UE engine is 730,044 cells with 85,363 flops at N = 512
-  (`make synth-dec`), far past the flow's size for a whole-unit layout, and
-  its synthesis took 62 minutes on a loaded machine. Of the 6,700 flops left
-  in `fsl_crc`, 2,624 are the double-buffered inverse table and 1,912 the
-  decision store, which stay registers because of their access patterns
+- The engine missed the clock in its last runs before the `fsl_pe`
+  pipeline: by 1,044 ps at N = 512 in `fsl_pe` (node load, operand load,
+  pointer-row update, stage registers and metric update), and by 3,607 ps at
+  N = 1024 on the chip enables of the 96 macros of the eight stage banks,
+  which the sequencer decoded from its stage register and drove through two
+  nets of about 100 loads (`make synth-dec`). `fsl_pe` was then pipelined
+  (registered read selects and write stage, node registers, a second decode
+  start cycle that added one cycle to T_core), and the UE engine met the
+  clock with 550 ps of setup slack. Since then every stage bank has its own
+  chip enable, write enable and address registers, loaded from a decode of
+  the next cycle's instruction and step, so no register drives more than the
+  twelve macros of one bank and no RAM access moved, and the engine
+  registers its schedule and leaf-map writes, which removes its -2.2 ps hold
+  path from an input port into a RAM macro (architecture, Scheduler and
+  timing, and Memories). Neither engine nor either top has a finished run
+  of `make synth` on this RTL (runs `dec_n1024_l8_up`, `dec_n512_l8`,
+  `top_ue1` and `top_gnb1`).
+- The UE engine was 730,044 cells with 85,363 flops at N = 512 in its last
+  run (`make synth-dec`), far past the flow's size for a whole-unit layout,
+  and its synthesis took 62 minutes on a loaded machine. Of the 6,700 flops
+  left in `fsl_crc`, 2,624 are the double-buffered inverse table and 1,912
+  the decision store, which stay registers because of their access patterns
   (architecture, Memories).
-- The gNB engine (`make synth-dec`, run `dec_n1024_l8_up`, made before the
-  `fsl_pe` pipeline) misses the clock by 3,607 ps on the stage RAM's
-  controls. The sequencer's stage register reaches the chip enables of the
-  96 macros of the eight stage banks (twelve 46-bit columns a bank at
-  N = 1024) through 584 ps of logic and then two nets of about 100 loads
-  and 480 fF each, which synthesis leaves unbuffered, so sta sees 5 ns of
-  slew-bound delay. Buffering in layout would cut that, but the design
-  should not rely on it: each bank's RAM controls should come from a
-  register of their own, computed a cycle ahead as the read selects now
-  are. That change has not been made. Apart from these nets the worst path
-  of that run ends in the reduction registers of the old node load
-  (-888 ps), which the pipelined `fsl_pe` replaced (measured by a separate
-  sta query on the run's netlist, not by a make target). At N = 512 the
-  banks have fewer macros, and the UE engine's worst path was in the node
-  load. The gNB top (`make synth-top`, run `top_gnb1`, built from that
-  engine) has the same worst path, and its ten worst endpoints are all chip
-  enables of those macros.
-- The UE top (`make synth-top`, before the `fsl_pe` pipeline and before the
-  encoder) missed the clock only inside the engines' `fsl_pe`. With the
-  encoder in the block, `make synth-top` stops on the UE top: the encoder's
-  own `fsl_construct` is built for N = 1024 while the engines' part run
-  (`construct_n512`) is built for 512, and the part check of
-  `syn/synth.tcl` refuses a module whose instances differ in parameters.
-  The part scheme needs one run per parameter set of a module. So the UE top
-  with its encoder, and with the pipelined `fsl_pe`, has no timing figure.
-- `fsl_dec` shows -2.2 ps of hold slack before clock tree synthesis (an input
-  port straight into a RAM macro), which hold repair in layout is expected to
-  fix. `fsl_dma` now registers its records before the result queue, which
-  was its hold path, and shows +24.9 ps of hold slack (`make synth-job`).
+- The sequencer's F and G strobes are still decoded from its instruction
+  register in their own cycle, and each drives the enables of thousands of
+  flops in `fsl_pe`: `fg_compute` those of the stage, node and bank result
+  registers (about 16,000), `fg_load_reg`, `fg_load_upper` and
+  `fg_load_lower` those of the operand registers (4,096 or 8,192), and
+  `node_load` those of the node and reduction registers (6,848 at L = 8).
+  Each registered read select of `fsl_pe` drives 1,536 crossbar gates.
+  Synthesis buffers these nets, and the UE engine met the clock with them,
+  but they do not yet follow the rule of the stage RAM controls: a register
+  of their own per slot, loaded a cycle ahead.
+- Three other stores take controls decoded in their own cycle, each
+  driving at most 32 macros. The occasion buffer of `fsl_llr_buf` decodes
+  its write enable and address from the stream handshake and writes
+  `s_axis_llr_tdata` straight from the block's port into the 24 macros of
+  its four banks. Its run meets hold on that path by 70.9 ps only because
+  the port drives eight macro pins (a separate sta query on the run's
+  netlist, not a make target). The read side of the coded-bit deinterleaver
+  (`fsl_ratercv_triangle`) drives the chip enables and addresses of its 16
+  banks (32 macros) from one read flag and one address register through one
+  or two gates, and the CRC row table of `fsl_crc` reads three
+  register-file macros at an address decoded in its own cycle. All three
+  meet the clock in their unit runs.
 - Only `fsl_path` at list size 4 has been taken through layout, with the
   OpenROAD flow on `syn/config.mk` and `syn/fsl.sdc`. There is no `make pnr`
   target yet.
