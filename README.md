@@ -295,6 +295,16 @@ than on an idle machine:
 | fsl_enc_front | 92,033 | 10,159 | 9 | 776 | | `make synth-enc` |
 | fsl_enc_back | 56,744 | 3,695 | 0 | 984 | | `make synth-enc` |
 
+The engines on the current RTL, with the stage RAM controls registered per
+bank, were run two at a time on the shared machine (load average 6 to 32 on
+eight cores over the runs). Every slack is before placement, and the worst
+path of each run is also its worst flop-to-flop path:
+
+| run | cells | flops | macros | worst setup slack (ps) | worst hold slack (ps) | worst path | wall time | measured by |
+|---|---|---|---|---|---|---|---|---|
+| `dec_n512_l8`, fsl_dec, N 512, L = 8, downlink | 736,868 | 85,929 | 35 | 591 | 5.9 | `u_seq` stage register to a node register of `u_pe`, 30 cells | 132 min | `make synth-dec` |
+| `dec_n1024_l8_up`, fsl_dec, N 1024, L = 8, uplink | 719,155 | 71,622 | 139 | 595 | 5.9 | `u_seq` stage register to a node register of `u_pe`, 32 cells | 137 min | `make synth-dec` |
+
 ## Known issues
 
 - The encoder's interval in a long run holds only while memory answers
@@ -321,12 +331,13 @@ than on an idle machine:
   twelve macros of one bank and no RAM access moved, and the engine
   registers its schedule and leaf-map writes, which removes its -2.2 ps hold
   path from an input port into a RAM macro (architecture, Scheduler and
-  timing, and Memories). Neither engine nor either top has a finished run
-  of `make synth` on this RTL (runs `dec_n1024_l8_up`, `dec_n512_l8`,
-  `top_ue1` and `top_gnb1`).
-- The UE engine was 730,044 cells with 85,363 flops at N = 512 in its last
-  run (`make synth-dec`), far past the flow's size for a whole-unit layout,
-  and its synthesis took 62 minutes on a loaded machine. Of the 6,700 flops
+  timing, and Memories). Both engines now meet the clock (591 ps at
+  N = 512, 595 ps at N = 1024, hold 5.9 ps, see the synthesis table). Neither
+  top has a finished run of `make synth` on this RTL (runs `top_ue1` and
+  `top_gnb1`).
+- The UE engine is 736,868 cells with 85,929 flops at N = 512
+  (`make synth-dec`), far past the flow's size for a whole-unit layout, and
+  its synthesis took 132 minutes on a loaded machine. Of the 6,700 flops
   left in `fsl_crc`, 2,624 are the double-buffered inverse table and 1,912
   the decision store, which stay registers because of their access patterns
   (architecture, Memories).
@@ -337,9 +348,10 @@ than on an idle machine:
   `fg_load_lower` those of the operand registers (4,096 or 8,192), and
   `node_load` those of the node and reduction registers (6,848 at L = 8).
   Each registered read select of `fsl_pe` drives 1,536 crossbar gates.
-  Synthesis buffers these nets, and the UE engine met the clock with them,
-  but they do not yet follow the rule of the stage RAM controls: a register
-  of their own per slot, loaded a cycle ahead.
+  Synthesis buffers these nets, and both engines meet the clock with them
+  (their worst paths run from the sequencer's stage register into the node
+  registers), but they do not yet follow the rule of the stage RAM
+  controls: a register of their own per slot, loaded a cycle ahead.
 - Three other stores take controls decoded in their own cycle, each
   driving at most 32 macros. The occasion buffer of `fsl_llr_buf` decodes
   its write enable and address from the stream handshake and writes
