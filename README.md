@@ -332,7 +332,10 @@ path of each run is also its worst flop-to-flop path:
   registers its schedule and leaf-map writes, which removes its -2.2 ps hold
   path from an input port into a RAM macro (architecture, Scheduler and
   timing, and Memories). Both engines now meet the clock (591 ps at
-  N = 512, 595 ps at N = 1024, hold 5.9 ps, see the synthesis table). Neither
+  N = 512, 595 ps at N = 1024, hold 5.9 ps, see the synthesis table). At
+  N = 1024 the stage banks' chip enables start at their own registers and
+  have 1,717 ps of setup slack, and their addresses 1,834 ps (a separate sta
+  query on the run's netlist, not a make target). Neither
   top has a finished run of `make synth` on this RTL (runs `top_ue1` and
   `top_gnb1`).
 - The UE engine is 736,868 cells with 85,929 flops at N = 512
