@@ -433,10 +433,12 @@ than on an idle machine:
 | fsl_enc_front | 92,033 | 10,159 | 9 | 776 | | `make synth-enc` |
 | fsl_enc_back | 56,744 | 3,695 | 0 | 984 | | `make synth-enc` |
 
-The engines on the current RTL, with the stage RAM controls registered per
-bank, were run two at a time on the shared machine (load average 6 to 32 on
-eight cores over the runs). Every slack is before placement, and the worst
-path of each run is also its worst flop-to-flop path:
+The engines with the stage RAM controls registered per bank were run two at
+a time on the shared machine (load average 6 to 32 on eight cores over the
+runs). The runs were made before the second decode start cycle was removed
+(see Known issues), so they are of the RTL one change before the current
+one. Every slack is before placement, and the worst path of each run is also
+its worst flop-to-flop path:
 
 | run | cells | flops | macros | worst setup slack (ps) | worst hold slack (ps) | worst path | wall time | measured by |
 |---|---|---|---|---|---|---|---|---|
