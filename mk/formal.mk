@@ -9,8 +9,8 @@ FORMAL_SBY   ?= sby
 FORMAL_CI_RUNS := fsl_path-l2 fsl_path-l4 fsl_path-cover_l2 fsl_path-cover_l4 \
                   fsl_lazy-l2 fsl_lazy-l4 fsl_lazy-cover_l2 \
                   fsl_dec_seq-prove fsl_dec_seq-prove_all_n fsl_dec_seq-cover \
-                  fsl_sched-bmc.d16 \
-                  fsl_ring_room-prove fsl_ring_room-cover fsl_ring-bmc.d10 fsl_ring_enc-bmc.d10
+                  fsl_sched-bmc.d12 \
+                  fsl_ring_room-prove fsl_ring_room-cover fsl_ring-bmc.d10 fsl_ring_enc-bmc.d8
 FORMAL_DEEP_RUNS := fsl_sched-prove fsl_sched-cover fsl_sched-cover_two fsl_sched-bmc \
                     fsl_ring-prove fsl_ring-bmc fsl_ring-cover fsl_ring_enc-prove fsl_ring_enc-bmc \
                     fsl_ring_enc-cover

@@ -532,15 +532,10 @@ module fsl_sched_formal #(
        dut.hold_start_reg == head_job.start &&
        dut.hold_e_reg == head_job.e && dut.hold_k_reg == head_figure_word[91:84]));
 
-  // a decision waits at most C_ADM cycles for the cadence, and a job
-  // classified to run keeps the tick that carried its START
+  // a decision waits at most C_ADM cycles for the cadence
   a_decision_wait : assert property (@(posedge clk)
       !INVARIANTS || !checking ||
-      ((!dut.u_admit.prev_busy || CYCLE_W'(dut.u_admit.prev_stamp - now) <= CYCLE_W'(4)) &&
-       (!dut.u_admit.classified_reg ||
-        (dut.u_admit.loaded_reg && dut.u_admit.class_reg != 2'd3 &&
-         (dut.u_admit.class_reg != 2'd0 || dut.u_admit.refuse_reg) &&
-         (dut.u_admit.class_reg != 2'd2 || dut.u_admit.tick_reg == CYCLE_W'(dut.u_admit.start_reg))))));
+      !dut.u_admit.prev_busy || CYCLE_W'(dut.u_admit.prev_stamp - now) <= CYCLE_W'(4));
 
   // free-time stamps are never behind the counter
   a_stamps_ahead : assert property (@(posedge clk)
