@@ -191,98 +191,62 @@ figures are equal. Files below 100% are `fsl_sched_parse.v` (lines 74 to 89,
 the body of a constant function), `fsl_regs_ring.v` (84.8% of lines, 76.7%
 of branches), `fsl_regs.v`, `fsl_dec_seq.v` (the branch for a schedule that
 starts with `END`, which no legal construction writes), `fsl_sched_latency.v`
-and one arm in `fsl_pe.v`. Two cover points were never hit, `c_irq_by_timer`
-and `c_payload_read_decode_queue_full`. They are listed with their reasons in
-`dv/tests/known_failures.txt` (lines that start with `cover`), which
-`make coverage` reports without failing, as `make test-top` does for a listed
-case (see Known issues).
+and one arm in `fsl_pe.v`. In the six-core CI run below, after the cases of
+the passed-tick rule and the random resets were added, each build had 4,141
+of 4,158 lines (99.6%) and 1,955 of 1,971 branches (99.2%). Every cover point
+was hit except `c_payload_read_decode_queue_full`, which is listed with its
+reason in `dv/tests/known_failures.txt` (lines that start with `cover`).
+`make coverage` reports a listed cover point without failing, as
+`make test-top` does for a listed case (see Known issues).
 
-The lint and elaboration targets were timed one at a time with `JOBS` = 2 on
-a machine shared with other builds (load average 5 to 26). The figures are CPU
-seconds (user plus system).
+Two clean clones ran `bash .ci/run` at the same time, each with an empty home
+directory: one restricted to six cores (`taskset -c 2-7`, so `JOBS` = 6) and
+one to two (`taskset -c 0,1`, `JOBS` = 2). Synthesis runs, and later an
+engine frame run on four of the six cores, shared the machine with them, so
+neither clone had its cores to itself.
+Both ran the commit before the last formal-harness change, on which the
+formal step failed: the scheduler harness still read two registers that the
+new admission rule had removed, so `fsl_sched-bmc.d16` did not elaborate.
+Every other step passed. The harness was then fixed, and the CI depths of the
+scheduler and encode-ring checks were cut to 12 and 8, because the depth-10
+encode-ring run alone took 587 CPU seconds. The two new runs were timed alone
+on the loaded machine: `fsl_sched-bmc.d12` passed in 180 s (169 CPU s) and
+`fsl_ring_enc-bmc.d8` in 246 s (244 CPU s). The steps, as `make ci` printed
+them:
 
-| target | CPU (s) |
-|---|---|
-| `lint-fsl_*` and `lint-path` (RTL) | 84 |
-| `lint-tb-*` (19 bench builds) | 145 |
-| `elab-fsl_ue` | 297 |
-| `elab-fsl_dec` (four top lines) | 241 |
-| `elab-fsl_gnb` | 214 |
-| `elab-fsl_enc` (two top lines) | 128 |
-| `elab-path` | 107 |
-| the other elaboration targets | 9 |
+| step | six cores, wall (s) | six cores, CPU (s) | two cores, wall (s) | two cores, CPU (s) |
+|---|---|---|---|---|
+| lint | 128 | 251 | 178 | 242 |
+| test | 1,265 | 4,132 | 2,338 | 4,137 |
+| of which `test-top` (50 cases) | 559 | 2,149 | 1,214 | 2,196 |
+| of which `test-dec` | 312 | 1,162 | 635 | 1,152 |
+| elab | 350 | 1,025 | 613 | 1,065 |
+| coverage | 3 | 2 | 3 | 2 |
+| formal (with the depth-10 encode-ring run) | 696 | 1,121 | 881 | 1,162 |
+| mutants (30 killed rows) | 391 | 1,789 | 1,021 | 1,805 |
+| `.ci/run` in all | 2,864 (47.7 minutes) | | 5,069 (84.5 minutes) | |
 
-The elaboration step needs about 1,000 CPU seconds in all. With eight jobs
-its wall time is that of the longest top line, `elab-fsl_ue`, and with two
-about half the total.
-
-Every step of `make ci` was then run one after another on a clean clone
-restricted to two cores (`taskset -c 0,1`, so `JOBS` = 2), each under
-`/usr/bin/time`, with the Python packages of an existing environment in place
-of the install of `.ci/run`. The machine was shared with other builds, at load
-average 11 to 32 on its eight cores, so the wall times are longer than on an
-idle machine. The CPU seconds are user plus system.
-
-| step | wall time (s) | CPU (s) |
-|---|---|---|
-| lint (RTL and benches, two at a time) | 188 | 218 |
-| `test-top` (37 cases, three benches) | 1,260 | 1,116 |
-| `test-dec` | 578 | 802 |
-| `test-enc`, `test-enc-front` | 101 | 147 |
-| `test-construct`, `test-common` | 66 | 114 |
-| `test-path`, `test-ratercv` | 116 | 198 |
-| `test-model`, `test-scl` | 49 | 47 |
-| `mutants` (30 killed rows, two at a time) | 2,395 | 4,416 |
-| elab (two at a time) | 742 | 951 |
-| in all | 5,495 (92 minutes) | 8,009 |
-
-The CPU total puts the floor of a two-core run at about 67 minutes. Row m024
-alone took 236 s (250 CPU s). It used to take about 16 minutes, because its
-encode case waited 400,000 cycles for encode records that the planted fault
-never lets the block produce. The case now fails on its cycle limit of 20,661
-cycles, and nearly all of the row's time is the `-O0` build of its bench. The
-longest rows are now the seven top-level rows (about 260 to 320 s each,
-mostly the bench build). Row m002 took 532 s in that run, because the
-construction bench waited out every case's time-out in turn; `mutant-construct`
-now passes `+stop_after=1`, which ends the bench at its first failure, and the
-row takes 15 s.
-
-
-A clean-clone `bash .ci/run` on eight cores (`JOBS` = 8), with the empty home
-directory CI uses, took 25 minutes 15 seconds, on a machine that was also
-running one or two synthesis jobs (load average 2.5 to 9). Its steps, as
-`make ci` printed them:
-
-| step | wall time (s) | CPU (s) |
-|---|---|---|
-| lint | 82 | 186 |
-| `test-construct` | 17 | 84 |
-| `test-dec` | 137 | 839 |
-| `test-enc`, `test-enc-front` | 77 | 129 |
-| `test-common` | 8 | 25 |
-| `test-model`, `test-scl` | 61 | 63 |
-| `mutants` (30 killed rows) | 620 | 4,079 |
-| `test-path`, `test-ratercv` | 48 | 208 |
-| `test-top` (47 cases) | 208 | 1,403 |
-| elab | 233 | 931 |
-
-Lint, test and elaboration alone take about 15 minutes of that, against an
-aim of ten. The CPU seconds add to about 8,000, so a two-core run cannot take
-less than about 67 minutes.
+The six-core run misses the aim of 30 minutes on eight cores, and the
+two-core run meets the limit of 100 minutes. The test step is most of both,
+and most of the test step is the compilation of the instrumented benches
+(`test-top` with its three benches takes 2,149 CPU seconds, of which its 50
+cases are a few hundred). With the cut formal depths the formal step should
+need about 600 CPU seconds instead of 1,121, which was not measured as a
+whole.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every file list with a `// top:` line, and Verilator's lint warnings (style off) on every testbench and bound checker with the file set and parameters of each bench build; waivers are in `rtl/lint_waivers.vlt` and `dv/lint_waivers.vlt`, each with its reason |
 | `make test` | model tests (`test-model`, `test-scl`), unit benches (`test-common`, `test-construct`, `test-path`, `test-ratercv`, `test-enc-front`, `test-enc`), the engine bench on every `dec_*` case (`test-dec`) and the top-level bench on every `top_*` case (`test-top`), all with assertions on and fixed seeds |
-| `make coverage` | merges the coverage data of the last `make test` run and reports line and branch coverage of the RTL per file and per build and the cover properties of `dv/sva`; fails below 90% of either build's lines or branches, on a cover property never hit, and on missing data (see Coverage) |
+| `make coverage` | merges the coverage data of the last `make test` run and reports line and branch coverage of the RTL per file and per build and the cover properties of `dv/sva`; fails below 90% of either build's lines or branches, on a cover property never hit that `dv/tests/known_failures.txt` does not list, and on missing data (see Coverage) |
 | `make elab` | Yosys elaboration of every build: fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make cases`, `make top-cases` | regenerate the committed vectors from the model (`make top-random-cases` writes only the seeded random top-level cases `top_random_*`) |
 | `make sweep` | sweep every legal configuration through the model's schedule (schedule length, T_core, T_out) |
 | `make test-dec-frames` | the engine against the model on a batch of 2,000 random frames (outside CI) |
 | `make fer` | fixed-point model against the floating-point reference, 20,000 frames a point (outside CI, several CPU-hours) |
-| `make mutants` | re-runs every killed row of `dv/mutants.tsv` (deliberate one-line test bugs, each planted only in a copy of the tree) against the test named in its row and fails if one now survives |
-| `make formal-ci` | the formal step of `make ci`: every unbounded SymbiYosys proof and the covers that fit the CI budget, `JOBS` runs at a time, one line per run with its result, depth and times (see Formal runs below) |
-| `make formal` | the runs of `make formal-ci` and the deeper runs outside CI: the scheduler cover of two records per engine and the bounded ring runs with their covers |
+| `make mutants` | re-runs every killed row of `dv/mutants.tsv` (deliberate one-line test bugs, each planted only in a copy of the tree, never in the product) against the test named in its row, the rows of one test sharing a copy with each fault behind a switch, and fails if one now survives or if a copy fails its tests with every fault off |
+| `make formal-ci` | the formal step of `make ci`: every unbounded SymbiYosys proof, the covers that fit the CI budget and the bounded scheduler and ring checks at depths 12, 10 and 8, `JOBS` runs at a time, one line per run with its result, depth and times (see Formal runs below) |
+| `make formal` | the runs of `make formal-ci` and the deeper runs outside CI: the scheduler's k-induction and covers, and the ring proofs' k-induction, depth-12 runs and covers |
 | `make synth` | synthesis and static timing on ASAP7 (outside CI); `make synth-<unit>` runs one unit's list of runs, for example `make synth-pe` for `fsl_pe` alone |
 
 ## Reference model
@@ -313,7 +277,7 @@ RNTI mask, so it cannot serve as the reference for these codes.
 | gNB back-to-back UCI decodes, 20 at N = 1024 with K up to 200, longest interval between consecutive completions with the record channel unstalled | 1,676 cycles | 3,000 | `make test-top` (case `top_gnb_back_to_back`) |
 | predicted minus observed completion, every decode of every top-level case in both builds | 0 cycles | 0 | `make test-top` |
 | engine done cycle, payload, status and metric against the model, every `dec_*` case in five builds | exact | exact | `make test-dec` |
-| engine against the model on 2,000 random frames (seed 1), after the last engine change (the removal of the second decode start cycle) | 2,012 of 2,012 jobs equal | equal | `make test-dec-frames` |
+| engine against the model on 2,000 random frames (seed 1), after the last engine change (the merge of the single decode start cycle with the per-bank stage RAM controls) | 2,012 of 2,012 jobs equal | equal | `make test-dec-frames` |
 | encoder streams against the model at the top level: DCI at every aggregation level, BCH, UCI with CRC6, PC bits and CRC11 across repetition, puncturing and shortening, loopback through the decoder | exact | exact | `make test-top` (`top_enc_*`, and `top_gnb_enc_*` in the gNB build) |
 | encoder interval, first beats of DCI jobs k and k + 2 over 32 back-to-back jobs of a run of 36 on one tick (A = 40, E = 216, N = 256), every pair checked | 9 cycles at most, 8.97 on average | 2I = max(2W, W + 5, 2B, 2R) = 9 (interface specification, Encode timing) | `make test-top` (case `top_enc_rate_32`) |
 | encoder interval as above over 36 jobs of a run of 40 at N = 64 (A = 12, E = 60), where the read data channel's 2R is the largest term | 8 cycles at most, 6.97 on average | 2I = 8 | `make test-top` (case `top_enc_rate_n64`) |
@@ -349,17 +313,21 @@ timed in one go.
 | `fsl_dec_seq-cover` | covers of the sequencer | PASS | cover, smtbmc yices: 3 covers reached, deepest at step 41 (bound 60) | 100 | 21 |
 | `fsl_ring_room-prove` | completion-slot accounting of `fsl_regs` with every firmware write allowed | PASS | k-induction, smtbmc yices: unbounded, base case to depth 6, induction from step 3 | 232 | 72 |
 | `fsl_ring_room-cover` | a ring filled by written and reserved records, a resize of the idle ring | PASS | cover, btor btormc: 2 covers reached, deepest at step 8 (bound 20) | 10 | 2 |
-| `fsl_sched-bmc.d16` | the scheduler properties below, bounded | no failure through step 12; the run had not finished when this table was made | bmc, smtbmc yices, depth 16 | over 630 | |
+| `fsl_sched-bmc.d12` | the scheduler properties below, bounded | PASS | bmc, smtbmc yices, depth 12 | 180 | 169 |
+| `fsl_ring-bmc.d10` | the ring path's properties with the encode ring idle, bounded | PASS | bmc, smtbmc yices, depth 10 | 62 | 60 |
+| `fsl_ring_enc-bmc.d8` | the same with both submission rings and the encoder stand-in, bounded | PASS | bmc, smtbmc yices, depth 8 | 246 | 244 |
 | `fsl_sched-prove` (outside CI) | the scheduler properties below, unbounded | not proved: the base case passes to depth 8, and the induction finds unreachable states that break `a_launch_youngest` and an engine's `a_stamps` | k-induction, smtbmc yices, depth 8 | 800 | 353 |
 | `fsl_sched-cover` (outside CI) | an engine record, a cancelled record and a `DEADLINE` refusal | `DEADLINE` refusal at step 15; the other two not yet reached when the run was at step 25 after 20 minutes | smtbmc yices, bound 36 | over 1,200 | |
 | `fsl_sched-cover_two` (outside CI) | two records of each engine, four jobs without a record | not reached by step 39; stopped in step 40 after 47 minutes | smtbmc yices, bound 60 | over 2,700 | |
 
-The bounded ring runs and their covers (`fsl_ring-bmc` to depth 25,
-`fsl_ring_enc-bmc` to depth 23, `fsl_ring-cover`, `fsl_ring_enc-cover`) are
-in `make formal` only. They took 44, 30, 6 and 4 minutes in earlier runs on
-the loaded machine, which were not repeated here. The first record of a ring
-run is written at step 22 or later, so no depth that fits the CI budget
-reaches one.
+The ring runs share one harness (`dv/formal/fsl_ring_formal.sv`) and its
+k-induction, deeper bounded and cover tasks (`fsl_ring-prove`, `fsl_ring-bmc`
+to depth 12, `fsl_ring-cover`, and the same for `fsl_ring_enc`) are in
+`make formal` only. The covers passed (5 of 5 and 10 of 10, first record
+write at step 16, two records written by step 27, 186 and 544 CPU seconds,
+the encode cover on an earlier form of the harness), the proofs were stopped
+undecided, and the depth-12 runs were not run on the committed harness. No
+depth that fits the CI budget reaches a record.
 
 The scheduler proof (`fsl_sched`) keeps the whole of `fsl_sched`, from the
 descriptor intake through the job queue, the decision pipeline, the
@@ -394,8 +362,8 @@ stand-ins' counters, and each free-time stamp against the jobs behind it.
 The decision pipeline, the tracker push and the record merge last a few
 cycles and are left to the induction depth. The induction does not close
 yet (see Known issues), so the scheduler is checked in CI only by the
-bounded run `fsl_sched-bmc.d16`, which checks the properties and the
-invariants from reset through step 15. Reckoned from the pipeline
+bounded run `fsl_sched-bmc.d12`, which checks the properties and the
+invariants from reset through step 11. Reckoned from the pipeline
 latencies, the first decision can come at step 8 and an engine record needs
 at least 27 steps, and the cover reached the first refusal record at step
 15, so that depth covers the intake, queueing, latency figures and
@@ -479,8 +447,9 @@ its worst flop-to-flop path:
   on the RTL before the second decode start cycle was removed, which deleted
   the node registers' channel load and changed the sequencer's next-cycle
   decode for the first instruction; they have not been repeated since.
-  Neither top has a finished run of `make synth` (runs `top_ue1` and
-  `top_gnb1` were still running when this was written).
+  Neither top has a finished run of `make synth`. Runs `top_ue1` and
+  `top_gnb1` were started but stopped unfinished, the UE top after its parts
+  and the gNB top during its rate-recovery part.
 - The UE engine is 736,868 cells with 85,929 flops at N = 512
   (`make synth-dec`), far past the flow's size for a whole-unit layout, and
   its synthesis took 132 minutes on a loaded machine. Of the 6,700 flops
@@ -516,17 +485,19 @@ its worst flop-to-flop path:
 - The scheduler proof (`fsl_sched-prove`) is not unbounded yet. Its
   k-induction at depth 8 still finds unreachable states that break an
   invariant (last `a_launch_youngest`, an ordering of two load-start queue
-  entries, and `a_stamps`, an engine's free-time stamps), so `make formal` fails on it, and CI checks the scheduler only to
-  depth 16 (`fsl_sched-bmc.d16`), which reaches no engine record. That run
-  alone took over ten minutes of wall time on the loaded machine, which is
-  past the formal step's share of the CI budget, and it has not been timed
-  to its end. Neither scheduler cover has completed: `cover` reached
+  entries, and `a_stamps`, an engine's free-time stamps), so `make formal`
+  fails on it, and CI checks the scheduler only to depth 12
+  (`fsl_sched-bmc.d12`, 169 CPU seconds), which covers the first decision
+  (step 8 at the earliest) and no engine record (27 steps at least). Each
+  step past 12 about doubles the run time (steps 13 and 14 took 2 and
+  4 minutes more on the loaded machine). Neither scheduler cover has completed: `cover` reached
   the `DEADLINE` refusal at step 15 and was at step 25 after 20 minutes, and
   `cover_two` (two records of each engine) was stopped in step 40. The proof
   holds at most two jobs without a record, UCI jobs at N = 32 only, a 16-bit
   cycle counter and no encoder records, and its invariants read registers of
-  `fsl_sched_admit`, `fsl_sched_launch` and `fsl_fifo` by name, so a change
-  to the admission rule needs them revised. The per-engine issue order and
+  `fsl_sched_admit`, `fsl_sched_launch` and `fsl_fifo` by name. With the
+  scheduled decision rule its invariant on the old classification registers
+  was dropped and no invariant on the new on-schedule flag was added. The per-engine issue order and
   the open-job checks have no concurrent twin in `dv/sva/`; the top-level
   checkers cover OBSERVED, PREDICTED and `TIMING` only.
 - The ring proofs are not unbounded. Their k-induction runs (`fsl_ring-prove`
@@ -556,12 +527,11 @@ its worst flop-to-flop path:
 - The FER target (within 0.25 dB of the floating-point list decoder at FER
   1e-2) has not been measured at 20,000 frames a point. Only short smoke runs
   of `make fer` have been made.
-- Two cover points of the test plans are never hit and are listed in
-  `dv/tests/known_failures.txt`: `c_irq_by_timer` (no case lets the
-  coalescing timer alone raise the interrupt) and
-  `c_payload_read_decode_queue_full` (no case issues an encode payload read
-  while the decode queue cannot reserve an entry, although the design review
-  cites `top_enc_full_decode_queue` for it). Three RTL branches that no case
+- One cover point of the test plans is never hit and is listed in
+  `dv/tests/known_failures.txt`: `c_payload_read_decode_queue_full` (no case
+  issues an encode payload read while the decode queue cannot reserve an
+  entry, although the design review cites `top_enc_full_decode_queue` for
+  it). `c_irq_by_timer` and `c_deadline_one_under` are hit once each. Three RTL branches that no case
   reaches are neither excluded nor removed yet: the sequencer's schedule
   that starts with `END` (`fsl_dec_seq.v`), the `f` clamp of a magnitude of
   128 in `fsl_pe.v`, and the `default` arm of `fsl_sched_latency.v`'s state
@@ -593,11 +563,11 @@ its worst flop-to-flop path:
   load. RAW is refused at the top level, and `a_no_root_node` of
   `fsl_pe_chk` flags such a schedule in the engine bench, but the engine
   does not refuse it at its input.
-- `.ci/run` as a whole has not been timed on two cores. Its steps were, one
-  after another on a clean clone (see Build and test), and took
-  92 minutes on a loaded machine, before the construction bench stopped at
-  its first failure in mutant runs. Lint, test and elaboration take about
-  15 minutes on eight cores, against the aim of ten.
+- `.ci/run` took 47.7 minutes on six cores of a shared machine, against the
+  aim of 30 minutes on eight, and 84.5 minutes on two (see Build and
+  test). Both runs were of the commit before the scheduler harness was fixed,
+  so their formal step failed. The compilation of the coverage-instrumented
+  benches is most of the test step.
 - Testbench lint leaves Verilator's style warnings off (declaration
   initializers, blocking assignments in clocked bench processes, several
   checkers in one file, unread fields of watched buses). The RTL is linted
