@@ -201,9 +201,9 @@ reason in `dv/tests/known_failures.txt` (lines that start with `cover`).
 
 Two clean clones ran `bash .ci/run` at the same time, each with an empty home
 directory: one restricted to six cores (`taskset -c 2-7`, so `JOBS` = 6) and
-one to two (`taskset -c 0,1`, `JOBS` = 2). Synthesis runs, and later an
-engine frame run on four of the six cores, shared the machine with them, so
-neither clone had its cores to itself.
+one to two (`taskset -c 0,1`, `JOBS` = 2). Synthesis runs, and after the six-core
+run had ended an engine frame run on its cores, shared the machine with them,
+so neither clone had its cores to itself.
 Both ran the commit before the last formal-harness change, on which the
 formal step failed: the scheduler harness still read two registers that the
 new admission rule had removed, so `fsl_sched-bmc.d16` did not elaborate.
