@@ -1,7 +1,8 @@
 `include "fsl_defs.vh"
 
 // Cover points of the test plans, one module per unit, each written at the unit's ports or
-// registers. make coverage fails on a point that no test reaches.
+// registers. make coverage fails on a point that no test reaches, unless the known-failure
+// list names it with its reason.
 
 // deadline boundary, refusal then admission, idle gap and reset in mid-search
 module fsl_sched_admit_cover #(
