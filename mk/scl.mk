@@ -3,6 +3,8 @@ SCL_CASES   := dv/tests/cases
 SCL_FRAMES  ?= 2000
 SCL_SEED    ?= 1
 FER_FRAMES  ?= 20000
+FER_SEED    ?= 1
+FER_JOBS    ?= 4
 
 TEST_TARGETS += test-scl
 
@@ -20,6 +22,8 @@ cases-random:
 sweep:
 	$(PYTHON) scripts/gen_cases.py --sweep
 
-# outside CI: the default 20,000 frames a point take several CPU-hours per configuration
+# outside CI: the batched decoders are checked against the scalar models, then every point of
+# dv/tests/cases/fer_points.txt runs through the three decoders
 fer:
-	$(PYTHON) scripts/fer.py --frames $(FER_FRAMES)
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests/test_batch.py
+	$(PYTHON) scripts/fer.py --frames $(FER_FRAMES) --seed $(FER_SEED) --jobs $(FER_JOBS)
