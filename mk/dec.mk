@@ -3,7 +3,8 @@ DEC_CASES        = $(sort $(wildcard dv/tests/cases/dec_*))
 DEC_SEED        ?= 1
 DEC_FRAMES      ?= 2000
 DEC_FRAME_SEED  ?= 1
-DEC_FRAME_DIR    = $(DEC_BUILD)/frames_s$(DEC_FRAME_SEED)
+DEC_FRAME_DIR    = $(DEC_BUILD)/fer_frames_s$(DEC_FRAME_SEED)
+DEC_RANDOM_DIR   = $(DEC_BUILD)/frames_s$(DEC_FRAME_SEED)
 DEC_RUN         := $(PYTHON) scripts/dec_run.py --build $(DEC_BUILD) --jobs $(JOBS)
 
 # checkers bound into the engine units
@@ -28,7 +29,7 @@ $(DEC_BUILD)/v%/Vtb_dec: $(DEC_RTL) $(DEC_SVA) dv/tb/tb_dec.sv
 	  </dev/null >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 	+@$(call BENCH_COMPILE,$(@D),Vtb_dec) </dev/null >>$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-.PHONY: test-dec test-dec-frames
+.PHONY: test-dec test-dec-frames test-dec-random
 
 # every committed engine case, in chunks that run back to back per build, then the
 # reset tests; the benches build at the same time, sharing the cores
@@ -38,13 +39,23 @@ test-dec:
 	$(call build_parallel,$$binaries) || { echo "FAIL test-dec: bench build"; exit 1; }
 	@$(DEC_RUN) --seed $(DEC_SEED) --tag cases $(DEC_CASES)
 
-# a large random batch from the model, outside CI
+# outside CI: frames of the frame error rate configurations at their operating points
+# (dv/tests/cases/fer_points.txt), DCI on the N = 512 engine and UCI on the N = 1024 one
 test-dec-frames:
 	@rm -rf $(DEC_FRAME_DIR)
-	$(PYTHON) scripts/gen_cases.py --frames $(DEC_FRAMES) --seed $(DEC_FRAME_SEED) --out $(DEC_FRAME_DIR)
+	$(PYTHON) scripts/gen_cases.py --fer-frames $(DEC_FRAMES) --seed $(DEC_FRAME_SEED) --jobs $(JOBS) --out $(DEC_FRAME_DIR)
 	@binaries=$$($(DEC_RUN) --binaries $(DEC_FRAME_DIR)/*) && test -n "$$binaries" \
 	  || { echo "FAIL test-dec-frames: no frames"; exit 1; }; \
 	$(call build_parallel,$$binaries) || { echo "FAIL test-dec-frames: bench build"; exit 1; }
-	@$(DEC_RUN) --seed $(DEC_FRAME_SEED) --tag frames_s$(DEC_FRAME_SEED) $(DEC_FRAME_DIR)/*
+	@$(DEC_RUN) --seed $(DEC_FRAME_SEED) --tag fer_s$(DEC_FRAME_SEED) $(DEC_FRAME_DIR)/*
+
+# outside CI: a random batch over every mode, size and list size near the waterfall
+test-dec-random:
+	@rm -rf $(DEC_RANDOM_DIR)
+	$(PYTHON) scripts/gen_cases.py --frames $(DEC_FRAMES) --seed $(DEC_FRAME_SEED) --out $(DEC_RANDOM_DIR)
+	@binaries=$$($(DEC_RUN) --binaries $(DEC_RANDOM_DIR)/*) && test -n "$$binaries" \
+	  || { echo "FAIL test-dec-random: no frames"; exit 1; }; \
+	$(call build_parallel,$$binaries) || { echo "FAIL test-dec-random: bench build"; exit 1; }
+	@$(DEC_RUN) --seed $(DEC_FRAME_SEED) --tag frames_s$(DEC_FRAME_SEED) $(DEC_RANDOM_DIR)/*
 
 TEST_TARGETS += test-dec

@@ -22,6 +22,7 @@ from fslmodel import nr  # noqa: E402
 from fslmodel import channel, scl  # noqa: E402
 from fslmodel import schedule as sch  # noqa: E402
 from fslmodel import scramble  # noqa: E402
+from fer import read_points  # noqa: E402
 
 GENERATOR = "scripts/gen_cases.py"
 DEFAULT_OUT = os.path.join("dv", "tests", "cases")
@@ -310,7 +311,7 @@ def generate(spec, out_dir, trace_dir=None):
         os.makedirs(trace_dir, exist_ok=True)
         with open(os.path.join(trace_dir, spec["name"] + ".trace"), "w") as handle:
             handle.write(scl.format_trace(result.trace))
-    return spec["name"], result, sent
+    return spec["name"], outcome_kind(spec, result, sent), result.status, result.payload, sent
 
 
 def generate_safe(spec, out_dir, trace_dir):
@@ -373,6 +374,26 @@ def random_batch(frames, seed, modes=("DCI", "BCH", "UCI")):
                           int(rng.integers(0, 1 << 31)), snr, list_size,
                           rntis if mode == "DCI" else None, tx, None, noise))
     return specs
+
+
+def fer_batch(frames, seed):
+    """Frames of the frame error rate configurations at their operating points, in turn."""
+    configs = list(read_points().items())
+    specs = []
+    for index in range(frames):
+        name, (mode, a, e, snr, _) = configs[index % len(configs)]
+        specs.append(case("fer_%s_snr%s_f%04d" % (name, snr_tag(snr), index), mode, a, e,
+                          seed * 1_000_000 + index, snr,
+                          rntis=[RNTI_LIST[0]] if mode == "DCI" else None))
+    return specs
+
+
+def outcome_kind(spec, result, sent):
+    if result.status == scl.STATUS_FOUND:
+        return "found" if result.payload == sent else "found with a wrong payload"
+    if all(slot is None or slot.failed for slot in result.slots):
+        return "not found, all paths failed"
+    return "not found, a path passed its CRC bits but matched no RNTI"
 
 
 def sweep_point(item):
@@ -455,6 +476,8 @@ def main():
     parser.add_argument("--frames", type=int, default=0, help="random batch size")
     parser.add_argument("--seed", type=int, default=1, help="random batch seed")
     parser.add_argument("--modes", default="dci,bch,uci", help="modes of the random batch")
+    parser.add_argument("--fer-frames", type=int, default=0,
+                        help="batch drawn from the frame error rate configurations")
     parser.add_argument("--trace", default=None, help="folder for per-instruction traces")
     parser.add_argument("--sweep", action="store_true", help="print the configuration sweep")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
@@ -464,7 +487,10 @@ def main():
         sweep(args.jobs)
         return
 
-    if args.frames:
+    if args.fer_frames:
+        out = args.out or os.path.join("build", "cases", "fer_s%d" % args.seed)
+        specs = fer_batch(args.fer_frames, args.seed)
+    elif args.frames:
         out = args.out or os.path.join("build", "cases", "random_s%d" % args.seed)
         modes = tuple(m.strip().upper() for m in args.modes.split(",") if m.strip())
         specs = random_batch(args.frames, args.seed, modes)
@@ -483,11 +509,25 @@ def main():
             print(text, file=sys.stderr)
         sys.exit(1)
     results = outcomes
-    found = sum(1 for _, result, _ in results if result.status == scl.STATUS_FOUND)
-    correct = sum(1 for _, result, sent in results
-                  if result.status == scl.STATUS_FOUND and result.payload == sent)
+    found = sum(1 for _, _, status, _, _ in results if status == scl.STATUS_FOUND)
+    correct = sum(1 for _, _, status, payload, sent in results
+                  if status == scl.STATUS_FOUND and payload == sent)
     print("%d cases in %s: %d FOUND (%d with the sent payload), %d NOT_FOUND"
           % (len(results), out, found, correct, len(results) - found))
+    if args.fer_frames:
+        kinds = {}
+        for name, kind, _, _, _ in results:
+            config = name.split("_")[1]
+            kinds.setdefault(kind, {}).setdefault(config, 0)
+            kinds[kind][config] += 1
+        for kind, counts in sorted(kinds.items()):
+            print("  %-58s %5d  (%s)" % (kind, sum(counts.values()),
+                                        ", ".join("%s %d" % item for item in sorted(counts.items()))))
+        # the batch must hold a decode of each outcome the engine reports
+        missing = [kind for kind in ("found", "not found, all paths failed") if kind not in kinds]
+        if missing:
+            print("FAIL the batch has no frame that is %s" % " or ".join(missing))
+            sys.exit(1)
 
 
 if __name__ == "__main__":

@@ -106,3 +106,29 @@ def test_float_batch_equals_scalar(name, mode, a, e, snr, exact):
         assert outcome.metric[frame] == pytest.approx(expected.metric, rel=1e-12, abs=1e-12)
         statuses.add(expected.status)
     assert statuses == {scl.STATUS_FOUND, scl.STATUS_NOT_FOUND}
+
+
+# py3gpp 0.6.0 takes a list size in nrPolarDecode but runs plain min-sum SC decoding at
+# N = 2^nmax, so it is compared with the project's floating-point decoder at L = 1
+@pytest.mark.parametrize("name,nmax,interleave", [("dci", 9, True), ("uci", 10, False)])
+def test_py3gpp_sc_decoder_equals_float_list_of_one(name, nmax, interleave):
+    from py3gpp.nrPolarDecode import nrPolarDecode
+
+    _, mode, a, e, snr = next(c for c in configs() if c[0] == name)
+    code, job, link = setup(mode, a, e)
+    assert code.N == 1 << nmax and not code.pc and not code.prefrozen
+    payload, _, soft = link.frames(40, snr, np.random.default_rng(13))
+    llr = link.recover_float(channel.soft_to_llr(soft, snr))
+    info = [(t, c) for t, (kind, c) in enumerate(code.leafmap) if kind in sch.INFO_TYPES]
+    wrong = 0
+    for frame in range(len(llr)):
+        decoder = floatscl.FloatListDecoder(job, 1, exact=False)
+        decoder.run(llr[frame])
+        expected = [0] * code.K
+        for t, c in info:
+            expected[c] = int(decoder.u[0, t])
+        observed = nrPolarDecode(llr[frame], code.K, code.E, 8, nmax=nmax, iil=interleave,
+                                 CRClen=code.crc_len)
+        assert [int(v) for v in observed] == expected, "frame %d" % frame
+        wrong += expected[:a] != [int(v) for v in payload[frame]]
+    assert 0 < wrong < len(llr)
