@@ -85,7 +85,7 @@ one engine, N up to 1,024, uplink):
 | `rtl/` | RTL, the include files `fsl_defs.vh` and `fsl_ram_macros.vh` (the RAM macro table), one `.f` file list per build (`fsl_ue.f`, `fsl_gnb.f`) and per unit group |
 | `dv/model/` | reference model and its tests |
 | `dv/tb/`, `dv/sva/` | testbenches and bound SystemVerilog checkers |
-| `dv/tests/cases/` | generated test vectors (`dec_*` engine cases, `top_*` top-level cases) |
+| `dv/tests/cases/` | generated test vectors (`dec_*` engine cases, `top_*` top-level cases) and the points of the frame error rate runs (`fer_points.txt`) |
 | `dv/formal/` | SymbiYosys proofs |
 | `doc/` | specification and design review |
 | `syn/` | elaboration, synthesis and timing scripts, the SDC and the layout configuration |
@@ -242,8 +242,9 @@ whole.
 | `make elab` | Yosys elaboration of every build: fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make cases`, `make top-cases` | regenerate the committed vectors from the model (`make top-random-cases` writes only the seeded random top-level cases `top_random_*`) |
 | `make sweep` | sweep every legal configuration through the model's schedule (schedule length, T_core, T_out) |
-| `make test-dec-frames` | the engine against the model on a batch of 2,000 random frames (outside CI) |
-| `make fer` | fixed-point model against the floating-point reference, 20,000 frames a point (outside CI, several CPU-hours) |
+| `make test-dec-frames` | the engine against the model on 2,000 frames of the frame error rate configurations at their operating points (outside CI) |
+| `make test-dec-random` | the engine against the model on 2,000 frames of random configurations, modes and list sizes near the waterfall (outside CI) |
+| `make fer` | checks the frame-batched decoders against the models (`dv/model/tests/test_batch.py`), then runs the fixed-point model against the floating-point references at 20,000 frames a point on four processes (outside CI, 36 minutes on the shared machine) |
 | `make mutants` | re-runs every killed row of `dv/mutants.tsv` (deliberate one-line test bugs, each planted only in a copy of the tree, never in the product) against the test named in its row, the rows of one test sharing a copy with each fault behind a switch, and fails if one now survives or if a copy fails its tests with every fault off |
 | `make formal-ci` | the formal step of `make ci`: every unbounded SymbiYosys proof, the covers that fit the CI budget and the bounded scheduler and ring checks at depths 12, 10 and 8, `JOBS` runs at a time, one line per run with its result, depth and times (see Formal runs below) |
 | `make formal` | the runs of `make formal-ci` and the deeper runs outside CI: the scheduler's k-induction and covers, and the ring proofs' k-induction, depth-12 runs and covers |
@@ -263,11 +264,38 @@ puncturing and shortening in bit selection, coded-bit interleaving, the
 fixed-point rate recovery and the list decoder follow 38.212 directly.
 
 The floating-point reference for the FER target is the project's own CA-SCL
-decoder (`dv/model/fslmodel/floatscl.py`, exact f in log-sum form, L = 8).
-py3gpp has no list decoder. The nearest served package with a 5G list
-decoder, sionna, installs here but pulls several gigabytes of machine-learning
-wheels, and its 5G encoder has no parity-check bits, no 24 leading ones and no
-RNTI mask, so it cannot serve as the reference for these codes.
+decoder (`dv/model/fslmodel/floatscl.py`) at L = 8. It decides bit by bit on
+floating-point LLRs with LLR-based path metrics, merges no nodes, prunes on
+no CRC bit and at the end takes the smallest-metric path whose CRC holds (and,
+for DCI, whose RNTI is listed). It runs with the exact f
+(2 atanh(tanh(a/2) tanh(b/2)) in log-sum form, with the exact metric penalty
+ln(1 + exp(-(1 - 2u)L))) or with min-sum f and the penalty |L| for a decision
+against the sign. The target is judged against the exact form, which is the
+best a floating-point list decoder of this size does, and the min-sum form
+shows how much of the gap is quantization alone. py3gpp 0.6.0 has no list
+decoder. Its `nrPolarDecode` takes a list size but ignores it and runs
+min-sum SC decoding at N = 2^nmax (512 or 1,024) without CRC, parity-check
+bits or the pre-freezing of puncturing and shortening.
+`dv/model/tests/test_batch.py` runs it against the project's decoder at
+L = 1 with min-sum f on 40 frames each of the DCI and UCI configurations
+below at their operating points, and every decided bit of c is equal,
+including the frames that SC decodes wrongly. At L = 1 with min-sum f the
+project's decoder is py3gpp's decoder, and at L = 8 it adds the CRC-aided
+list, which is why it stands in for the list decoder that the target names. The nearest served
+package with a 5G list decoder, sionna, installs here but pulls several
+gigabytes of machine-learning wheels, and its 5G encoder has no parity-check
+bits, no 24 leading ones and no RNTI mask, so it cannot serve as the
+reference for these codes.
+
+`make fer` runs the frame-batched forms of the three decoders and of the link
+(`dv/model/fslmodel/batch.py`), vectorized over frames and paths.
+`test_batch.py` first checks them against the scalar models on every
+configuration: the fixed-point form bit for bit (status, payload, metric,
+RNTI index and winning slot) on 300 frames at the operating point, 1.5 dB
+below it and of pure noise, the floating-point forms in their decisions on 60
+frames, and the link's coded bits and channel buffers against the scalar
+encoder and rate recovery. The scalar model stays the reference of every
+engine test.
 
 ## Measured results
 
@@ -277,7 +305,8 @@ RNTI mask, so it cannot serve as the reference for these codes.
 | gNB back-to-back UCI decodes, 20 at N = 1024 with K up to 200, longest interval between consecutive completions with the record channel unstalled | 1,676 cycles | 3,000 | `make test-top` (case `top_gnb_back_to_back`) |
 | predicted minus observed completion, every decode of every top-level case in both builds | 0 cycles | 0 | `make test-top` |
 | engine done cycle, payload, status and metric against the model, every `dec_*` case in five builds | exact | exact | `make test-dec` |
-| engine against the model on 2,000 random frames (seed 1), after the last engine change (the merge of the single decode start cycle with the per-bank stage RAM controls) | 2,012 of 2,012 jobs equal | equal | `make test-dec-frames` |
+| engine against the model on 2,000 frames of the three frame error rate configurations at their operating points (seed 1): 1,985 found with the sent payload, 1 found with a wrong payload, 2 not found with a path that passed its CRC bits but matched no RNTI, 12 not found with every path failed, and the bench's four reset tests | 2,004 of 2,004 equal | equal | `make test-dec-frames` |
+| engine against the model on 2,000 random frames (seed 1), after the last engine change (the merge of the single decode start cycle with the per-bank stage RAM controls) | 2,012 of 2,012 jobs equal | equal | `make test-dec-random` (then named `make test-dec-frames`) |
 | encoder streams against the model at the top level: DCI at every aggregation level, BCH, UCI with CRC6, PC bits and CRC11 across repetition, puncturing and shortening, loopback through the decoder | exact | exact | `make test-top` (`top_enc_*`, and `top_gnb_enc_*` in the gNB build) |
 | encoder interval, first beats of DCI jobs k and k + 2 over 32 back-to-back jobs of a run of 36 on one tick (A = 40, E = 216, N = 256), every pair checked | 9 cycles at most, 8.97 on average | 2I = max(2W, W + 5, 2B, 2R) = 9 (interface specification, Encode timing) | `make test-top` (case `top_enc_rate_32`) |
 | encoder interval as above over 36 jobs of a run of 40 at N = 64 (A = 12, E = 60), where the read data channel's 2R is the largest term | 8 cycles at most, 6.97 on average | 2I = 8 | `make test-top` (case `top_enc_rate_n64`) |
@@ -285,6 +314,57 @@ RNTI mask, so it cannot serve as the reference for these codes.
 | encoder start offset of a job waiting for its tick at an idle encoder | 2 cycles | | `make test-enc` (`tb_enc`) |
 | decode time T_core + T_out, DCI A = 136 (K = 160), N = 512 | 1,354 cycles | | `make sweep` |
 | longest schedule over every legal configuration | 370 words (store 384) | | `make test-construct` |
+| fixed-point L = 8 against the floating-point CA-SCL decoder at L = 8 with exact f, Es/N0 gap at FER 1e-2 (DCI, UCI, short UCI; see Frame error rate) | 0.015, 0.095, 0.003 dB | 0.25 dB | `make fer` (seed 1) |
+| the same against min-sum f | -0.003, 0.051, 0.002 dB | 0.25 dB | `make fer` (seed 1) |
+
+Frame error rate. `make fer` (seed 1, `FER_SEED`) runs 20,000 frames at every
+point of `dv/tests/cases/fer_points.txt` through the fixed-point model at
+L = 8 and the floating-point CA-SCL decoder at L = 8 with exact f and with
+min-sum f, on QPSK over AWGN. Es/N0 is per QPSK symbol. The fixed-point model
+sees the 6-bit demapper output (nominal +-1 scaled to +-8) after the engine's
+rate recovery, and the floating-point decoders see exact LLRs. A frame is in
+error unless it is found with the sent payload and RNTI. The crossing of FER
+1e-2 is interpolated in log10(FER) between the two measured points on either
+side of it, 0.25 dB apart. The run took 2,170 s on four processes while the
+machine's load average was about 27 on eight cores.
+
+| configuration | code | engine build |
+|---|---|---|
+| DCI | A = 136, CRC24 with RNTI mask (K = 160), E = 864 (aggregation level 8), N = 512, repetition, PDCCH scrambling | UE, N = 512 |
+| UCI | A = 189, CRC11 (K = 200), E = 1,500, N = 1,024, repetition, coded-bit interleaver, no PC bits at this K | gNB, N = 1,024 |
+| short UCI | A = 12, CRC6 and three PC bits (K = 18), E = 70, N = 64, repetition, coded-bit interleaver | gNB, N = 1,024 |
+
+| configuration | Es/N0 (dB) | frames | errors fixed | errors exact f | errors min-sum f | FER fixed | FER exact f | FER min-sum f |
+|---|---|---|---|---|---|---|---|---|
+| DCI | -3.50 | 20,000 | 1,252 | 1,118 | 1,233 | 6.26e-2 | 5.59e-2 | 6.17e-2 |
+| DCI | -3.25 | 20,000 | 568 | 484 | 554 | 2.84e-2 | 2.42e-2 | 2.77e-2 |
+| DCI | -3.00 | 20,000 | 215 | 203 | 218 | 1.07e-2 | 1.01e-2 | 1.09e-2 |
+| DCI | -2.75 | 20,000 | 81 | 68 | 79 | 4.05e-3 | 3.40e-3 | 3.95e-3 |
+| DCI | -2.50 | 20,000 | 18 | 17 | 18 | 9.00e-4 | 8.50e-4 | 9.00e-4 |
+| UCI | -5.25 | 20,000 | 1,413 | 976 | 1,135 | 7.07e-2 | 4.88e-2 | 5.68e-2 |
+| UCI | -5.00 | 20,000 | 560 | 381 | 448 | 2.80e-2 | 1.91e-2 | 2.24e-2 |
+| UCI | -4.75 | 20,000 | 196 | 130 | 159 | 9.80e-3 | 6.50e-3 | 7.95e-3 |
+| UCI | -4.50 | 20,000 | 54 | 30 | 37 | 2.70e-3 | 1.50e-3 | 1.85e-3 |
+| UCI | -4.25 | 20,000 | 16 | 4 | 8 | 8.00e-4 | 2.00e-4 | 4.00e-4 |
+| short UCI | -2.00 | 20,000 | 522 | 506 | 503 | 2.61e-2 | 2.53e-2 | 2.51e-2 |
+| short UCI | -1.75 | 20,000 | 377 | 370 | 372 | 1.88e-2 | 1.85e-2 | 1.86e-2 |
+| short UCI | -1.50 | 20,000 | 220 | 219 | 218 | 1.10e-2 | 1.09e-2 | 1.09e-2 |
+| short UCI | -1.25 | 20,000 | 123 | 121 | 125 | 6.15e-3 | 6.05e-3 | 6.25e-3 |
+| short UCI | -1.00 | 20,000 | 94 | 93 | 96 | 4.70e-3 | 4.65e-3 | 4.80e-3 |
+| short UCI | -0.75 | 20,000 | 45 | 49 | 45 | 2.25e-3 | 2.45e-3 | 2.25e-3 |
+| short UCI | -0.50 | 20,000 | 35 | 31 | 32 | 1.75e-3 | 1.55e-3 | 1.60e-3 |
+
+| configuration | FER 1e-2 at, fixed | exact f | min-sum f | gap against exact f | gap against min-sum f | target | measured by |
+|---|---|---|---|---|---|---|---|
+| DCI | -2.981 dB | -2.997 dB | -2.979 dB | 0.015 dB | -0.003 dB | 0.25 dB | `make fer` (seed 1) |
+| UCI | -4.755 dB | -4.850 dB | -4.805 dB | 0.095 dB | 0.051 dB | 0.25 dB | `make fer` (seed 1) |
+| short UCI | -1.459 dB | -1.462 dB | -1.461 dB | 0.003 dB | 0.002 dB | 0.25 dB | `make fer` (seed 1) |
+
+Every configuration meets the target against both forms. With about 200
+errors at the points next to each crossing, one standard deviation of the
+FER there is about 7 %, which moves a crossing by 0.02 to 0.03 dB, so the
+small negative gap of DCI against min-sum f is within the noise of the run.
+The short code's curve flattens below FER 5e-3 for all three decoders alike.
 
 Formal runs. `make formal-ci` is the last step of `make ci`. It runs every
 unbounded proof and the covers that fit the CI budget, `JOBS` runs at a time,
@@ -524,9 +604,10 @@ its worst flop-to-flop path:
 - The lazy-copy proof in `make formal` cuts the SRAM stage banks, which do
   not exist at N = 32. The ownership shadow in the engine bench's checkers
   covers them in simulation only.
-- The FER target (within 0.25 dB of the floating-point list decoder at FER
-  1e-2) has not been measured at 20,000 frames a point. Only short smoke runs
-  of `make fer` have been made.
+- The FER target names py3gpp's floating-point list decoder at the same list
+  size, which py3gpp 0.6.0 does not have. The project's floating-point CA-SCL
+  decoder stands in for it (see Reference model), and `make fer` measures
+  against it only.
 - One cover point of the test plans is never hit and is listed in
   `dv/tests/known_failures.txt`: `c_payload_read_decode_queue_full` (no case
   issues an encode payload read while the decode queue cannot reserve an
