@@ -131,10 +131,16 @@ def report(name, config, args, totals, seconds):
         else:
             print("  %s: FER %.0e at Es/N0 %.3f dB (between %.2f and %.2f dB)"
                   % ((decoder, TARGET_FER) + at[decoder]))
+    passed = True
+    nearest = min(curves["fixed"], key=lambda point: abs(math.log10(max(point[1], 0.5) / point[2])
+                                                       - math.log10(TARGET_FER)))[0]
+    if nearest != config[3]:
+        print("  %s: operating point %.2f dB of the points file is not the point nearest FER %.0e "
+              "(%.2f dB), FAIL" % (name, config[3], TARGET_FER, nearest))
+        passed = False
     if any(at[decoder] is None for decoder in DECODERS):
         print("  %s: gap not measured, FAIL" % name)
         return False
-    passed = True
     for reference in ("exact", "minsum"):
         gap = at["fixed"][0] - at[reference][0]
         verdict = "PASS" if gap <= TARGET_GAP_DB else "FAIL"

@@ -325,7 +325,9 @@ sees the 6-bit demapper output (nominal +-1 scaled to +-8) after the engine's
 rate recovery, and the floating-point decoders see exact LLRs. A frame is in
 error unless it is found with the sent payload and RNTI. The crossing of FER
 1e-2 is interpolated in log10(FER) between the two measured points on either
-side of it, 0.25 dB apart. The run took 2,170 s on four processes while the
+side of it, 0.25 dB apart. The run fails when the operating point of a
+configuration in the points file, where `make test-dec-frames` draws its
+frames, is not the point nearest FER 1e-2 of the fixed-point model. The run took 2,170 s on four processes while the
 machine's load average was about 27 on eight cores.
 
 | configuration | code | engine build |
@@ -364,7 +366,8 @@ Every configuration meets the target against both forms. With about 200
 errors at the points next to each crossing, one standard deviation of the
 FER there is about 7 %, which moves a crossing by 0.02 to 0.03 dB, so the
 small negative gap of DCI against min-sum f is within the noise of the run.
-The short code's curve flattens below FER 5e-3 for all three decoders alike.
+The short code's curve falls more slowly than the others, for all three
+decoders alike.
 
 Formal runs. `make formal-ci` is the last step of `make ci`. It runs every
 unbounded proof and the covers that fit the CI budget, `JOBS` runs at a time,
