@@ -265,27 +265,26 @@ fixed-point rate recovery and the list decoder follow 38.212 directly.
 
 The floating-point reference for the FER target is the project's own CA-SCL
 decoder (`dv/model/fslmodel/floatscl.py`) at L = 8. It decides bit by bit on
-floating-point LLRs with LLR-based path metrics, merges no nodes, prunes on
-no CRC bit and at the end takes the smallest-metric path whose CRC holds (and,
+floating-point LLRs with LLR-based path metrics, merges no nodes, prunes on no
+CRC bit and at the end takes the smallest-metric path whose CRC holds (and,
 for DCI, whose RNTI is listed). It runs with the exact f
 (2 atanh(tanh(a/2) tanh(b/2)) in log-sum form, with the exact metric penalty
 ln(1 + exp(-(1 - 2u)L))) or with min-sum f and the penalty |L| for a decision
-against the sign. The target is judged against the exact form, which is the
-best a floating-point list decoder of this size does, and the min-sum form
-shows how much of the gap is quantization alone. py3gpp 0.6.0 has no list
-decoder. Its `nrPolarDecode` takes a list size but ignores it and runs
-min-sum SC decoding at N = 2^nmax (512 or 1,024) without CRC, parity-check
-bits or the pre-freezing of puncturing and shortening.
-`dv/model/tests/test_batch.py` runs it against the project's decoder at
-L = 1 with min-sum f on 40 frames each of the DCI and UCI configurations
-below at their operating points, and every decided bit of c is equal,
-including the frames that SC decodes wrongly. At L = 1 with min-sum f the
-project's decoder is py3gpp's decoder, and at L = 8 it adds the CRC-aided
-list, which is why it stands in for the list decoder that the target names. The nearest served
-package with a 5G list decoder, sionna, installs here but pulls several
-gigabytes of machine-learning wheels, and its 5G encoder has no parity-check
-bits, no 24 leading ones and no RNTI mask, so it cannot serve as the
-reference for these codes.
+against the sign. The target is judged against the exact form, the usual
+floating-point form of the list decoder, and the min-sum form shows how much
+of the gap is quantization alone. py3gpp 0.6.0 has no list decoder. Its
+`nrPolarDecode` takes a list size but ignores it and runs min-sum SC decoding
+at N = 2^nmax (512 or 1,024) without CRC, parity-check bits or the
+pre-freezing of puncturing and shortening. `dv/model/tests/test_batch.py` runs
+it against the project's decoder at L = 1 with min-sum f on 40 frames each of
+the DCI and UCI configurations below at their operating points, and every
+decided bit of c is equal, including the frames that SC decodes wrongly. At
+L = 1 with min-sum f the project's decoder is py3gpp's decoder, and at L = 8
+it adds the CRC-aided list, which is why it stands in for the list decoder
+that the target names. The nearest served package with a 5G list decoder,
+sionna, installs here but pulls several gigabytes of machine-learning wheels,
+and its 5G encoder has no parity-check bits, no 24 leading ones and no RNTI
+mask, so it cannot serve as the reference for these codes.
 
 `make fer` runs the frame-batched forms of the three decoders and of the link
 (`dv/model/fslmodel/batch.py`), vectorized over frames and paths.
@@ -323,12 +322,13 @@ L = 8 and the floating-point CA-SCL decoder at L = 8 with exact f and with
 min-sum f, on QPSK over AWGN. Es/N0 is per QPSK symbol. The fixed-point model
 sees the 6-bit demapper output (nominal +-1 scaled to +-8) after the engine's
 rate recovery, and the floating-point decoders see exact LLRs. A frame is in
-error unless it is found with the sent payload and RNTI. The crossing of FER
-1e-2 is interpolated in log10(FER) between the two measured points on either
-side of it, 0.25 dB apart. The run fails when the operating point of a
+error unless it is found with the sent payload and RNTI. The crossing of
+FER 1e-2 is interpolated in log10(FER) between the two measured points on
+either side of it, 0.25 dB apart. The run fails when the operating point of a
 configuration in the points file, where `make test-dec-frames` draws its
-frames, is not the point nearest FER 1e-2 of the fixed-point model. The run took 2,170 s on four processes while the
-machine's load average was about 27 on eight cores.
+frames, is not the point nearest FER 1e-2 of the fixed-point model. The run
+took 2,170 s on four processes while the machine's load average was about 27
+on eight cores.
 
 | configuration | code | engine build |
 |---|---|---|
