@@ -449,8 +449,9 @@ class Link:
 
     The encoding chain with scrambling is affine over GF(2), so a frame's
     bits are the zero payload's bits XOR the rows of its set payload bits.
-    The normalized soft values carry noise of variance N0 per real
-    dimension scaled to nominal +-1, as channel.qpsk_awgn does.
+    A soft value is nominal +-1 plus Gaussian noise of variance N0, the
+    statistics of channel.qpsk_awgn after its scaling by sqrt(2), drawn in
+    a different order.
     """
 
     def __init__(self, code, rnti=None, c_init=None):
