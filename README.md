@@ -244,7 +244,7 @@ whole.
 | `make sweep` | sweep every legal configuration through the model's schedule (schedule length, T_core, T_out) |
 | `make test-dec-frames` | the engine against the model on 2,000 frames of the frame error rate configurations at their operating points (outside CI) |
 | `make test-dec-random` | the engine against the model on 2,000 frames of random configurations, modes and list sizes near the waterfall (outside CI) |
-| `make fer` | checks the frame-batched decoders against the models (`dv/model/tests/test_batch.py`), then runs the fixed-point model against the floating-point references at 20,000 frames a point on four processes (outside CI, 36 minutes on the shared machine) |
+| `make fer` | checks the frame-batched decoders against the models (`dv/model/tests/test_batch.py`), then runs the fixed-point model against the floating-point references at 20,000 frames a point on four processes (outside CI, about 40 minutes on the shared machine) |
 | `make mutants` | re-runs every killed row of `dv/mutants.tsv` (deliberate one-line test bugs, each planted only in a copy of the tree, never in the product) against the test named in its row, the rows of one test sharing a copy with each fault behind a switch, and fails if one now survives or if a copy fails its tests with every fault off |
 | `make formal-ci` | the formal step of `make ci`: every unbounded SymbiYosys proof, the covers that fit the CI budget and the bounded scheduler and ring checks at depths 12, 10 and 8, `JOBS` runs at a time, one line per run with its result, depth and times (see Formal runs below) |
 | `make formal` | the runs of `make formal-ci` and the deeper runs outside CI: the scheduler's k-induction and covers, and the ring proofs' k-induction, depth-12 runs and covers |
@@ -326,9 +326,10 @@ error unless it is found with the sent payload and RNTI. The crossing of
 FER 1e-2 is interpolated in log10(FER) between the two measured points on
 either side of it, 0.25 dB apart. The run fails when the operating point of a
 configuration in the points file, where `make test-dec-frames` draws its
-frames, is not the point nearest FER 1e-2 of the fixed-point model. The run
-took 2,170 s on four processes while the machine's load average was about 27
-on eight cores.
+frames, is not the point nearest FER 1e-2 of the fixed-point model. Two runs
+gave the same counts. The second, with the operating point check, took 2,269 s
+on four processes after the batched decoders' tests, while the machine's load
+average was about 22 on eight cores.
 
 | configuration | code | engine build |
 |---|---|---|
