@@ -271,23 +271,23 @@ the earliest load start. T_load, T_core + T_out and the sum of all three are
 computed when the job enters the queue, so the decision itself only adds and
 compares.
 
-Each free-time and the previous decision time is a busy flag and a 32-bit
-stamp. The flag is cleared by an equality compare with the cycle counter.
-Every admitted completion lies within its budget of its tick, so a stamp whose
-flag is set is less than 2^30 cycles ahead of the counter and wrap-safe
-compares on it are exact. A stamp whose flag is clear is never compared.
+Each free-time, the previous decision time and the schedule term is a busy
+flag and a 32-bit stamp. The busy flag is cleared by an equality compare with
+the cycle counter. Every admitted completion lies within its budget of its
+tick, so a stamp whose flag is set is less than 2^30 cycles ahead of the
+counter and wrap-safe compares on it are exact. A stamp whose flag is clear
+is never compared in a decision on schedule.
 
 A job at the head is decided on the first cycle on which the previous
 decision stamp is clear or equal to the counter and, unless the job failed
 its checks, the latest strobe counting one on that cycle is at or past its
-``START``. That cycle is max(r_k, s_k). The schedule term s_(k-1) + C_ADM
-needs no stamp of its own. When the previous decision was on schedule it
-equals the previous decision time, and otherwise it is at most r_(k-1) + 3,
-which has passed before job k can be ready at r_(k-1) + C_ADM or later. The
-scheduler therefore keeps one flag that says the previous decision was on
-schedule. A job is on schedule when that flag and the previous decision's
-busy flag are both set, or when it passed its checks and the strobe held
-before its first ready cycle had not reached its ``START``.
+``START``. That cycle is max(r_k, s_k). The schedule term c = s_(k-1) + C_SCH
+has a stamp of its own, because a late job leaves a term up to C_SCH - 1
+cycles past its decision. The job is on schedule when that stamp is busy, or
+when it passed its checks and the strobe held before its first ready cycle
+had not reached its ``START``. A decision on schedule writes
+c = d_k + C_SCH, a job that failed its checks writes c + C_SCH, and a late
+job writes s_k + C_SCH, or d_k + C_SCH when its strobes were no longer kept.
 
 Load start and decode start are pulses that the scheduler raises when the
 counter equals the committed stamps. The engine asserts its done on exactly
@@ -322,6 +322,56 @@ its RAM is read on D (see Decoding by ordinal). A load start may fall on the
 decode start cycle, since the new shadow side is the old active one and its
 writes begin a cycle later. fsl_construct takes a new start on its own done
 cycle, so one load can follow another after exactly T_cons cycles.
+
+Late reservation
+----------------
+
+A late job is decided on r_k, after its s_k, so the scheduler finds s_k and
+the tick among the strobes it has kept, and evaluates the admission pipeline
+with s_k + D_ADM in place of d_k + D_ADM. The state below serves only this.
+
+.. list-table:: Scheduler state for late jobs
+   :header-rows: 1
+   :widths: 25 75
+
+   * - State
+     - Use
+   * - Strobe history
+     - The N_STROBE = 4 latest strobes, newest first, each with its cycle,
+       its cycle + D_ADM, its ``slot_time``, a valid bit and a held bit.
+       A strobe enters on its own cycle and shifts the others down.
+   * - Entry compare bits
+     - Per entry, reach (``slot_time`` at or past the head job's ``START``)
+       and after (cycle later than c). The bits of a strobe are computed as
+       it enters, where after is the inverse of c's busy flag. All entries
+       are compared again on the cycle the head job's fields arrive from the
+       queue, two cycles after the previous decision, which writes c on its
+       own cycle or, for a late job, one cycle later.
+   * - Held bits
+     - Every free-time stamp, c and every history entry has a second flag,
+       cleared when the counter equals the value + 2^(CYCLE_W - 2), a two-bit
+       add on the top bits. A held value lies within 2^30 cycles behind the
+       counter, so it is still compared exactly as a true time.
+
+Because ``slot_time`` increases from strobe to strobe, reach and after are
+each set on a run of the newest entries. With m the number of entries after
+c and j + 1 the number that reach ``START``, the entry that decides is
+i = min(m, j). It is the latest strobe on c when i = m, and then s_k = c,
+and otherwise it is the first strobe after c at or past ``START``, and
+s_k is its cycle. Its cycle is the tick when its ``slot_time`` equals
+``START``. The job's strobes are no longer kept when i >= N_STROBE - 1, and
+its tick is too old when the deciding entry is not held. A few gates turn
+the bits into a one-hot select, so the select and the mux of c + D_ADM or
+the entry's cycle + D_ADM fit in the decision cycle ahead of the existing
+stage 0 adds. No cycle is added to the decision or to D_ADM.
+
+In stage 0 a late job takes that base, uses the held flags where a job on
+schedule uses the busy flags, and takes the deciding entry as its tick. The
+three later stages are shared. In stage 3 a late job within budget writes
+the free-time stamps of its engine as an admission does, but pushes nothing
+into the load-start tracker or the engine trackers, and sets a busy flag
+only on a stamp later than the commit cycle d_k + 3. The commit stays at the
+end of d_k + 3, so the next decision, at d_k + C_ADM or later, sees it.
 
 Load durations
 --------------

@@ -57,8 +57,8 @@ Both builds have the same ports and differ only in their parameters.
 The encoder is the same in both builds and encodes every mode up to N = 1024.
 
 
-``CYCLE_W`` narrows the cycle counter, the held strobe cycle, every free-time
-and decision stamp, the deadline tick + ``BUDGET`` and all compares on them to
+``CYCLE_W`` narrows the cycle counter, the held and kept strobe cycles, every
+free-time and decision stamp, the deadline tick + ``BUDGET`` and all compares on them to
 that many bits, so that a test can reach idle gaps of 2^(CYCLE_W - 1) cycles.
 ``CYCLE``, ``STROBE_CYCLE``, ``PREDICTED`` and ``OBSERVED`` are then
 zero-extended to 32 bits, budgets must stay below 2^(CYCLE_W - 2), and
@@ -1391,18 +1391,31 @@ on cycle d_k + 1.
    :widths: 20 15 65
 
    * - Name
-     - Cycles
+     - Value
      - Meaning
    * - C_ADM
      - 4
-     - Minimum spacing of decisions.
+     - Minimum spacing of decisions in cycles.
+   * - C_SCH
+     - 32
+     - Spacing of the scheduled decision cycles of successive jobs. It is
+       larger than C_ADM so that a delay drains (see Late jobs). It is at
+       most the shortest T_rr of a legal job, 45 cycles for a DCI job with
+       A = 12 and E = 36 that is not a PDCCH candidate. A job that follows
+       an admitted job on the schedule term is then decided at least D_ADM
+       cycles before the rate-recovery unit is free, so in a run of admitted
+       jobs every load start is the same as with scheduled cycles C_ADM
+       apart.
    * - D_ADM
      - 4
-     - Delay from a decision to the earliest load start, and to the
-       production of a refusal record.
+     - Delay in cycles from a decision to the earliest load start, and to
+       the production of a refusal record.
+   * - N_STROBE
+     - 4
+     - Number of latest strobes kept for the reservation of a late job.
 
 Every decode job has a scheduled decision cycle s_k that follows from the
-strobes, the descriptors and the ring order alone. Let c_k be s_(k-1) + C_ADM,
+strobes, the descriptors and the ring order alone. Let c_k be s_(k-1) + C_SCH,
 or the first cycle after reset when there is no s_(k-1). If the latest strobe on
 cycle c_k, counting a strobe on that cycle, has a ``slot_time`` at or past the
 job's ``START``, a_k is the cycle of that strobe. Otherwise a_k is the first
@@ -1411,20 +1424,22 @@ Then
 
 .. code-block:: text
 
-   s_k = max(a_k, s_(k-1) + C_ADM)
+   s_k = max(a_k, s_(k-1) + C_SCH)
 
 over every job in ring order, whatever the outcome of job k - 1. For a job
 that fails the descriptor checks the term a_k is absent, so it never waits
-for a strobe. The term s_(k-1) + C_ADM is absent for the first job after
+for a strobe. The term s_(k-1) + C_SCH is absent for the first job after
 reset and when s_(k-1) is absent. A max with no terms is absent, which
 happens only to a job that fails its checks when every job before it since
-reset failed them too.
+reset failed them too. After a job refused ``LATE`` whose strobes were no
+longer kept (see Late jobs), d_(k-1) + C_SCH takes the place of
+s_(k-1) + C_SCH, in c_k as well as in s_k.
 
 Let r_k be the first cycle on which job k is at the head of the queue with its
 checks and latency figure done, and which is at least d_(k-1) + C_ADM. The
 job is decided on d_k = max(r_k, s_k), or on r_k when s_k is absent. The job
-is on schedule when r_k <= s_k. The outcome is given by the first row that
-applies:
+is on schedule when r_k <= s_k and late when r_k > s_k. The outcome is given
+by the first row that applies:
 
 .. list-table:: Decision of job k
    :header-rows: 1
@@ -1459,15 +1474,16 @@ register shows.
 
 The decision cycle of every job is therefore fixed by the strobes, the
 descriptors and the ring order, and memory timing can only turn an admission
-or a ``DEADLINE`` refusal into a ``LATE`` refusal. A job refused ``LATE`` or ``DEADLINE`` reserves no
-engine or load time, so its refusal changes the load start and completion of
-the admitted jobs behind it. The completion of an admitted job is fixed by
-the strobes, the descriptors, the ring order and the outcomes of the jobs
-ahead of it. Firmware that submits every job early enough for it to be on
-schedule, by the doorbell-to-head times below, gets exactly the completions it
-computed. A job that is late by x cycles makes every job behind it with the
-same tick late by at least x cycles too, because decisions stay C_ADM apart
-while the scheduled cycles of one tick also advance by C_ADM.
+or a ``DEADLINE`` refusal into a ``LATE`` refusal. A job refused ``LATE``
+because it was late still reserves the engine and load time that it would
+have had on s_k, and every other refusal reserves nothing, whether the job
+was on schedule or not (see Latency and Late jobs). The load start, engine
+and completion of a job that is on schedule are then fixed by the strobes,
+the descriptors and the ring order alone, whatever happened to the jobs ahead
+of it. Firmware that submits a job early enough for it to be on schedule, by
+the doorbell-to-head times below, gets exactly the completion it computed
+for that job, even when jobs ahead of it came late. The one exception is a
+job ahead that was so late that its strobes were no longer kept.
 
 The time from a doorbell to r_k depends on memory latency and on the
 scheduler's construction cache, which keeps the figures of eight
@@ -1500,17 +1516,20 @@ It chooses the engine with the smallest done, the lower index on a tie. The
 job is refused ``DEADLINE`` when done - tick_k exceeds ``BUDGET``. A done
 exactly at the budget is admitted. On admission the scheduler sets
 rr_free = load_start + T_rr, shadow_free[e] = dec_start and
-engine_free[e] = done for the chosen engine. A refused job changes none of
-them.
+engine_free[e] = done for the chosen engine. A job refused ``DEADLINE``, by
+its checks or under the third row of the decision table changes none of
+them. A late job can set them as described under Late jobs.
 
 The formulas hold in true time. To keep them exact across idle gaps of any
 length, every one of these free-times, the previous decision time
-d_(k-1) + C_ADM and the schedule term s_(k-1) + C_ADM is held as a busy flag
-and a stamp. The flag is cleared at the end of the cycle on which the counter
-equals the stamp. A value whose flag
+d_(k-1) + C_ADM and the schedule term s_(k-1) + C_SCH is held as a busy flag
+and a stamp. The flag is set when a stamp is written that is later than the
+cycle on which it is written, and cleared at the end of the cycle on which
+the counter equals the stamp. A value whose flag
 is clear is earlier than the current cycle and takes no part in a max, so an
 old stamp never looks like a future time, even after a gap past 2^31 cycles.
-All flags are clear after reset.
+All flags are clear after reset. The reservation of a late job is the one
+computation that also uses values whose flag is clear (see Late jobs).
 
 The engine hands the job's result to the result queue on cycle done, whatever
 the data, including when every path fails its CRC. The block sets ``TIMING``
@@ -1525,6 +1544,72 @@ cancellation status. The record carries the engine, ``PREDICTED`` equal to
 ``OBSERVED``, and zero ``METRIC``, ``RNTI_INDEX``, ``CRC_OK`` and
 ``PAYLOAD``. Every later prediction therefore holds. A stalled record write
 delays the record in memory but never the decode.
+
+Late jobs
+---------
+
+The schedule advances by C_SCH for every job while decisions need only
+C_ADM, so a delay drains. Let job k be decided x cycles after its s_k, and let
+every job behind it be ready as soon as the spacing allows, so that
+r_j = d_(j-1) + C_ADM. While the jobs between are late, job k + i has
+r_(k+i) = s_k + x + i C_ADM and s_(k+i) >= s_k + i C_SCH, so it is late only
+when x > i (C_SCH - C_ADM). At most ceil(x / (C_SCH - C_ADM)) - 1 jobs behind
+job k are therefore late, and the first of them that is on schedule is
+decided on its own s_k again. With C_SCH - C_ADM = 28, a job that is 20 cycles
+late makes no other job late, and a job that is 100 cycles late makes the
+next three late by 72, 44 and 16 cycles. A strobe that moves some s_(k+i)
+later only shortens the run.
+
+A job that fails its checks has s_k = s_(k-1) + C_SCH, so it takes a place
+in the schedule like any other job. It is decided on max(r_k, s_k), its
+outcome is its check status and never ``LATE``, and it reserves nothing.
+When its descriptor comes late, so that r_k > s_k, it passes the delay on to
+the jobs behind it exactly as a late decode does, and the bound above counts
+it as job k or as one of the jobs behind job k.
+
+A job refused ``LATE`` under the row r_k > s_k reserves the load,
+shadow-buffer and engine time that it would have reserved had it been ready
+on s_k. The scheduler applies the last two rows of the decision table on s_k.
+When the latest strobe on s_k, counting a strobe on that cycle, carries
+``START``, its cycle is the job's tick, and the formulas of Latency are
+evaluated with d_k = s_k, that tick and the free-times left by the jobs
+ahead. When done - tick_k is within ``BUDGET``, rr_free, shadow_free[e] and
+engine_free[e] of the chosen engine are set as for an admission. Nothing is
+reserved when the latest strobe on s_k carries another ``slot_time`` or when
+done - tick_k exceeds ``BUDGET``. The outcome is ``LATE`` in every case, so
+a job that is late and would have been refused ``DEADLINE`` on s_k is
+refused ``LATE`` and reserves nothing. The record is that of any ``LATE``
+refusal, produced on d_k + D_ADM, and does not show whether time was
+reserved.
+
+The reservation starts nothing. Rate recovery does not run for the job, no
+engine loads or decodes it, and the reserved time idles, so no result, done
+or ``TIMING`` error comes from it. Its load start can fall before
+d_k + D_ADM, the cycle on which the refusal takes effect, and some of the
+reserved free-times can then be over already. A reserved free-time earlier
+than d_k + D_ADM sets no busy flag. It takes no part in the decisions of the
+jobs on schedule behind it, which all come later, but it does take part in
+the reservation of a later late job whose s_k lies before it. A reservation
+therefore compares every free-time with s_k + D_ADM and with the others as a
+true time, whether its flag is set or not.
+
+The scheduler keeps the N_STROBE latest strobes, and cannot find the s_k and
+the tick of a job that comes too long after them. No time is reserved when
+N_STROBE - 1 or more strobes fall on cycles after s_k and before r_k. The
+scheduler then does not know s_k either, and the next job's schedule term is
+d_k + C_SCH in place of s_k + C_SCH, so the jobs behind it can have other
+outcomes and completions than if the job had been on schedule. With one
+strobe per OFDM symbol, this needs r_k - s_k of more than two symbol periods.
+A symbol period is 34,250 to 34,500 cycles at 15 kHz subcarrier spacing and
+480 MHz, the longest of any numerology, so the case needs at least 68,500
+cycles there, and about 4,300 cycles at 240 kHz. No time is reserved either
+when r_k - tick_k exceeds 2^(CYCLE_W - 2) cycles. ``BUDGET`` is below that,
+so every time that the job would have reserved has ended before r_k.
+
+Finding s_k after the fact relies on strobes carrying increasing
+``slot_time`` values, as the port requires. Where they do not, a late job is
+still refused ``LATE``, but the time it reserves and the schedule term it
+leaves to the next job are not specified.
 
 Durations
 ---------
