@@ -409,6 +409,20 @@ module tb_top;
   bit [1:0] inject_read_resp[$];
   longint unsigned inject_write_address[$];
   bit [1:0] inject_write_resp[$];
+  longint unsigned hold_read_address[$];
+  longint hold_read_cycle[$];
+
+  // a held read answers its first beat no earlier than the given cycle
+  function automatic longint take_hold(input longint unsigned address, input longint ready_at);
+    for (int i = 0; i < hold_read_address.size(); i++)
+    if (hold_read_address[i] == address) begin
+      longint held = hold_read_cycle[i];
+      hold_read_address.delete(i);
+      hold_read_cycle.delete(i);
+      return held > ready_at ? held : ready_at;
+    end
+    return ready_at;
+  endfunction
 
   function automatic bit [1:0] take_injection(ref longint unsigned addresses[$],
                                               ref bit [1:0] responses[$],
@@ -475,6 +489,7 @@ module tb_top;
         burst.address = m_axi_araddr;
         burst.beats = int'(m_axi_arlen) + 1;
         burst.ready_at = cyc + longint'(rng_read.range(read_latency_min, read_latency_max));
+        burst.ready_at = take_hold(m_axi_araddr, burst.ready_at);
         burst.resp = take_injection(inject_read_address, inject_read_resp, m_axi_araddr);
         read_queue.push_back(burst);
         reads_outstanding++;
@@ -985,7 +1000,10 @@ module tb_top;
         end
         "J": begin
           void'($fscanf(fd, "%s %h %d", text, address, count));
-          if (text == "r") begin
+          if (text == "h") begin
+            hold_read_address.push_back(longint'(address));
+            hold_read_cycle.push_back(count);
+          end else if (text == "r") begin
             inject_read_address.push_back(longint'(address));
             inject_read_resp.push_back(2'(count));
           end else begin

@@ -3,9 +3,9 @@
 Descriptors and records are the 64-byte formats seen in memory.  The time
 model places every decode job the way the scheduler must: the scheduled decision
 cycle from the strobes and ring order, one decision per pop at least C_ADM apart,
-the engine with the earliest done, DEADLINE and LATE refusals, and the free-times
-and the schedule kept as a busy flag plus a stamp in CYCLE_W-bit serial
-arithmetic.  The occasion model
+the engine with the earliest done, DEADLINE and LATE refusals, the time that a
+job refused LATE reserves on its scheduled cycle, and the free-times and the
+schedule kept as a busy flag plus a stamp in CYCLE_W-bit serial arithmetic.  The occasion model
 follows the storing, drop and watermark release rules, and the decode itself
 runs rate recovery and the fixed-point list decoder of scl.py.
 
@@ -26,7 +26,9 @@ from . import schedule as sch
 from . import scl
 
 C_ADM = 4
+C_SCH = 32
 D_ADM = 4
+N_STROBE = 4
 OCC_BUFFERS = 2
 OCC_BUFFER_LLRS = 16384
 LLRS_PER_BEAT = 16
@@ -274,32 +276,41 @@ def serial_max(values, bits):
 
 
 class Stamp:
-    """A busy flag and a CYCLE_W-bit stamp; the flag clears at the end of the cycle
-    on which the counter equals the stamp."""
+    """A busy flag and a CYCLE_W-bit stamp.
+
+    The flag is set when the stamp is written with a value later than the write cycle and
+    clears at the end of the cycle on which the counter equals the stamp.  The true value is
+    kept too: a late job's reservation sees a value until 2^(CYCLE_W - 2) cycles after it,
+    whether its flag is set or not."""
 
     def __init__(self, bits, flagged=True):
         self.bits = bits
         self.flagged = flagged
         self.busy = False
         self.value = 0
-        self.set_at = 0
+        self.true = None
 
     def set(self, now, value):
-        self.busy = True
         self.value = value % (1 << self.bits)
-        self.set_at = now
-
-    def clear_cycle(self):
-        """True cycle at whose end the flag clears."""
-        return self.set_at + (self.value - self.set_at) % (1 << self.bits)
+        self.true = value
+        # without the flag rule a stamp is compared in serial order forever
+        self.busy = value > now if self.flagged else True
 
     def read(self, now):
         """Stamp value as the max logic sees it on cycle now, or None when idle."""
         if not self.busy:
             return None
-        if self.flagged and now > self.clear_cycle():
+        if self.flagged and now > self.true:
             return None
         return self.value
+
+    def held(self, now):
+        """True value as a late job's reservation sees it on cycle now, or None."""
+        if self.true is None:
+            return None
+        if self.flagged and now - self.true > 1 << (self.bits - 2):
+            return None
+        return self.true
 
 
 # durations
@@ -502,6 +513,7 @@ class Decision:
     ready: int
     r: int = 0
     decision: Optional[int] = None
+    scheduled: Optional[int] = None
     tick: Optional[int] = None
     engine: int = 0
     load_start: Optional[int] = None
@@ -511,10 +523,58 @@ class Decision:
     produced: Optional[int] = None
     rank: int = RANK_REFUSAL
     t_rr: int = 0
+    # a late job's reservation: (tick, engine, load_start, dec_start, done), or None
+    reserved: Optional[Tuple[int, int, int, int, int]] = None
+    strobes_lost: bool = False
 
     @property
     def admitted(self):
         return self.status is None or self.status in (FOUND, NOT_FOUND, INPUT_MISSING, INPUT_ERROR)
+
+    @property
+    def late(self):
+        return self.scheduled is not None and self.r > self.scheduled
+
+
+def scheduled_strobe(timer, desc, term, index):
+    """a_k: the strobe that the job of START waits for after the schedule term c_k."""
+    c = 0 if term is None else term
+    latest = timer.latest(c)
+    if latest is not None and not serial_before(latest[1], desc.start, SLOT_BITS):
+        return latest
+    strobe = timer.first_reaching(desc.start, c)
+    if strobe is None:
+        raise ValueError(f"job {index}: no strobe reaches START {desc.start}")
+    return strobe
+
+
+def late_tick(timer, desc, r, scheduled, cycle_bits):
+    """(tick, strobes kept) of a job decided late on r: the tick its reservation is made
+    against, or None when nothing can be reserved."""
+    between = sum(1 for cycle, _ in timer.strobes if scheduled < cycle < r)
+    if between >= N_STROBE - 1:
+        return None, False
+    latest = timer.latest(scheduled)
+    if latest[1] != desc.start % (1 << SLOT_BITS):
+        return None, True
+    if r - latest[0] > 1 << (cycle_bits - 2):
+        return None, True
+    return latest[0], True
+
+
+def true_plans(base, timing, rr_free, shadow_free, engine_free):
+    """Per-engine (load_start, load_end, dec_start, done) from true free-times, None for none."""
+    plans = []
+    for e in range(len(engine_free)):
+        load_start = max(v for v in (base, rr_free, shadow_free[e]) if v is not None)
+        load_end = load_start + timing.t_load
+        dec_start = max(v for v in (load_end, engine_free[e]) if v is not None)
+        plans.append((load_start, load_end, dec_start, dec_start + timing.t_exec))
+    return plans
+
+
+def earliest_done(plans):
+    return min(range(len(plans)), key=lambda e: (plans[e][3], e))
 
 
 class Scheduler:
@@ -529,7 +589,7 @@ class Scheduler:
         self.shadow_free = [Stamp(cycle_bits, flagged) for _ in range(engines)]
         self.engine_free = [Stamp(cycle_bits, flagged) for _ in range(engines)]
         self.next_decision = Stamp(cycle_bits, flagged)
-        self.next_scheduled = Stamp(cycle_bits, flagged)
+        self.term = Stamp(cycle_bits, flagged)
         self.last_decision = None
 
     def lift(self, value, now):
@@ -544,19 +604,18 @@ class Scheduler:
         return earliest
 
     def chain(self, now):
-        """s_(k-1) + C_ADM as a true cycle at or after now, as the hardware sees the stamp on
-        cycle now, or None when it is absent or already past."""
-        value = self.next_scheduled.read(now)
+        """The schedule term c as a true cycle at or after now, as the hardware sees the stamp
+        on cycle now, or None when it is absent or already past."""
+        value = self.term.read(now)
         if value is None or serial_before(value, now % self.modulus, self.bits):
             return None
         return self.lift(value, now)
 
-    def record_decision(self, d, scheduled):
+    def record_decision(self, d, term, written):
         self.next_decision.set(d, d + C_ADM)
         self.last_decision = d
-        # a later s_k + C_ADM is never needed: it is at most r_k + 3
-        if scheduled is not None and scheduled + C_ADM > d:
-            self.next_scheduled.set(d, scheduled + C_ADM)
+        if term is not None:
+            self.term.set(written, term)
 
     def place(self, d, timing):
         """Per-engine (load_start, load_end, dec_start, done), true cycles."""
@@ -571,6 +630,12 @@ class Scheduler:
             plans.append(tuple(self.lift(v, d) for v in (load_start, load_end, dec_start, done)))
         return plans
 
+    def place_late(self, d, scheduled, timing):
+        """Per-engine plans of a reservation on s_k, from the held free-times seen on d."""
+        return true_plans(scheduled + D_ADM, timing, self.rr_free.held(d),
+                          [s.held(d) for s in self.shadow_free],
+                          [s.held(d) for s in self.engine_free])
+
     def choose(self, plans, d):
         best = 0
         for e in range(1, len(plans)):
@@ -578,29 +643,19 @@ class Scheduler:
                 best = e
         return best
 
-    def commit(self, d, engine, plan, timing):
+    def commit(self, written, engine, plan, timing):
         load_start, _, dec_start, done = plan
-        self.rr_free.set(d, load_start + timing.t_rr)
-        self.shadow_free[engine].set(d, dec_start)
-        self.engine_free[engine].set(d, done)
+        self.rr_free.set(written, load_start + timing.t_rr)
+        self.shadow_free[engine].set(written, dec_start)
+        self.engine_free[engine].set(written, done)
 
 
-def first_strobe(timer, desc, index):
-    """a_k: the first strobe since reset whose slot_time is at or past START."""
-    strobe = timer.first_reaching(desc.start, -1)
-    if strobe is None:
-        raise ValueError(f"job {index}: no strobe reaches START {desc.start}")
-    return strobe
-
-
-def schedule_outcome(timer, desc, r, scheduled, arrival):
-    """(d_k, status, tick_k) of a job that passed its checks, with s_k = scheduled."""
-    if r > scheduled:
-        return r, LATE, None
+def schedule_outcome(timer, desc, scheduled):
+    """(status, tick_k) of a job on schedule, decided on s_k = scheduled."""
     latest = timer.latest(scheduled)
     if latest[1] != desc.start % (1 << SLOT_BITS):
-        return scheduled, LATE, None
-    return scheduled, None, arrival
+        return LATE, None
+    return None, latest[0]
 
 
 def decide_all(jobs, timer, engines=2, cycle_bits=32, flagged=True):
@@ -618,78 +673,101 @@ def decide_all(jobs, timer, engines=2, cycle_bits=32, flagged=True):
             r = max(r, sched.last_decision + 1)
         r = sched.spaced(r)
         result = Decision(index, None, ready)
+        term = sched.term.held(r)
+        written = None
 
         if check_status is not None:
-            scheduled = sched.chain(r)
-            d = r if scheduled is None else scheduled
+            waiting = sched.chain(r)
+            d = r if waiting is None else waiting
             result.status = check_status
+            result.scheduled = term
+            next_term = None if term is None else term + C_SCH
+            written = d
         else:
-            # the stamp is looked at from the later of the start strobe and r on
-            arrival = first_strobe(timer, desc, index)[0]
-            scheduled = sched.chain(max(arrival, r))
-            if scheduled is None:
-                scheduled = arrival
-            d, result.status, result.tick = schedule_outcome(timer, desc, r, scheduled, arrival)
+            # the stamp is looked at from the later of the strobe and r on
+            arrival = scheduled_strobe(timer, desc, term, index)[0]
+            waiting = sched.chain(max(arrival, r))
+            if arrival >= r or waiting is not None:
+                result.scheduled = arrival if waiting is None else max(arrival, waiting)
+                d = result.scheduled
+                result.status, result.tick = schedule_outcome(timer, desc, d)
+                written = d
+            else:
+                result.scheduled = arrival if term is None else max(arrival, term)
+                d = r
+                result.status = LATE
+                written = d + 1
+            next_term = result.scheduled + C_SCH
         result.r = r
         result.decision = d
-        sched.record_decision(d, scheduled)
 
         if result.status is None:
             plans = sched.place(d, timing)
             engine = sched.choose(plans, d)
-            load_start, load_end, dec_start, done = plans[engine]
             result.engine = engine
             result.load_start, result.load_end, result.dec_start, result.done = plans[engine]
-            if (done - result.tick) % sched.modulus > desc.budget:
+            if (result.done - result.tick) % sched.modulus > desc.budget:
                 result.status = DEADLINE
                 result.produced = d + D_ADM
                 result.rank = RANK_REFUSAL
             else:
                 sched.commit(d, engine, plans[engine], timing)
-                result.produced = done
+                result.produced = result.done
                 result.rank = RANK_ENGINE + engine
         else:
             result.produced = d + D_ADM
+            if check_status is None and result.late:
+                tick, kept = late_tick(timer, desc, r, result.scheduled, cycle_bits)
+                if not kept:
+                    result.strobes_lost = True
+                    next_term = d + C_SCH
+                if tick is not None:
+                    plans = sched.place_late(d, result.scheduled, timing)
+                    engine = earliest_done(plans)
+                    if plans[engine][3] - tick <= desc.budget:
+                        # committed at the end of d_k + 3, where a past value sets no flag
+                        sched.commit(d + 3, engine, plans[engine], timing)
+                        load_start, _, dec_start, done = plans[engine]
+                        result.reserved = (tick, engine, load_start, dec_start, done)
+        sched.record_decision(d, next_term, written)
         out.append(result)
     return out
 
 
-def decide_all_true_time(jobs, timer, engines=2):
+def decide_all_true_time(jobs, timer, engines=2, cycle_bits=32):
     """The same decisions in unbounded true time, as the formulas read."""
     rr_free = None
     shadow_free = [None] * engines
     engine_free = [None] * engines
     previous = None
-    scheduled = None
+    term = None
     out = []
-
-    def tmax(*values):
-        present = [v for v in values if v is not None]
-        return max(present) if present else None
 
     for index, (desc, check_status, timing, ready) in enumerate(jobs):
         r = ready if previous is None else max(ready, previous + C_ADM)
-        chain = None if scheduled is None else scheduled + C_ADM
         result = Decision(index, None, ready)
-        if check_status is not None:
-            scheduled = chain
-            d = tmax(r, scheduled)
-            result.status = check_status
-        else:
-            arrival = first_strobe(timer, desc, index)[0]
-            scheduled = tmax(arrival, chain)
-            d, result.status, result.tick = schedule_outcome(timer, desc, r, scheduled, arrival)
         result.r = r
+        if check_status is not None:
+            result.scheduled = term
+            d = r if term is None else max(r, term)
+            result.status = check_status
+            term = None if term is None else term + C_SCH
+        else:
+            arrival = scheduled_strobe(timer, desc, term, index)[0]
+            scheduled = arrival if term is None else max(arrival, term)
+            result.scheduled = scheduled
+            term = scheduled + C_SCH
+            if r > scheduled:
+                d = r
+                result.status = LATE
+            else:
+                d = scheduled
+                result.status, result.tick = schedule_outcome(timer, desc, scheduled)
         result.decision = d
         previous = d
         if result.status is None:
-            plans = []
-            for e in range(engines):
-                load_start = tmax(d + D_ADM, rr_free, shadow_free[e])
-                load_end = load_start + timing.t_load
-                dec_start = tmax(load_end, engine_free[e])
-                plans.append((load_start, load_end, dec_start, dec_start + timing.t_exec))
-            engine = min(range(engines), key=lambda e: (plans[e][3], e))
+            plans = true_plans(d + D_ADM, timing, rr_free, shadow_free, engine_free)
+            engine = earliest_done(plans)
             result.engine = engine
             result.load_start, result.load_end, result.dec_start, result.done = plans[engine]
             if result.done - result.tick > desc.budget:
@@ -703,6 +781,21 @@ def decide_all_true_time(jobs, timer, engines=2):
                 result.rank = RANK_ENGINE + engine
         else:
             result.produced = d + D_ADM
+            if check_status is None and result.late:
+                tick, kept = late_tick(timer, desc, r, result.scheduled, cycle_bits)
+                if not kept:
+                    result.strobes_lost = True
+                    term = d + C_SCH
+                if tick is not None:
+                    plans = true_plans(result.scheduled + D_ADM, timing, rr_free, shadow_free,
+                                       engine_free)
+                    engine = earliest_done(plans)
+                    load_start, _, dec_start, done = plans[engine]
+                    if done - tick <= desc.budget:
+                        rr_free = load_start + timing.t_rr
+                        shadow_free[engine] = dec_start
+                        engine_free[engine] = done
+                        result.reserved = (tick, engine, load_start, dec_start, done)
         out.append(result)
     return out
 

@@ -22,7 +22,7 @@ def decide(descs, strobes, ready=0, cycle_bits=32, flagged=True, statuses=None, 
         jobs.append((desc, status, TIMING, when))
     timer = job.Timer(strobes)
     return job.decide_all(jobs, timer, engines, cycle_bits, flagged), \
-        job.decide_all_true_time(jobs, timer, engines)
+        job.decide_all_true_time(jobs, timer, engines, cycle_bits)
 
 
 def same(modular, true_time):
@@ -52,19 +52,19 @@ def test_deadline_one_cycle_past_budget_is_refused():
 # a refusal followed by an admit on one tick
 
 def test_refusal_then_admit_on_one_tick():
-    decisions, reference = decide([plain(7, 603), plain(7, 608)], [(TICK, 7)])
+    decisions, reference = decide([plain(7, 603), plain(7, 604 + job.C_SCH)], [(TICK, 7)])
     first, second = decisions
     assert (first.status, first.decision, first.produced) == (job.DEADLINE, 1000, 1004)
     # the refusal leaves the free-times alone, and the load starts from d_1, not the tick
-    assert (second.status, second.decision, second.engine) == (None, 1004, 0)
-    assert (second.load_start, second.done) == (1008, 1608)
+    assert (second.status, second.decision, second.engine) == (None, 1032, 0)
+    assert (second.load_start, second.done) == (1036, 1636)
     assert same(decisions, reference)
 
 
 def test_admit_after_refusal_counts_from_its_own_decision():
-    decisions, _ = decide([plain(7, 603), plain(7, 607)], [(TICK, 7)])
+    decisions, _ = decide([plain(7, 603), plain(7, 603 + job.C_SCH)], [(TICK, 7)])
     assert [d.status for d in decisions] == [job.DEADLINE, job.DEADLINE]
-    assert decisions[1].done == 1608
+    assert decisions[1].done == 1636
 
 
 # 64 candidates on one tick
@@ -74,7 +74,7 @@ def test_sixty_four_candidates_on_one_tick():
     decisions, reference = decide([plain(7, budget, tag=k) for k in range(64)], [(TICK, 7)])
     assert same(decisions, reference)
     for k, d in enumerate(decisions):
-        assert d.decision == TICK + 4 * k
+        assert d.decision == TICK + job.C_SCH * k
     # admitted jobs alternate engines, each engine bound by its previous decode
     for k in range(30):
         d = decisions[k]
@@ -87,7 +87,7 @@ def test_sixty_four_candidates_on_one_tick():
     for k in range(30, 64):
         d = decisions[k]
         assert d.status == job.DEADLINE
-        assert (d.engine, d.done, d.produced) == (0, 9104, TICK + 4 * k + 4)
+        assert (d.engine, d.done, d.produced) == (0, 9104, TICK + job.C_SCH * k + 4)
 
 
 # a job whose tick has passed
@@ -167,8 +167,8 @@ def test_stale_decision_time_after_long_gap(bits):
 
 @pytest.mark.parametrize("bits", [32, 16])
 def test_stale_schedule_after_long_gap(bits):
-    # job 0 is refused DEADLINE on schedule at 1000, leaving only the s_0 + C_ADM stamp
-    tick = 1004 + (1 << (bits - 1)) + 1
+    # job 0 is refused DEADLINE on schedule at 1000, leaving only the s_0 + C_SCH stamp
+    tick = 1000 + job.C_SCH + (1 << (bits - 1)) + 1
     descs = [plain(1, 0), plain(2, 604)]
     decisions, reference = decide(descs, [(TICK, 1), (tick, 2)], cycle_bits=bits)
     assert (decisions[0].status, decisions[0].decision) == (job.DEADLINE, 1000)
@@ -180,11 +180,26 @@ def test_stale_schedule_after_long_gap(bits):
 
 # worked examples of the decision rule (interface specification, Decisions)
 
-def test_rule_two_jobs_of_a_passed_tick_are_late():
+def test_rule_late_job_reserves_and_the_next_one_is_on_schedule():
     decisions, reference = decide([plain(7, 5000), plain(7, 5000)], [(1000, 7)],
                                   ready=[1010, 1013])
     assert [(d.status, d.decision, d.produced) for d in decisions] == \
-        [(job.LATE, 1010, 1014), (job.LATE, 1014, 1018)]
+        [(job.LATE, 1010, 1014), (None, 1032, 1654)]
+    # job 0 holds engine 0 as if decided on s_0 = 1000, so job 1 goes to engine 1
+    assert decisions[0].reserved == (1000, 0, 1004, 1104, 1604)
+    assert (decisions[1].engine, decisions[1].load_start) == (1, 1054)
+    assert same(decisions, reference)
+    on_time, _ = decide([plain(7, 5000), plain(7, 5000)], [(1000, 7)], ready=[990, 1013])
+    assert (on_time[1].engine, on_time[1].load_start, on_time[1].done) == (1, 1054, 1654)
+
+
+def test_rule_two_jobs_of_a_passed_tick_are_late():
+    decisions, reference = decide([plain(7, 5000), plain(7, 5000)], [(1000, 7)],
+                                  ready=[1010, 1043])
+    assert [(d.status, d.decision, d.produced) for d in decisions] == \
+        [(job.LATE, 1010, 1014), (job.LATE, 1043, 1047)]
+    assert [d.reserved for d in decisions] == \
+        [(1000, 0, 1004, 1104, 1604), (1000, 1, 1054, 1154, 1654)]
     assert same(decisions, reference)
 
 
@@ -193,10 +208,10 @@ def test_rule_backlog_with_a_deadline_in_the_middle():
     decisions, reference = decide(descs, [(2000, 7)], ready=[1990, 2003, 2007])
     first, refused, third = decisions
     assert (first.status, first.decision, first.engine, first.done) == (None, 2000, 0, 2604)
-    assert (refused.status, refused.decision, refused.produced) == (job.DEADLINE, 2004, 2008)
+    assert (refused.status, refused.decision, refused.produced) == (job.DEADLINE, 2032, 2036)
     assert (refused.engine, refused.done) == (1, 2654)
-    assert (third.status, third.decision, third.tick, third.engine) == (None, 2008, 2000, 1)
-    assert third.load_start == 2054
+    assert (third.status, third.decision, third.tick, third.engine) == (None, 2064, 2000, 1)
+    assert third.load_start == 2068
     assert same(decisions, reference)
 
 
@@ -206,19 +221,33 @@ def test_rule_checks_failed_job_keeps_the_schedule():
     decisions, reference = decide(descs, [(3000, 7)], ready=[2990, 3003, 3007],
                                   statuses=statuses)
     assert [(d.status, d.decision) for d in decisions] == \
-        [(None, 3000), (job.BAD_DESCRIPTOR, 3004), (None, 3008)]
-    assert decisions[1].produced == 3008
+        [(None, 3000), (job.BAD_DESCRIPTOR, 3032), (None, 3064)]
+    assert decisions[1].produced == 3036
     assert decisions[2].tick == 3000
     assert same(decisions, reference)
 
 
 def test_rule_late_checks_failed_job_makes_the_next_one_late():
+    # job 1 is 29 cycles past s_1 = 3032, one more than C_SCH - C_ADM
     descs = [plain(7, 5000), plain(1007, 5000), plain(7, 5000)]
     statuses = [None, job.BAD_DESCRIPTOR, None]
-    decisions, reference = decide(descs, [(3000, 7)], ready=[2990, 3020, 3007],
+    decisions, reference = decide(descs, [(3000, 7)], ready=[2990, 3061, 3007],
                                   statuses=statuses)
     assert [(d.status, d.decision, d.produced) for d in decisions[1:]] == \
-        [(job.BAD_DESCRIPTOR, 3020, 3024), (job.LATE, 3024, 3028)]
+        [(job.BAD_DESCRIPTOR, 3061, 3065), (job.LATE, 3065, 3069)]
+    assert decisions[2].scheduled == 3064
+    assert decisions[2].reserved == (3000, 1, 3068, 3168, 3668)
+    assert same(decisions, reference)
+
+
+def test_rule_checks_failed_job_late_by_the_drain_bound():
+    # 28 cycles late: the job behind it is ready on its own s_2 and admitted there
+    descs = [plain(7, 5000), plain(1007, 5000), plain(7, 5000)]
+    statuses = [None, job.BAD_DESCRIPTOR, None]
+    decisions, reference = decide(descs, [(3000, 7)], ready=[2990, 3060, 3007],
+                                  statuses=statuses)
+    assert [(d.status, d.decision) for d in decisions[1:]] == \
+        [(job.BAD_DESCRIPTOR, 3060), (None, 3064)]
     assert same(decisions, reference)
 
 
@@ -236,17 +265,18 @@ def test_rule_late_job_then_on_time_job_of_a_close_tick():
                                   ready=[4001, 4004])
     late, admitted = decisions
     assert (late.status, late.decision, late.produced) == (job.LATE, 4001, 4005)
-    assert (admitted.status, admitted.decision, admitted.tick) == (None, 4005, 4005)
+    assert late.reserved == (4000, 0, 4004, 4104, 4604)
+    assert (admitted.status, admitted.decision, admitted.tick) == (None, 4032, 4005)
     assert same(decisions, reference)
 
 
 def test_rule_strobe_passing_during_a_backlog():
     descs = [plain(7, 5000), plain(7, 5000), plain(7, 5000), plain(8, 5000)]
-    decisions, reference = decide(descs, [(5000, 7), (5006, 8)], ready=4990)
+    decisions, reference = decide(descs, [(5000, 7), (5050, 8)], ready=4990)
     assert [(d.status, d.decision) for d in decisions] == \
-        [(None, 5000), (None, 5004), (job.LATE, 5008), (None, 5012)]
-    assert decisions[2].produced == 5012
-    assert (decisions[3].tick, decisions[3].load_start) == (5006, 5104)
+        [(None, 5000), (None, 5032), (job.LATE, 5064), (None, 5096)]
+    assert (decisions[2].produced, decisions[2].reserved) == (5068, None)
+    assert (decisions[3].tick, decisions[3].load_start) == (5050, 5104)
     assert same(decisions, reference)
 
 
@@ -278,6 +308,92 @@ def test_rule_head_one_cycle_after_the_strobe_is_late(bits):
                                   cycle_bits=bits)
     assert (decisions[1].status, decisions[1].decision, decisions[1].produced) == \
         (job.LATE, tick + 1, tick + 5)
+    assert same(decisions, reference)
+
+
+# reservations of late jobs (interface specification, Late jobs)
+
+def test_late_drain_of_a_job_100_cycles_late():
+    # every job is ready early, so each one behind job 0 is decided C_ADM after it
+    decisions, reference = decide([plain(7, 50000) for _ in range(6)], [(1000, 7)],
+                                  ready=[1100] + [0] * 5)
+    lateness = [d.decision - d.scheduled for d in decisions]
+    assert lateness[:4] == [100, 72, 44, 16]
+    assert [d.status for d in decisions] == [job.LATE] * 4 + [None] * 2
+    assert decisions[4].decision == decisions[4].scheduled == 1000 + 4 * job.C_SCH
+    on_time, _ = decide([plain(7, 50000) for _ in range(6)], [(1000, 7)], ready=0)
+    assert [d.reserved[1:] for d in decisions[:4]] == \
+        [(d.engine, d.load_start, d.dec_start, d.done) for d in on_time[:4]]
+    assert [(d.engine, d.done) for d in decisions[4:]] == [(d.engine, d.done) for d in on_time[4:]]
+    assert same(decisions, reference)
+
+
+@pytest.mark.parametrize("late_by, late_jobs", [(56, 1), (57, 2)])
+def test_late_drain_bound_is_exact(late_by, late_jobs):
+    decisions, reference = decide([plain(7, 50000) for _ in range(4)], [(1000, 7)],
+                                  ready=[1000 + late_by, 0, 0, 0])
+    assert [d.late for d in decisions] == [True] * (late_jobs + 1) + [False] * (3 - late_jobs)
+    assert same(decisions, reference)
+
+
+def test_late_job_that_would_be_refused_deadline_reserves_nothing():
+    descs = [plain(7, 603), plain(7, 5000)]
+    decisions, reference = decide(descs, [(1000, 7)], ready=[1010, 0])
+    assert (decisions[0].status, decisions[0].reserved) == (job.LATE, None)
+    assert (decisions[1].engine, decisions[1].load_start) == (0, 1036)
+    assert same(decisions, reference)
+
+
+def test_late_reservation_wholly_in_the_past():
+    # job 0 is decided after the done it would have had, so it sets no busy flag, and a
+    # later job on schedule sees idle engines
+    descs = [plain(7, 5000), plain(8, 5000)]
+    decisions, reference = decide(descs, [(1000, 7), (3000, 8)], ready=[2500, 0])
+    assert decisions[0].reserved == (1000, 0, 1004, 1104, 1604)
+    assert (decisions[1].engine, decisions[1].load_start, decisions[1].done) == (0, 3004, 3604)
+    assert same(decisions, reference)
+
+
+def test_late_reservation_sees_the_past_reservation_of_a_job_ahead():
+    # both are late, and job 1's s_1 = 1032 lies before job 0's reserved times
+    decisions, reference = decide([plain(7, 5000), plain(7, 5000), plain(7, 5000)], [(1000, 7)],
+                                  ready=[2500, 0, 0])
+    assert [d.reserved for d in decisions[:3]] == \
+        [(1000, 0, 1004, 1104, 1604), (1000, 1, 1054, 1154, 1654),
+         (1000, 0, 1104, 1604, 2104)]
+    assert same(decisions, reference)
+
+
+@pytest.mark.parametrize("strobes, kept", [(2, True), (3, False)])
+def test_late_job_after_the_kept_strobes(strobes, kept):
+    timer = [(1000, 7)] + [(1100 + 100 * i, 20 + i) for i in range(strobes)]
+    descs = [plain(7, 50000), plain(7, 50000)]
+    decisions, reference = decide(descs, timer, ready=[1500, 0])
+    first, second = decisions
+    assert first.status == job.LATE and (first.reserved is not None) == kept
+    assert first.strobes_lost == (not kept)
+    # the next term is s_0 + C_SCH, or d_0 + C_SCH without the strobes
+    assert second.scheduled == (1032 if kept else 1532)
+    assert same(decisions, reference)
+
+
+def test_late_job_whose_tick_is_too_old_reserves_nothing():
+    bits = 16
+    tick = 1000
+    descs = [plain(7, 5000)]
+    for r, reserved in ((tick + (1 << (bits - 2)), True), (tick + (1 << (bits - 2)) + 1, False)):
+        decisions, reference = decide(descs, [(tick, 7)], ready=r, cycle_bits=bits)
+        assert (decisions[0].reserved is not None) == reserved
+        assert same(decisions, reference)
+
+
+def test_late_job_whose_start_is_never_strobed_reserves_nothing():
+    decisions, reference = decide([plain(5, 50000), plain(7, 50000)],
+                                  [(6000, 4), (6100, 6), (7000, 7)], ready=[6150, 0])
+    assert (decisions[0].status, decisions[0].scheduled, decisions[0].reserved) == \
+        (job.LATE, 6100, None)
+    assert (decisions[1].status, decisions[1].decision, decisions[1].load_start) == \
+        (None, 7000, 7004)
     assert same(decisions, reference)
 
 
