@@ -273,21 +273,29 @@ compares.
 
 Each free-time, the previous decision time and the schedule term is a busy
 flag and a 32-bit stamp. The busy flag is cleared by an equality compare with
-the cycle counter. Every admitted completion lies within its budget of its
-tick, so a stamp whose flag is set is less than 2^30 cycles ahead of the
-counter and wrap-safe compares on it are exact. A stamp whose flag is clear
-is never compared in a decision on schedule.
+the cycle counter at the end of the cycle on which they are equal. Every
+admitted completion lies within its budget of its tick, so a stamp whose flag
+is set is less than 2^30 cycles ahead of the counter and wrap-safe compares
+on it are exact. A stamp whose busy flag is clear is never compared in a
+decision on schedule.
 
 A job at the head is decided on the first cycle on which the previous
-decision stamp is clear or equal to the counter and, unless the job failed
-its checks, the latest strobe counting one on that cycle is at or past its
-``START``. That cycle is max(r_k, s_k). The schedule term c = s_(k-1) + C_SCH
-has a stamp of its own, because a late job leaves a term up to C_SCH - 1
-cycles past its decision. The job is on schedule when that stamp is busy, or
-when it passed its checks and the strobe held before its first ready cycle
-had not reached its ``START``. A decision on schedule writes
-c = d_k + C_SCH, a job that failed its checks writes c + C_SCH, and a late
-job writes s_k + C_SCH, or d_k + C_SCH when its strobes were no longer kept.
+decision stamp is clear or equal to the counter, the schedule term
+c = s_(k-1) + C_SCH is clear or equal to the counter, and, unless the job
+failed its checks, the latest strobe counting one on that cycle is at or past
+its ``START``. That cycle is max(r_k, s_k), because from c on the latest
+strobe reaches ``START`` exactly from a_k. The term needs a stamp of its own,
+because a late job leaves a term up to C_SCH - 1 cycles past its decision.
+The job is on schedule when c is busy on its decision cycle, or when it
+passed its checks and the strobe held before that cycle had not reached its
+``START``.
+
+A decision on schedule writes c = d_k + C_SCH on d_k. A job that failed its
+checks writes c + C_SCH on d_k when c is held (see Late reservation) and
+leaves c as it is when c is not held, so that a term absent since reset
+stays absent. A late job writes s_k + C_SCH on d_k + 1, or d_k + C_SCH when
+its strobes were no longer kept. Every write sets the busy flag only when the
+value is later than the cycle of the write.
 
 Load start and decode start are pulses that the scheduler raises when the
 counter equals the committed stamps. The engine asserts its done on exactly
@@ -338,40 +346,71 @@ with s_k + D_ADM in place of d_k + D_ADM. The state below serves only this.
      - Use
    * - Strobe history
      - The N_STROBE = 4 latest strobes, newest first, each with its cycle,
-       its cycle + D_ADM, its ``slot_time``, a valid bit and a held bit.
-       A strobe enters on its own cycle and shifts the others down.
-   * - Entry compare bits
-     - Per entry, reach (``slot_time`` at or past the head job's ``START``)
-       and after (cycle later than c). The bits of a strobe are computed as
-       it enters, where after is the inverse of c's busy flag. All entries
-       are compared again on the cycle the head job's fields arrive from the
-       queue, two cycles after the previous decision, which writes c on its
-       own cycle or, for a late job, one cycle later.
-   * - Held bits
+       its cycle + D_ADM, its ``slot_time``, a valid bit and a held bit. A
+       strobe enters at the end of its own cycle and shifts the others down,
+       so the history seen by a decision on cycle t holds the strobes before
+       t and never one on t.
+   * - Reach bits
+     - Per entry, ``slot_time`` at or past the head job's ``START``. All
+       entries are compared on the cycle the head job's fields arrive from
+       the queue, and a strobe that enters later is compared as it enters.
+   * - After bits
+     - Per entry, cycle later than c. They are compared again on every
+       cycle from the registered entries and c, and the bit of a strobe that
+       enters is the inverse of c's busy flag. The bits are read with c's
+       held flag: a c that is not held counts as absent, so every entry is
+       after it.
+   * - Held flags
      - Every free-time stamp, c and every history entry has a second flag,
-       cleared when the counter equals the value + 2^(CYCLE_W - 2), a two-bit
-       add on the top bits. A held value lies within 2^30 cycles behind the
-       counter, so it is still compared exactly as a true time.
+       cleared at the end of the cycle on which the counter equals the
+       value + 2^(CYCLE_W - 2), a two-bit add on the top bits.
+
+A held value lies less than 2^(CYCLE_W - 2) cycles behind the counter, or
+ahead of it, so two held values are compared exactly as true times. A value
+whose held flag is clear is earlier than every held value. The compare of an
+entry with c therefore gives after = 1 when c is not held, after = 0 when
+the entry is not held and c is, and the wrap-safe compare of the two values
+otherwise. c is written at least three cycles before the next decision, so
+the after bits are settled when it reads them.
 
 Because ``slot_time`` increases from strobe to strobe, reach and after are
 each set on a run of the newest entries. With m the number of entries after
 c and j + 1 the number that reach ``START``, the entry that decides is
-i = min(m, j). It is the latest strobe on c when i = m, and then s_k = c,
-and otherwise it is the first strobe after c at or past ``START``, and
-s_k is its cycle. Its cycle is the tick when its ``slot_time`` equals
-``START``. The job's strobes are no longer kept when i >= N_STROBE - 1, and
-its tick is too old when the deciding entry is not held. A few gates turn
-the bits into a one-hot select, so the select and the mux of c + D_ADM or
-the entry's cycle + D_ADM fit in the decision cycle ahead of the existing
-stage 0 adds. No cycle is added to the decision or to D_ADM.
+i = min(m, j). A late job always has reach set on entry 0, because its held
+strobe reached ``START`` before r_k. The deciding entry is the latest strobe
+on c when i = m, and then s_k = c. Otherwise it is the first strobe after c
+at or past ``START``, and s_k is its cycle. In both cases i is the number of
+strobes after s_k and before r_k. Its cycle is the tick when its
+``slot_time`` equals ``START``. The job's strobes are no longer kept when
+i >= N_STROBE - 1, and its tick is too old when the deciding entry is not
+held. Per entry, the select is reach and, when the entry is after c, the
+next entry's reach clear, or when it is not, the previous entry after c. The
+select and the mux of c + D_ADM or the entry's cycle + D_ADM fit in the
+decision cycle ahead of the existing stage 0 adds. No cycle is added to the
+decision or to D_ADM.
 
 In stage 0 a late job takes that base, uses the held flags where a job on
 schedule uses the busy flags, and takes the deciding entry as its tick. The
 three later stages are shared. In stage 3 a late job within budget writes
-the free-time stamps of its engine as an admission does, but pushes nothing
-into the load-start tracker or the engine trackers, and sets a busy flag
-only on a stamp later than the commit cycle d_k + 3. The commit stays at the
-end of d_k + 3, so the next decision, at d_k + C_ADM or later, sees it.
+the free-time stamps of its engine as an admission does and sets their held
+flags, but sets a busy flag only on a stamp later than the commit cycle
+d_k + 3. Every reserved value is at least s_k + D_ADM, and s_k is held on
+d_k, so the value is still held at the commit. The commit stays at the end
+of d_k + 3, so the next decision, at d_k + C_ADM or later, sees it.
+
+The written c is held when the late job's s_k is held on d_k, or when its
+strobes were no longer kept. Its busy flag is set only when it is held and
+later than d_k + 1.
+
+The reservation also enters the load-start list, in load-start order with
+the admitted jobs, marked as a reservation. Its entry leaves the list on its
+load start, or on the cycle it reaches the head when that load start has
+passed, and starts neither rate recovery, an engine nor a tracker. It only
+keeps its occasion counted as needed through its reserved load_start + T_rr,
+as an admitted job's load does, so the release of the occasion does not
+depend on when the job was decided. A reservation's load start is at least
+the rate-recovery free-time that every entry ahead of it set, so the list
+stays in load-start order.
 
 Load durations
 --------------
@@ -1134,10 +1173,10 @@ Rate recovery and the LLR buffer
 
 fsl_llr_buf stores an occasion in buffer 0 when both buffers are free and
 otherwise in the free one, and keeps it until the release watermark passes it
-and no admitted job still has to load from it. fsl_sched answers the second
+and no job still has to load from it. fsl_sched answers the second
 question every cycle, by a parallel compare of the held and arriving sequence
-numbers with the occasions of its admitted jobs that have not finished
-loading. The buffer is banked so that one read port delivers 16 LLRs from any
+numbers with the occasions of its admitted jobs and reservations that have not
+finished loading. The buffer is banked so that one read port delivers 16 LLRs from any
 LLR offset per cycle, two cycles after the request, and candidates that
 overlap read the same stored LLRs.
 

@@ -1433,7 +1433,12 @@ reset and when s_(k-1) is absent. A max with no terms is absent, which
 happens only to a job that fails its checks when every job before it since
 reset failed them too. After a job refused ``LATE`` whose strobes were no
 longer kept (see Late jobs), d_(k-1) + C_SCH takes the place of
-s_(k-1) + C_SCH, in c_k as well as in s_k.
+s_(k-1) + C_SCH, in c_k as well as in s_k. A term s_(k-1) + C_SCH that lies
+more than 2^(CYCLE_W - 2) cycles before r_k counts as absent, and so does the
+term left by a job refused ``LATE`` whose s_(k-1) lay more than
+2^(CYCLE_W - 2) cycles before d_(k-1). For a job on schedule or one that
+fails its checks this changes no decision, because such a term is before
+r_k either way.
 
 Let r_k be the first cycle on which job k is at the head of the queue with its
 checks and latency figure done, and which is at least d_(k-1) + C_ADM. The
@@ -1482,8 +1487,10 @@ and completion of a job that is on schedule are then fixed by the strobes,
 the descriptors and the ring order alone, whatever happened to the jobs ahead
 of it. Firmware that submits a job early enough for it to be on schedule, by
 the doorbell-to-head times below, gets exactly the completion it computed
-for that job, even when jobs ahead of it came late. The one exception is a
-job ahead that was so late that its strobes were no longer kept.
+for that job, even when jobs ahead of it came late. The exceptions are
+listed under Late jobs, and all of them need a job ahead that came after
+N_STROBE - 1 further strobes or more than 2^(CYCLE_W - 2) cycles after its
+tick.
 
 The time from a doorbell to r_k depends on memory latency and on the
 scheduler's construction cache, which keeps the figures of eight
@@ -1550,8 +1557,13 @@ Late jobs
 
 The schedule advances by C_SCH for every job while decisions need only
 C_ADM, so a delay drains. Let job k be decided x cycles after its s_k, and let
-every job behind it be ready as soon as the spacing allows, so that
-r_j = d_(j-1) + C_ADM. While the jobs between are late, job k + i has
+every job j behind it be at the head of the queue with its checks and latency
+figure done by d_(j-1) + C_ADM, so that r_j = d_(j-1) + C_ADM. The figures
+are computed in queue order (see Decisions), so this holds when each job
+behind was queued in time and its figure was done by then. A job whose
+figure misses the construction cache gets it T_cons + 5 cycles after the
+figure of the job ahead, which can be after d_(j-1) + C_ADM, and then the
+bound below does not apply to it. While the jobs between are late, job k + i has
 r_(k+i) = s_k + x + i C_ADM and s_(k+i) >= s_k + i C_SCH, so it is late only
 when x > i (C_SCH - C_ADM). At most ceil(x / (C_SCH - C_ADM)) - 1 jobs behind
 job k are therefore late, and the first of them that is on schedule is
@@ -1584,7 +1596,9 @@ reserved.
 
 The reservation starts nothing. Rate recovery does not run for the job, no
 engine loads or decodes it, and the reserved time idles, so no result, done
-or ``TIMING`` error comes from it. Its load start can fall before
+or ``TIMING`` error comes from it. The job still holds its occasion as if it
+had loaded in its reserved time (see Release), so the input status of a
+later job does not depend on when the job was decided. Its load start can fall before
 d_k + D_ADM, the cycle on which the refusal takes effect, and some of the
 reserved free-times can then be over already. A reserved free-time earlier
 than d_k + D_ADM sets no busy flag. It takes no part in the decisions of the
@@ -1595,16 +1609,31 @@ true time, whether its flag is set or not.
 
 The scheduler keeps the N_STROBE latest strobes, and cannot find the s_k and
 the tick of a job that comes too long after them. No time is reserved when
-N_STROBE - 1 or more strobes fall on cycles after s_k and before r_k. The
-scheduler then does not know s_k either, and the next job's schedule term is
-d_k + C_SCH in place of s_k + C_SCH, so the jobs behind it can have other
-outcomes and completions than if the job had been on schedule. With one
+N_STROBE - 1 or more strobes fall on cycles after s_k and before r_k. A
+strobe on cycle r_k itself is not counted, and neither is a strobe on s_k.
+The scheduler then does not know s_k either, and the next job's schedule
+term is d_k + C_SCH in place of s_k + C_SCH, so the jobs behind it can have
+other outcomes and completions than if the job had been on schedule. This is
+the first exception to the independence of the jobs on schedule. With one
 strobe per OFDM symbol, this needs r_k - s_k of more than two symbol periods.
 A symbol period is 34,250 to 34,500 cycles at 15 kHz subcarrier spacing and
 480 MHz, the longest of any numerology, so the case needs at least 68,500
-cycles there, and about 4,300 cycles at 240 kHz. No time is reserved either
-when r_k - tick_k exceeds 2^(CYCLE_W - 2) cycles. ``BUDGET`` is below that,
-so every time that the job would have reserved has ended before r_k.
+cycles there, and about 4,300 cycles at 240 kHz.
+
+No time is reserved either when r_k - tick_k exceeds 2^(CYCLE_W - 2) cycles,
+so a tick on cycle r_k - 2^(CYCLE_W - 2) still allows a reservation.
+``BUDGET`` is below that, so every time that the job would have reserved has
+ended before r_k. That time can still lie after the s_k of a later late job,
+whose reservation then starts earlier than it would behind the reservation
+that was not made, and a job on schedule behind both can complete earlier
+than the strobes, descriptors and ring order alone give. This is the second
+exception. It needs a job decided more than 2^(CYCLE_W - 2) cycles after its
+tick (2^30 cycles in the shipped block) with fewer than N_STROBE - 1 strobes
+in between. The absent schedule terms of Decisions are the third exception.
+A late job whose s_k is more than 2^(CYCLE_W - 2) cycles before r_k leaves no
+term, and one whose term had counted as absent takes the first strobe since
+reset at or past its ``START`` as a_k, so it finds its strobes no longer kept
+more often than in true time. Both need the same gap.
 
 Finding s_k after the fact relies on strobes carrying increasing
 ``slot_time`` values, as the port requires. Where they do not, a late job is
@@ -1795,7 +1824,7 @@ Storing
 
 The first beat of an occasion is accepted only when a buffer is free. On that
 cycle the occasion q is dropped when a buffer already holds q, or when q is
-at or below the release watermark and no admitted job still has to load from
+at or below the release watermark and no job still has to load from
 q. A dropped occasion's beats are accepted and discarded through its last
 beat, ``OCC_DROPS`` counts it, and no buffer is used. Otherwise it is stored
 in buffer 0 when both buffers are free, and in the free one otherwise.
@@ -1820,14 +1849,17 @@ judgement of a first beat use the new value from the next cycle.
 
 An admitted job has to load from its occasion from cycle d_k + D_ADM through
 cycle load_start + T_rr, or through its load-start cycle if it is cancelled
-there. A held occasion at or below the watermark is released on the first
-cycle on which no admitted job still has to load from it. Its buffer is then
+there. A job refused ``LATE`` that reserved time (see Late jobs) has to load
+from its occasion from cycle d_k + D_ADM through its reserved
+load_start + T_rr, or through d_k + D_ADM when that is later. A held occasion
+at or below the watermark is released on the first cycle on which no job
+still has to load from it. Its buffer is then
 free. If the occasion is still arriving, its remaining beats are accepted and
 discarded, its ``HELD``, ``COMPLETE`` and ``BAD`` bits read 0 from the cycle
 after the release, and the buffer becomes free after its last beat. A
 released occasion is not counted as a drop.
 
-These rules keep an occasion that admitted jobs still need even when it
+These rules keep an occasion that jobs still need even when it
 arrives after the watermark has passed it. This happens when it was held back
 behind two full buffers while its last job was decided.
 
@@ -1867,7 +1899,8 @@ Reset
 The block has one clock domain and one reset, and the reset applies to the
 whole block. Reset clears every job, queue, credit, ring index, base and size,
 the occasion buffers and watermark, the drop counter, the held strobe, the
-cycle counter, all free-times, the coalescing timer, ``ERROR``, and the
+kept strobes, the cycle counter, all free-times, the schedule term and their
+busy and held flags, the coalescing timer, ``ERROR``, and the
 interrupt registers to the reset values of the register map. Every job in
 flight, decode or encode, is abandoned without a record. After reset every
 ring is disabled until firmware programs and enables it.
@@ -1922,8 +1955,9 @@ the outcome is as follows.
      - The occasion is judged against the watermark at the start of the
        cycle. If it is stored and the new watermark covers it, the release
        rule then applies to it.
-   * - Admission of a job naming q and the release of q
-     - The admitted job counts, and q is kept.
+   * - Admission of a job naming q, or a reservation by a late job naming
+       q, and the release of q
+     - The job counts, and q is kept.
    * - Load start of a job and the last beat of its occasion
      - The occasion is incomplete, and the job ends ``INPUT_MISSING``.
    * - Payload read and descriptor read ready together
