@@ -131,8 +131,8 @@ def refuse_then_admit():
     case.strobes_every(4000, 8000, 4, 10)
     # job 1 fits only when its load starts D_ADM after its own decision, not after the tick
     descs = [dci(40, 1, 0, 8, start=10, budget=exact - 1, occasion=1, tag=0x20),
-             dci(40, 1, 0, 8, start=10, budget=exact + job.C_ADM, occasion=1, tag=0x21),
-             dci(40, 1, 0, 8, start=10, budget=exact + job.C_ADM, occasion=1, tag=0x22),
+             dci(40, 1, 0, 8, start=10, budget=exact + job.C_SCH, occasion=1, tag=0x21),
+             dci(40, 1, 0, 8, start=10, budget=exact + job.C_SCH, occasion=1, tag=0x22),
              dci(40, 1, 0, 8, start=10, budget=BIG_BUDGET, occasion=1, tag=0x23, last=True)]
     case.submit(descs, 300)
     case.consume(4)
@@ -528,8 +528,8 @@ def passed_tick(name="top_passed_tick", build=job.UE_BUILD):
     # a passed-tick job behind a BAD_DESCRIPTOR
     case.submit([job.DecodeDescriptor(opcode=0, start=10, tag=next(tag)), job_at(10, first=4),
                  job_at(11)], 21000)
-    # The job behind the DEADLINE refusal is scheduled on 31004, and the strobe of slot 13
-    # on 31002 makes it LATE there, so the job of slot 13 behind it runs from 31008.
+    # The job behind the DEADLINE refusal is scheduled on 31032, and the strobe of slot 13
+    # on 31002 makes it LATE there, so the job of slot 13 behind it runs from 31064.
     case.submit([job_at(12, budget=0), job_at(12, first=4), job_at(13, first=6)], 25500)
     # a passed-tick job that reaches the head after a DEADLINE refusal
     case.submit([job_at(14, budget=0)], 34000)
@@ -538,7 +538,7 @@ def passed_tick(name="top_passed_tick", build=job.UE_BUILD):
     case.submit([job_at(16), job.DecodeDescriptor(opcode=0, start=16, tag=next(tag)),
                  job_at(16, first=4)], 47500)
     # slot 18 is never strobed: its job is LATE on the strobe of slot 19, which runs the
-    # job behind it four cycles later
+    # job behind it C_SCH cycles later
     last = job_at(19, first=6)
     last.last_of_occasion = True
     case.submit([job_at(17), job_at(18, first=2), last], 53500)

@@ -562,6 +562,16 @@ def late_tick(timer, desc, r, scheduled, cycle_bits):
     return latest[0], True
 
 
+def late_term(d, scheduled, kept, cycle_bits):
+    """Schedule term left by a late job: d_k + C_SCH when its strobes were not kept, none
+    when s_k lay more than 2^(CYCLE_W - 2) cycles before d_k."""
+    if not kept:
+        return d + C_SCH
+    if d - scheduled > 1 << (cycle_bits - 2):
+        return None
+    return scheduled + C_SCH
+
+
 def true_plans(base, timing, rr_free, shadow_free, engine_free):
     """Per-engine (load_start, load_end, dec_start, done) from true free-times, None for none."""
     plans = []
@@ -718,9 +728,8 @@ def decide_all(jobs, timer, engines=2, cycle_bits=32, flagged=True):
             result.produced = d + D_ADM
             if check_status is None and result.late:
                 tick, kept = late_tick(timer, desc, r, result.scheduled, cycle_bits)
-                if not kept:
-                    result.strobes_lost = True
-                    next_term = d + C_SCH
+                next_term = late_term(d, result.scheduled, kept, cycle_bits)
+                result.strobes_lost = not kept
                 if tick is not None:
                     plans = sched.place_late(d, result.scheduled, timing)
                     engine = earliest_done(plans)
@@ -747,6 +756,8 @@ def decide_all_true_time(jobs, timer, engines=2, cycle_bits=32):
         r = ready if previous is None else max(ready, previous + C_ADM)
         result = Decision(index, None, ready)
         result.r = r
+        if term is not None and r - term > 1 << (cycle_bits - 2):
+            term = None
         if check_status is not None:
             result.scheduled = term
             d = r if term is None else max(r, term)
@@ -783,9 +794,8 @@ def decide_all_true_time(jobs, timer, engines=2, cycle_bits=32):
             result.produced = d + D_ADM
             if check_status is None and result.late:
                 tick, kept = late_tick(timer, desc, r, result.scheduled, cycle_bits)
-                if not kept:
-                    result.strobes_lost = True
-                    term = d + C_SCH
+                term = late_term(d, result.scheduled, kept, cycle_bits)
+                result.strobes_lost = not kept
                 if tick is not None:
                     plans = true_plans(result.scheduled + D_ADM, timing, rr_free, shadow_free,
                                        engine_free)
@@ -852,6 +862,11 @@ def simulate_occasions(occasions, decisions, descs, releases=(), stretch=1.0, fi
         if dec.admitted and dec.load_start is not None and dec.status != DEADLINE:
             events.append((dec.decision + D_ADM, 1, "need", k))
             events.append((dec.load_start, 2, "load", k))
+        elif dec.reserved is not None:
+            # a reservation holds the occasion as if the job had loaded in its reserved time
+            end = max(dec.reserved[2] + dec.t_rr, dec.decision + D_ADM)
+            events.append((dec.decision + D_ADM, 1, "need", k))
+            events.append((end + 1, 1, "unneed", desc.occasion))
     for cycle, q in releases:
         events.append((cycle, 0, "mark", q))
 

@@ -316,8 +316,11 @@ class TopCase:
                     d = result.decision
                     out.write(f"phase {number} job {result.index} tag {result.desc.tag:#06x} "
                               f"{job.STATUS_NAMES[result.status]:<14} engine {result.record.engine} "
-                              f"d {d.decision} tick {d.tick} load {d.load_start} start {d.dec_start} "
-                              f"done {d.done} produced {d.produced} predicted {result.record.predicted}\n")
+                              f"s {d.scheduled} d {d.decision} tick {d.tick} load {d.load_start} "
+                              f"start {d.dec_start} done {d.done} produced {d.produced} "
+                              f"predicted {result.record.predicted}"
+                              + (f" reserved {d.reserved}" if d.reserved else "")
+                              + (" strobes lost" if d.strobes_lost else "") + "\n")
                 drops = job.occasion_drops(phase.fates)
                 out.write(f"phase {number} occasions dropped {drops}\n")
         return directory

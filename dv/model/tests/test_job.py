@@ -397,6 +397,21 @@ def test_late_job_whose_start_is_never_strobed_reserves_nothing():
     assert same(decisions, reference)
 
 
+def test_term_more_than_a_quarter_range_old_counts_as_absent():
+    bits = 16
+    quarter = 1 << (bits - 2)
+    descs = [plain(7, 5000), plain(8, 5000), plain(9, 5000)]
+    strobes = [(1000, 7), (1010, 8), (1000 + job.C_SCH + quarter + 200, 9)]
+    # job 1 comes more than 2^(W-2) after the term s_0 + C_SCH, so a_1 is the first strobe
+    # of slot 8 since reset, and it is too old to reserve against; it leaves no term
+    decisions, reference = decide(descs, strobes, ready=[0, 1000 + job.C_SCH + quarter + 1, 0],
+                                  cycle_bits=bits)
+    late = decisions[1]
+    assert (late.status, late.scheduled, late.reserved) == (job.LATE, 1010, None)
+    assert (decisions[2].status, decisions[2].scheduled) == (None, strobes[2][0])
+    assert same(decisions, reference)
+
+
 # engine choice
 
 def test_equal_done_picks_lower_engine():
