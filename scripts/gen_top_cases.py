@@ -837,6 +837,280 @@ GNB_CASES = [gnb_uci_rate_matching, gnb_back_to_back, gnb_all_fail_crc, gnb_dead
              gnb_uci_random, ue_uci_unsupported, gnb_passed_tick]
 
 
+# late jobs and their reservations
+
+HELD_READY = topcase.HELD_HIT_READY
+FIGURE_MISS_EXTRA = 5
+
+
+def job_timing(desc, build):
+    return job.job_timing(job.check_decode(desc, build)[1], desc)
+
+
+def miss_ready(desc, build):
+    """Cycles from the hold of a read to the head for a job that misses the cache."""
+    code = job.check_decode(desc, build)[1]
+    figure = job.t_cons(code, schedule.decompose(code.leafmap)) + FIGURE_MISS_EXTRA
+    return HELD_READY - topcase.FIGURE_HIT + figure
+
+
+def held_windows(count, held, ready, early, slack=0):
+    """Ready windows: the jobs ahead of the held one by early, it on ready, and each job
+    queued behind it one figure later than the one ahead, each up to slack cycles earlier."""
+    windows = []
+    for k in range(count):
+        at = ready + topcase.FIGURE_HIT * (k - held)
+        windows.append(early if k < held else (at - slack, at))
+    return windows
+
+
+def on_schedule_records(case, phase=0):
+    """Records by job index with every job of the phase ready at cycle 0, so on schedule."""
+    jobs = [job.JobInput(s.desc, 0) for s in case.phases[phase].submissions]
+    results, _ = job.run(jobs, case.phases[phase].strobes, case.phases[phase].occasions,
+                         case.build, case.phases[phase].releases, case.stretch, (0, 60), True)
+    return {r.index: r for r in results}
+
+
+def check_late_run(case, late, phase=0):
+    """The jobs in late are refused LATE and every other job has the record it has when all
+    are on schedule."""
+    reference = on_schedule_records(case, phase)
+    for result in case.records(phase):
+        if result.index in late:
+            assert result.status == job.LATE and result.decision.late, (case.name, result.index)
+        else:
+            assert not result.decision.late, (case.name, result.index)
+            assert result.record.words() == reference[result.index].record.words(), \
+                (case.name, result.index, result.record, reference[result.index].record)
+    return case
+
+
+def late_job(start, budget, tag, first=0, last=False):
+    return dci(40, 1, first, 8, start=start, budget=budget, occasion=1, tag=tag, last=last)
+
+
+def late_reserve_gnb_pair(delay):
+    """Strobes S, S + 1, S + 2 on 1000, 1100 and 1200, one UCI job each, with a budget that
+    admits job 2 only when job 1 is refused. Job 0 ready on 990, or 11 cycles later as LATE,
+    holds the engine either way. A refused job on an earlier strobe puts the configuration in
+    the construction cache, so that job 0 is ready a cache hit's time after its read."""
+    name = "top_late_reserve_gnb_pair_" + ("delayed" if delay else "ontime")
+    case = TopCase(name, 60, GNB)
+    case.program()
+    warm, *descs = uci_occasions(case, [(100, 600, None)] + [(100, 600, 2.0)] * 3, start=1,
+                                 budget=0, first_seq=1, tag=0x6100, present=0)
+    timing = job_timing(descs[0], GNB)
+    load, execute = timing.t_load, timing.t_exec
+    assert load >= 200 and execute >= load
+    for k, desc in enumerate(descs):
+        desc.start = 2 + k
+        desc.budget = load + 2 * execute - 146
+    case.strobe(940, 1)
+    for k in range(3):
+        case.strobe(1000 + 100 * k, 2 + k)
+    ready = 990 + delay
+    case.submit([warm] + descs, 300, ready=held_windows(4, 1, ready, (300, 930)),
+                holds={1: ready - HELD_READY})
+    case.consume(4)
+    case.finish()
+    case.solve()
+    check_late_run(case, {1} if delay else set())
+    outcome = [r.decision.admitted for r in sorted(case.records(0), key=lambda r: r.index)]
+    assert outcome == [False, not delay, False, True], outcome
+    return case
+
+
+def late_reserve_gnb_pair_ontime():
+    return late_reserve_gnb_pair(0)
+
+
+def late_reserve_gnb_pair_delayed():
+    return late_reserve_gnb_pair(11)
+
+
+def late_drain_48(delay):
+    """The blind search of 48 candidates on one tick, with descriptor 3 answered just in time
+    and, in the delayed runs, later by delay cycles. Six refused jobs ahead on an earlier tick
+    put every configuration in the construction cache."""
+    suffix = f"delayed{delay}" if delay else "ontime"
+    case = TopCase(f"top_late_drain_48_ue_{suffix}", 61)
+    case.program()
+    coreset = 64
+    llrs = case.noise(coreset * 108)
+    descs = []
+    warm = []
+    for a in (64, 136):
+        for al_log2, step in ((2, 4), (3, 8), (4, 16)):
+            limit = 48 if al_log2 == 2 else coreset
+            warm.append(dci(a, al_log2, 0, coreset, start=18, budget=0, occasion=1,
+                            tag=0x62F0 + len(warm)))
+            for first in range(0, limit, step):
+                descs.append(dci(a, al_log2, first, coreset, start=20, budget=72000, occasion=1,
+                                 tag=0x6200 + len(descs)))
+    mark_last(descs)
+    wanted = [d for d in descs if d.a == 64 and d.al_log2 == 3 and d.first_cce == 8][0]
+    case.transmit(llrs, wanted, rnti=UE_RNTI, es_n0_db=2.0)
+    wanted = [d for d in descs if d.a == 136 and d.al_log2 == 2 and d.first_cce == 44][0]
+    case.transmit(llrs, wanted, rnti=CS_RNTI, es_n0_db=3.0)
+    case.occasion(1, llrs, present=100)
+    warm_tick = 3500
+    tick = 6000
+    case.strobe(warm_tick, 18)
+    case.strobes_every(tick, 7000, 12, 20)
+    # job 3 is on schedule 8 cycles before its s_3, and late by delay - 8 cycles
+    held = 3
+    ready = tick + held * job.C_SCH - 8 + delay
+    windows = held_windows(len(descs), held, ready, (300, tick - 100))
+    case.submit(warm + descs, 300, ready=[(300, warm_tick - 100)] * len(warm) + windows,
+                holds={len(warm) + held: ready - HELD_READY})
+    case.consume(len(warm) + len(descs))
+    case.finish()
+    case.solve()
+    lateness = delay - 8
+    late = {len(warm) + held + i for i in range(-(-lateness // (job.C_SCH - job.C_ADM)))} \
+        if lateness > 0 else set()
+    return check_late_run(case, late)
+
+
+def late_drain_48_ue_ontime():
+    return late_drain_48(0)
+
+
+def late_drain_48_ue_delayed20():
+    return late_drain_48(20)
+
+
+def late_drain_48_ue_delayed100():
+    return late_drain_48(100)
+
+
+def late_tick_case(name, seed, build, budgets, late_by, tick=2000, held=1):
+    """Jobs on one tick with job held made late by late_by cycles."""
+    case = TopCase(name, seed, build)
+    descs = [late_job(1, budget, 0x6300 + seed * 16 + k, first=2 * (k % 4))
+             for k, budget in enumerate(budgets)]
+    descs[-1].last_of_occasion = True
+    one_occasion(case, descs[0], present=100)
+    case.strobe(tick, 1)
+    ready = tick + held * job.C_SCH + late_by
+    case.submit(descs, 300, ready=held_windows(len(descs), held, ready, (300, tick - 100)),
+                holds={held: ready - HELD_READY})
+    case.consume(len(descs))
+    case.finish()
+    return case.solve()
+
+
+def done_on_schedule(build, budgets, tick=2000):
+    """done - tick of jobs with these budgets on one tick when all are on schedule, None for
+    a refusal."""
+    jobs = []
+    for budget in budgets:
+        desc = late_job(1, budget, 0)
+        jobs.append((desc, None, job_timing(desc, build), 0))
+    decisions = job.decide_all_true_time(jobs, job.Timer([(tick, 1)]), build.engines,
+                                         build.cycle_bits)
+    return [d.done - tick if d.status is None else None for d in decisions]
+
+
+def late_deadline(name, seed, build):
+    """A late job that would be refused DEADLINE on its s_k reserves nothing, so the job
+    behind it fits its budget exactly."""
+    exact = done_on_schedule(build, [BIG_BUDGET] * 3)
+    # job 2 fits exactly behind a refused job 1, and would not behind a reservation
+    fit = done_on_schedule(build, [BIG_BUDGET, exact[1] - 1, BIG_BUDGET])[2]
+    assert fit < exact[2]
+    case = late_tick_case(name, seed, build, [BIG_BUDGET, exact[1] - 1, fit], late_by=10)
+    records = {r.index: r for r in case.records(0)}
+    assert records[1].status == job.LATE and records[1].decision.reserved is None
+    assert records[2].decision.admitted and records[2].record.predicted == fit
+    return check_late_run(case, {1})
+
+
+def late_past(name, seed, build):
+    """Two late jobs whose reservations end before they are decided set no busy flag, and
+    the jobs of the next tick find the engines idle."""
+    case = TopCase(name, seed, build)
+    tick, later = 2000, 6000
+    descs = [late_job(1, BIG_BUDGET, 0x6400 + 16 * seed + k, first=2 * k) for k in range(2)]
+    descs += [late_job(2, BIG_BUDGET, 0x6402 + 16 * seed + k, first=2 * k, last=k == 1)
+              for k in range(2)]
+    one_occasion(case, descs[0], present=100)
+    case.strobe(tick, 1)
+    case.strobe(later, 2)
+    case.strobe(later + 30000, 3)
+    ready = later - 600
+    # the held job misses the construction cache, so its ready cycle is taken with slack
+    case.submit(descs, 300, ready=held_windows(4, 0, ready, None, slack=2),
+                holds={0: ready - miss_ready(descs[0], build)})
+    case.consume(4)
+    case.finish()
+    case.solve()
+    records = {r.index: r for r in case.records(0)}
+    for k in (0, 1):
+        assert records[k].decision.reserved[4] < records[k].decision.decision + job.D_ADM
+    idle = done_on_schedule(build, [BIG_BUDGET] * 2, later)
+    assert [records[k].record.predicted for k in (2, 3)] == idle
+    return check_late_run(case, {0, 1})
+
+
+def late_two(name, seed, build):
+    """Job 1 late by 40 cycles makes job 2 late by 12, and both reserve."""
+    case = late_tick_case(name, seed, build, [BIG_BUDGET] * 5, late_by=40)
+    assert [r.decision.reserved is not None for r in sorted(case.records(0), key=lambda r: r.index)
+            ][1:3] == [True, True]
+    return check_late_run(case, {1, 2})
+
+
+def late_drain_bound(name, seed, build):
+    """Job 1 late by 2 (C_SCH - C_ADM) + 1 cycles leaves job 3 late by one cycle and job 4 on
+    schedule; on the next tick, job 1 late by 2 (C_SCH - C_ADM) leaves job 3 ready exactly on
+    its s_3."""
+    case = TopCase(name, seed, build)
+    drain = job.C_SCH - job.C_ADM
+    first = [late_job(1, BIG_BUDGET, 0x6500 + 16 * seed + k, first=2 * (k % 4))
+             for k in range(6)]
+    second = [late_job(2, BIG_BUDGET, 0x6508 + 16 * seed + k, first=2 * (k % 4),
+                       last=k == 5) for k in range(6)]
+    one_occasion(case, first[0], present=100)
+    ticks = (2000, 14000)
+    case.strobe(ticks[0], 1)
+    case.strobe(ticks[1], 2)
+    case.strobe(ticks[1] + 30000, 3)
+    for descs, tick, late_by, cycle in ((first, ticks[0], 2 * drain + 1, 300),
+                                        (second, ticks[1], 2 * drain, 10000)):
+        ready = tick + job.C_SCH + late_by
+        case.submit(descs, cycle, ready=held_windows(6, 1, ready, (cycle, tick - 100)),
+                    holds={1: ready - HELD_READY})
+    case.consume(12)
+    case.finish()
+    case.solve()
+    lateness = {r.index: r.decision.r - r.decision.scheduled for r in case.records(0)}
+    assert [lateness[k] for k in range(1, 5)] == [2 * drain + 1, drain + 1, 1, 1 - drain]
+    assert [lateness[k] for k in range(7, 11)] == [2 * drain, drain, 0, -drain]
+    return check_late_run(case, {1, 2, 3, 7, 8})
+
+
+LATE_SCENARIOS = (("deadline", late_deadline), ("past", late_past), ("two", late_two),
+                  ("drain_bound", late_drain_bound))
+
+
+def late_scenario(kind, build_name):
+    builder = dict(LATE_SCENARIOS)[kind]
+    seed = 64 + [k for k, _ in LATE_SCENARIOS].index(kind) * 2 + (build_name == "gnb")
+    build = GNB if build_name == "gnb" else job.UE_BUILD
+    return lambda: builder(f"top_late_{kind}_{build_name}", seed, build)
+
+
+LATE_CASES = [late_reserve_gnb_pair_ontime, late_reserve_gnb_pair_delayed,
+              late_drain_48_ue_ontime, late_drain_48_ue_delayed20, late_drain_48_ue_delayed100]
+for _kind, _ in LATE_SCENARIOS:
+    for _build in ("ue", "gnb"):
+        _builder = late_scenario(_kind, _build)
+        _builder.__name__ = f"late_{_kind}_{_build}"
+        LATE_CASES.append(_builder)
+
+
 # encode cases
 
 from fslmodel import nr as nrmod
@@ -1171,7 +1445,7 @@ def main():
     parser.add_argument("names", nargs="*", help="case names (default: all)")
     args = parser.parse_args()
     failed = 0
-    for build in CASES + GNB_CASES:
+    for build in CASES + GNB_CASES + LATE_CASES:
         if args.names and "top_" + build.__name__ not in args.names and build.__name__ not in args.names:
             continue
         case = build()

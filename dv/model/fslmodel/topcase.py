@@ -60,6 +60,17 @@ CPL_BASE = 0x0002_0000
 # the scheduler needs a descriptor at the head this long before its tick
 READY_MARGIN = 3000
 
+# A descriptor read that the bench holds answers its four beats from the hold cycle on. The
+# job enters the queue two cycles after the fourth, has its figure 4 cycles later on a cache
+# hit, and is at the head 3 cycles after that (Decisions), so a held job of a cached
+# configuration is ready HELD_HIT_READY cycles after the hold, and each job queued right
+# behind it 4 cycles after the one ahead.
+DESC_BEATS = 4
+QUEUE_ENTRY = 2
+FIGURE_HIT = 4
+HEAD_DELAY = 3
+HELD_HIT_READY = DESC_BEATS - 1 + QUEUE_ENTRY + FIGURE_HIT + HEAD_DELAY
+
 # cycle limit of a case: the bench's first reset, and the margin after each phase's last event
 RESET_CYCLES = 8
 CYCLE_MARGIN = 10_000
@@ -156,15 +167,23 @@ class TopCase:
         self.write(REG_CTRL, CTRL_CPL_EN)
         self.write(REG_CTRL, CTRL_CPL_EN | CTRL_DEC_EN)
 
-    def submit(self, descs, cycle, ready=None):
-        """Write descriptors into the ring at cycle and ring the doorbell."""
+    def submit(self, descs, cycle, ready=None, holds=None):
+        """Write descriptors into the ring at cycle and ring the doorbell.
+
+        ready is one (first, last) window for every descriptor or a list of one per
+        descriptor; holds maps a descriptor's index in descs to the cycle before which the
+        bench does not answer its read."""
         self.wait(cycle)
-        for desc in descs:
+        for index, desc in enumerate(descs):
             slot = self.producer % (1 << self.dec_size_log)
             words = " ".join(f"{w:x}" for w in desc.words())
             self.fw.append(f"M {DEC_BASE + 64 * slot:x} {words}")
+            if holds and index in holds:
+                self.fw.append(f"J h {DEC_BASE + 64 * slot:x} {holds[index]}")
             self.producer = (self.producer + 1) % (1 << 16)
-            window = ready if ready is not None else (cycle, cycle + READY_MARGIN)
+            window = ready[index] if isinstance(ready, list) else ready
+            if window is None:
+                window = (cycle, cycle + READY_MARGIN)
             self.phase.submissions.append(Submission(desc, window))
         self.write(REG_DEC_PROD, self.producer)
 
