@@ -4,7 +4,7 @@
 // registers. make coverage fails on a point that no test reaches, unless the known-failure
 // list names it with its reason.
 
-// deadline boundary, refusal then admission, idle gap and reset in mid-search
+// deadline boundary, refusal then admission, idle gap, reset in mid-search and late jobs
 module fsl_sched_admit_cover #(
     parameter int ENGINES = 2,
     parameter int CYCLE_W = 32
@@ -13,8 +13,13 @@ module fsl_sched_admit_cover #(
     input logic rst,
     input logic [CYCLE_W-1:0] cycle,
     input logic decide,
+    input logic late,
+    input logic scheduled,
+    input logic refuse,
     input logic prev_busy,
     input logic [ENGINES-1:0] engine_busy,
+    input logic reserve,
+    input logic strobes_lost,
     input logic s3_valid,
     input logic [1:0] s3_class,
     input logic [CYCLE_W-1:0] s3_deadline,
@@ -72,6 +77,27 @@ module fsl_sched_admit_cover #(
   c_reset_mid_search :
   cover property (@(posedge clk) rst && ran && (engine_busy != '0));
 
+  // a job on schedule decided right behind a late one, whose delay has drained
+  logic late_before_reg = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      late_before_reg <= 1'b0;
+    end else if (decide) begin
+      late_before_reg <= late;
+    end
+  end
+
+  c_drained_backlog :
+  cover property (@(posedge clk) !rst && decide && !refuse && scheduled && late_before_reg);
+
+  // a late job that reserved its free-times, and one whose strobes were no longer kept
+  c_late_reservation :
+  cover property (@(posedge clk) !rst && reserve);
+
+  c_late_strobes_lost :
+  cover property (@(posedge clk) !rst && decide && late && strobes_lost);
+
 endmodule
 
 bind fsl_sched_admit fsl_sched_admit_cover #(
@@ -82,8 +108,13 @@ bind fsl_sched_admit fsl_sched_admit_cover #(
     .rst(rst),
     .cycle(cycle),
     .decide(decide),
+    .late(late),
+    .scheduled(scheduled),
+    .refuse(refuse_reg),
     .prev_busy(prev_busy),
     .engine_busy(engine_busy),
+    .reserve(reserve),
+    .strobes_lost(strobes_lost),
     .s3_valid(s3_valid),
     .s3_class(s3_class),
     .s3_deadline(s3_deadline),

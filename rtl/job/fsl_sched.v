@@ -6,7 +6,9 @@ module fsl_sched #(
     parameter DEC_UPLINK = 0,
     parameter ENGINE_W = 1,
     parameter CYCLE_W = 32,
-    parameter ENC_SOURCES = 3
+    parameter ENC_SOURCES = 3,
+    parameter N_STROBE = 4,
+    parameter C_SCH = 32
 ) (
     input clk,
     input rst,
@@ -89,12 +91,18 @@ module fsl_sched #(
   // time, narrowed by CYCLE_W only in tests of long idle gaps
   wire [CYCLE_W-1:0] now;
   wire [CYCLE_W-1:0] cycle_plus_adm;
+  wire [CYCLE_W-1:0] cycle_plus_sch;
   wire [CYCLE_W-1:0] strobe_now;
   wire latest_seen;
   wire [CYCLE_W-1:0] latest_cycle;
   wire [31:0] latest_slot;
   wire [CYCLE_W-1:0] refused_predicted;
   wire [31:0] refused_padded;
+  wire [N_STROBE-1:0] kept_valid;
+  wire [N_STROBE-1:0] kept_held;
+  wire [CYCLE_W*N_STROBE-1:0] kept_cycle;
+  wire [CYCLE_W*N_STROBE-1:0] kept_cycle_adm;
+  wire [32*N_STROBE-1:0] kept_slot;
 
   generate
     if (CYCLE_W < 32) begin : g_narrow
@@ -109,7 +117,9 @@ module fsl_sched #(
   endgenerate
 
   fsl_sched_timer #(
-      .CYCLE_W(CYCLE_W)
+      .CYCLE_W (CYCLE_W),
+      .N_STROBE(N_STROBE),
+      .C_SCH   (C_SCH)
   ) u_timer (
       .clk(clk),
       .rst(rst),
@@ -117,12 +127,18 @@ module fsl_sched #(
       .symbol_strobe(symbol_strobe),
       .cycle(now),
       .cycle_plus_adm(cycle_plus_adm),
+      .cycle_plus_sch(cycle_plus_sch),
       .strobe_seen(strobe_seen),
       .strobe_cycle(strobe_now),
       .strobe_slot(strobe_slot),
       .latest_seen(latest_seen),
       .latest_cycle(latest_cycle),
-      .latest_slot(latest_slot)
+      .latest_slot(latest_slot),
+      .kept_valid(kept_valid),
+      .kept_held(kept_held),
+      .kept_cycle(kept_cycle),
+      .kept_cycle_adm(kept_cycle_adm),
+      .kept_slot(kept_slot)
   );
 
   // descriptor intake
@@ -505,6 +521,7 @@ module fsl_sched #(
   wire [CYCLE_W-1:0] out_tick;
   wire [CYCLE_W-1:0] out_done;
   wire commit;
+  wire commit_reserve;
   wire [ENGINE_W-1:0] commit_engine;
   wire [CYCLE_W-1:0] commit_load_start;
   wire [CYCLE_W-1:0] commit_rr_free;
@@ -515,17 +532,25 @@ module fsl_sched #(
   fsl_sched_admit #(
       .ENGINES (ENGINES),
       .ENGINE_W(ENGINE_W),
-      .CYCLE_W (CYCLE_W)
+      .CYCLE_W (CYCLE_W),
+      .N_STROBE(N_STROBE),
+      .C_SCH   (C_SCH)
   ) u_admit (
       .clk(clk),
       .rst(rst),
       .cycle(now),
       .cycle_plus_adm(cycle_plus_adm),
+      .cycle_plus_sch(cycle_plus_sch),
       .latest_seen(latest_seen),
       .latest_cycle(latest_cycle),
       .latest_slot(latest_slot),
-      .held_seen(strobe_seen),
-      .held_slot(strobe_slot),
+      .strobe_enter(symbol_strobe),
+      .strobe_enter_slot(slot_time),
+      .kept_valid(kept_valid),
+      .kept_held(kept_held),
+      .kept_cycle(kept_cycle),
+      .kept_cycle_adm(kept_cycle_adm),
+      .kept_slot(kept_slot),
       .head_available(head_available),
       .head_re(head_re),
       .pop(pop),
@@ -544,6 +569,7 @@ module fsl_sched #(
       .out_tick(out_tick),
       .out_done(out_done),
       .commit(commit),
+      .commit_reserve(commit_reserve),
       .commit_engine(commit_engine),
       .commit_load_start(commit_load_start),
       .commit_rr_free(commit_rr_free),
@@ -583,6 +609,7 @@ module fsl_sched #(
       .rst(rst),
       .cycle(now),
       .admit(commit),
+      .reserve(commit_reserve),
       .admit_engine(commit_engine),
       .admit_load_start(commit_load_start),
       .admit_rr_free(commit_rr_free),

@@ -3,7 +3,9 @@
 module fsl_sched_admit #(
     parameter ENGINES  = 2,
     parameter ENGINE_W = 1,
-    parameter CYCLE_W  = 32
+    parameter CYCLE_W  = 32,
+    parameter N_STROBE = 4,
+    parameter C_SCH    = 32
 ) (
     input clk,
     input rst,
@@ -11,11 +13,19 @@ module fsl_sched_admit #(
     // time
     input [CYCLE_W-1:0] cycle,
     input [CYCLE_W-1:0] cycle_plus_adm,
+    input [CYCLE_W-1:0] cycle_plus_sch,
     input latest_seen,
     input [CYCLE_W-1:0] latest_cycle,
     input [31:0] latest_slot,
-    input held_seen,
-    input [31:0] held_slot,
+
+    // kept strobes and the strobe entering them on this cycle
+    input strobe_enter,
+    input [31:0] strobe_enter_slot,
+    input [N_STROBE-1:0] kept_valid,
+    input [N_STROBE-1:0] kept_held,
+    input [CYCLE_W*N_STROBE-1:0] kept_cycle,
+    input [CYCLE_W*N_STROBE-1:0] kept_cycle_adm,
+    input [32*N_STROBE-1:0] kept_slot,
 
     // queue head
     input head_available,
@@ -38,8 +48,9 @@ module fsl_sched_admit #(
     output reg [CYCLE_W-1:0] out_tick,
     output reg [CYCLE_W-1:0] out_done,
 
-    // admission taking effect at the end of cycle d_k + 3
+    // admission or reservation taking effect at the end of cycle d_k + 3
     output commit,
+    output commit_reserve,
     output [ENGINE_W-1:0] commit_engine,
     output [CYCLE_W-1:0] commit_load_start,
     output [CYCLE_W-1:0] commit_rr_free,
@@ -51,6 +62,9 @@ module fsl_sched_admit #(
   localparam [1:0] CLASS_REFUSE = 2'd0;
   localparam [1:0] CLASS_LATE = 2'd1;
   localparam [1:0] CLASS_RUN = 2'd2;
+  localparam [1:0] CLASS_RESERVE = 2'd3;
+  localparam [CYCLE_W-1:0] D_ADM = 4;
+  localparam [CYCLE_W-1:0] SCH_SPACING = C_SCH;
 
   // head registers, loaded one cycle after the queue read
   reg loading_reg;
@@ -66,40 +80,148 @@ module fsl_sched_admit #(
 
   wire [CYCLE_W-1:0] prev_stamp;
   wire prev_busy;
+  wire prev_held_unused;
   wire rr_busy;
+  wire rr_held;
   wire [ENGINES-1:0] shadow_busy;
+  wire [ENGINES-1:0] shadow_held;
   wire [ENGINES-1:0] engine_busy;
+  wire [ENGINES-1:0] engine_held;
+  wire term_busy;
+  wire term_held;
+  wire [CYCLE_W-1:0] term_stamp;
   wire decide;
 
   assign head_re = head_available && !loaded_reg && !loading_reg;
   assign pop = decide;
 
-  // start reached, counting a strobe on this cycle, and arrived before this cycle
+  // start reached, counting a strobe on this cycle
   wire [31:0] reach_distance = start_reg - latest_slot;
   wire start_reached = latest_seen && (reach_distance == 32'd0 || reach_distance[31]);
-  wire [31:0] arrive_distance = start_reg - held_slot;
-  wire start_arrived = held_seen && (arrive_distance == 32'd0 || arrive_distance[31]);
+
+  // per kept strobe: at or past START, exactly START, and later than the schedule term c
+  reg [N_STROBE-1:0] reach_reg;
+  reg [N_STROBE-1:0] exact_reg;
+  reg [N_STROBE-1:0] after_reg;
+  reg [N_STROBE-1:0] reach_next;
+  reg [N_STROBE-1:0] exact_next;
+  reg [N_STROBE-1:0] after_next;
+  wire [N_STROBE-1:0] head_reach;
+  wire [N_STROBE-1:0] head_exact;
+  wire [N_STROBE-1:0] after_term;
+  wire [31:0] enter_head_distance = head_start - strobe_enter_slot;
+  wire [31:0] enter_start_distance = start_reg - strobe_enter_slot;
+  wire enter_head_reach = enter_head_distance == 32'd0 || enter_head_distance[31];
+  wire enter_start_reach = enter_start_distance == 32'd0 || enter_start_distance[31];
+
+  genvar unit;
+  generate
+    for (unit = 0; unit < N_STROBE; unit = unit + 1) begin : g_kept
+      wire [31:0] slot = kept_slot[32*unit+:32];
+      wire [31:0] distance = head_start - slot;
+      wire later_than_term;
+      assign head_reach[unit] = kept_valid[unit] && (distance == 32'd0 || distance[31]);
+      assign head_exact[unit] = kept_valid[unit] && (distance == 32'd0);
+
+      // a term that is not held counts as absent, and an entry that is not held is older
+      fsl_sched_later #(
+          .CYCLE_W(CYCLE_W)
+      ) u_after (
+          .first (kept_cycle[CYCLE_W*unit+:CYCLE_W]),
+          .second(term_stamp),
+          .later (later_than_term)
+      );
+      assign after_term[unit] = kept_valid[unit] && (!term_held || (kept_held[unit] && later_than_term));
+    end
+  endgenerate
+
+  integer k;
+
+  always @(*) begin
+    for (k = 0; k < N_STROBE; k = k + 1) begin
+      if (loading_reg) begin
+        if (!strobe_enter) begin
+          reach_next[k] = head_reach[k];
+          exact_next[k] = head_exact[k];
+        end else if (k == 0) begin
+          reach_next[k] = enter_head_reach;
+          exact_next[k] = enter_head_distance == 32'd0;
+        end else begin
+          reach_next[k] = head_reach[k-1];
+          exact_next[k] = head_exact[k-1];
+        end
+      end else if (strobe_enter) begin
+        if (k == 0) begin
+          reach_next[k] = enter_start_reach;
+          exact_next[k] = enter_start_distance == 32'd0;
+        end else begin
+          reach_next[k] = reach_reg[k-1];
+          exact_next[k] = exact_reg[k-1];
+        end
+      end else begin
+        reach_next[k] = reach_reg[k];
+        exact_next[k] = exact_reg[k];
+      end
+      if (!strobe_enter) begin
+        after_next[k] = after_term[k];
+      end else if (k == 0) begin
+        after_next[k] = !term_busy;
+      end else begin
+        after_next[k] = after_term[k-1];
+      end
+    end
+  end
+
+  // the decision's entry: with m entries after c and j + 1 at or past START, entry min(m, j)
+  wire [N_STROBE-1:0] after_seen = kept_valid & (after_reg | {N_STROBE{!term_held}});
+  reg [N_STROBE-2:0] pick;
+  reg [CYCLE_W-1:0] pick_cycle;
+  reg [CYCLE_W-1:0] pick_adm;
+  reg pick_held;
+  reg pick_exact;
+  reg pick_on_term;
+
+  always @(*) begin
+    pick_cycle = {CYCLE_W{1'b0}};
+    pick_adm = {CYCLE_W{1'b0}};
+    pick_held = 1'b0;
+    pick_exact = 1'b0;
+    pick_on_term = 1'b0;
+    for (k = 0; k < N_STROBE - 1; k = k + 1) begin
+      if (k == 0) begin
+        pick[k] = reach_reg[k] && (after_seen[k] ? !reach_reg[k+1] : 1'b1);
+      end else begin
+        pick[k] = reach_reg[k] && (after_seen[k] ? !reach_reg[k+1] : after_seen[k-1]);
+      end
+      pick_cycle = pick_cycle | ({CYCLE_W{pick[k]}} & kept_cycle[CYCLE_W*k+:CYCLE_W]);
+      pick_adm = pick_adm | ({CYCLE_W{pick[k]}} & kept_cycle_adm[CYCLE_W*k+:CYCLE_W]);
+      pick_held = pick_held | (pick[k] && kept_held[k]);
+      pick_exact = pick_exact | (pick[k] && exact_reg[k]);
+      pick_on_term = pick_on_term | (pick[k] && !after_seen[k]);
+    end
+  end
+
+  // strobes no longer kept when N_STROBE - 1 or more lie after s_k
+  wire strobes_lost = ~|pick;
 
   // r_k is the first loaded cycle at or after d_(k-1) + C_ADM
   wire spacing_due = !prev_busy || (prev_stamp == cycle);
+  wire term_due = !term_busy || (term_stamp == cycle);
   wire ready = loaded_reg && spacing_due;
 
-  // The schedule term s_(k-1) + C_ADM shares the previous decision's stamp. It is still ahead
-  // only when that decision was on schedule, because a job decided past its s_k leaves a term
-  // of at most r_k + 3, which has passed before the next job can be ready.
-  reg on_schedule_reg;
-  wire chain_busy = prev_busy && on_schedule_reg;
-
-  // d_k = max(r_k, s_k), and the job is on schedule when s_k is not before r_k
-  wire scheduled = chain_busy || (!refuse_reg && !start_arrived);
-  assign decide = ready && (refuse_reg || start_reached);
+  // d_k = max(r_k, s_k): the job is on schedule when c is still busy or its strobe is new
+  wire scheduled = term_busy || (!refuse_reg && !reach_reg[0]);
+  wire late = !refuse_reg && !scheduled;
+  assign decide = ready && term_due && (refuse_reg || start_reached);
 
   reg [1:0] class_now;
 
   always @(*) begin
     if (refuse_reg) begin
       class_now = CLASS_REFUSE;
-    end else if (!scheduled || (latest_slot != start_reg)) begin
+    end else if (late) begin
+      class_now = (strobes_lost || !pick_held || !pick_exact) ? CLASS_LATE : CLASS_RESERVE;
+    end else if (latest_slot != start_reg) begin
       class_now = CLASS_LATE;
     end else begin
       class_now = CLASS_RUN;
@@ -118,12 +240,14 @@ module fsl_sched_admit #(
       t_load_reg <= 16'd0;
       t_exec_reg <= 16'd0;
       t_sum_reg <= 16'd0;
-      on_schedule_reg <= 1'b0;
+      reach_reg <= {N_STROBE{1'b0}};
+      exact_reg <= {N_STROBE{1'b0}};
+      after_reg <= {N_STROBE{1'b0}};
     end else begin
       loading_reg <= head_re;
-      if (decide) begin
-        on_schedule_reg <= scheduled;
-      end
+      reach_reg <= reach_next;
+      exact_reg <= exact_next;
+      after_reg <= after_next;
       if (loading_reg) begin
         loaded_reg <= 1'b1;
         start_reg  <= head_start;
@@ -140,9 +264,96 @@ module fsl_sched_admit #(
     end
   end
 
-  // free times, each a busy flag and a stamp
+  // schedule term c: on schedule d_k + C_SCH, after a failed check c + C_SCH while c is held,
+  // and for a late job s_k + C_SCH one cycle later
+  reg [CYCLE_W-1:0] term_adm_reg;
+  reg [CYCLE_W-1:0] term_sch_reg;
+  reg late_term_reg;
+  reg [CYCLE_W-1:0] late_term_value_reg;
+  reg late_term_held_reg;
+  wire term_sch_ahead;
+  wire late_term_ahead;
+  reg term_set;
+  reg [CYCLE_W-1:0] term_value;
+  reg term_set_busy;
+  reg term_set_held;
+
+  fsl_sched_later #(
+      .CYCLE_W(CYCLE_W)
+  ) u_term_sch_ahead (
+      .first (term_sch_reg),
+      .second(cycle),
+      .later (term_sch_ahead)
+  );
+
+  fsl_sched_later #(
+      .CYCLE_W(CYCLE_W)
+  ) u_late_term_ahead (
+      .first (late_term_value_reg),
+      .second(cycle),
+      .later (late_term_ahead)
+  );
+
+  always @(*) begin
+    term_set = 1'b0;
+    term_value = cycle_plus_sch;
+    term_set_busy = 1'b1;
+    term_set_held = 1'b1;
+    if (late_term_reg) begin
+      term_set = 1'b1;
+      term_value = late_term_value_reg;
+      term_set_busy = late_term_held_reg && late_term_ahead;
+      term_set_held = late_term_held_reg;
+    end else if (decide && scheduled) begin
+      term_set = 1'b1;
+    end else if (decide && refuse_reg && term_held) begin
+      term_set = 1'b1;
+      term_value = term_sch_reg;
+      term_set_busy = term_sch_ahead;
+    end
+  end
+
+  fsl_sched_stamp #(
+      .CYCLE_W(CYCLE_W)
+  ) u_term (
+      .clk(clk),
+      .rst(rst),
+      .cycle(cycle),
+      .set(term_set),
+      .set_value(term_value),
+      .set_busy(term_set_busy),
+      .set_held(term_set_held),
+      .busy(term_busy),
+      .held(term_held),
+      .stamp(term_stamp)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      late_term_reg <= 1'b0;
+    end else begin
+      late_term_reg <= decide && late;
+    end
+    term_adm_reg <= term_stamp + D_ADM;
+    term_sch_reg <= term_stamp + SCH_SPACING;
+    late_term_value_reg <= strobes_lost ? cycle_plus_sch
+        : (pick_on_term ? term_sch_reg : pick_cycle + SCH_SPACING);
+    late_term_held_reg <= strobes_lost || pick_on_term || pick_held;
+  end
+
+  // a late job is placed on s_k + D_ADM against every held free-time
+  wire [CYCLE_W-1:0] base = !late ? cycle_plus_adm : (pick_on_term ? term_adm_reg : pick_adm);
+  wire [CYCLE_W-1:0] tick = late ? pick_cycle : latest_cycle;
+  wire rr_present = late ? rr_held : rr_busy;
+  wire [ENGINES-1:0] shadow_present = late ? shadow_held : shadow_busy;
+  wire [ENGINES-1:0] engine_present = late ? engine_held : engine_busy;
+
+  // free times, each a busy flag, a held flag and a stamp
   wire stamp_set;
   wire [ENGINES-1:0] engine_set;
+  wire rr_set_busy;
+  wire shadow_set_busy;
+  wire engine_set_busy;
   reg [CYCLE_W-1:0] rr_next;
   reg [CYCLE_W-1:0] shadow_next;
   reg [CYCLE_W-1:0] engine_next;
@@ -158,7 +369,10 @@ module fsl_sched_admit #(
       .cycle(cycle),
       .set(decide),
       .set_value(cycle_plus_adm),
+      .set_busy(1'b1),
+      .set_held(1'b1),
       .busy(prev_busy),
+      .held(prev_held_unused),
       .stamp(prev_stamp)
   );
 
@@ -170,11 +384,13 @@ module fsl_sched_admit #(
       .cycle(cycle),
       .set(stamp_set),
       .set_value(rr_next),
+      .set_busy(rr_set_busy),
+      .set_held(1'b1),
       .busy(rr_busy),
+      .held(rr_held),
       .stamp(rr_stamp)
   );
 
-  genvar unit;
   generate
     for (unit = 0; unit < ENGINES; unit = unit + 1) begin : g_free
       fsl_sched_stamp #(
@@ -185,7 +401,10 @@ module fsl_sched_admit #(
           .cycle(cycle),
           .set(engine_set[unit]),
           .set_value(shadow_next),
+          .set_busy(shadow_set_busy),
+          .set_held(1'b1),
           .busy(shadow_busy[unit]),
+          .held(shadow_held[unit]),
           .stamp(shadow_stamp[CYCLE_W*unit+:CYCLE_W])
       );
       fsl_sched_stamp #(
@@ -196,7 +415,10 @@ module fsl_sched_admit #(
           .cycle(cycle),
           .set(engine_set[unit]),
           .set_value(engine_next),
+          .set_busy(engine_set_busy),
+          .set_held(1'b1),
           .busy(engine_busy[unit]),
+          .held(engine_held[unit]),
           .stamp(engine_stamp[CYCLE_W*unit+:CYCLE_W])
       );
     end
@@ -211,7 +433,7 @@ module fsl_sched_admit #(
       .CYCLE_W(CYCLE_W)
   ) u_rr_after_base (
       .first (rr_stamp),
-      .second(cycle_plus_adm),
+      .second(base),
       .later (rr_after_base)
   );
 
@@ -221,7 +443,7 @@ module fsl_sched_admit #(
           .CYCLE_W(CYCLE_W)
       ) u_after_base (
           .first (shadow_stamp[CYCLE_W*unit+:CYCLE_W]),
-          .second(cycle_plus_adm),
+          .second(base),
           .later (shadow_after_base[unit])
       );
       fsl_sched_later #(
@@ -282,26 +504,27 @@ module fsl_sched_admit #(
       s1_valid <= decide;
     end
     s1_class <= class_now;
-    s1_status <= (class_now == CLASS_LATE) ? `FSL_STATUS_LATE : status_reg;
-    s1_tick <= latest_cycle;
-    s1_deadline <= latest_cycle + budget_wide;
-    s1_rr_later <= rr_busy && rr_after_base;
-    s1_base_start <= cycle_plus_adm;
-    s1_base_end <= cycle_plus_adm + t_load_wide;
-    s1_base_rr <= cycle_plus_adm + t_rr_wide;
-    s1_base_done <= cycle_plus_adm + t_sum_wide;
+    s1_status <= (class_now == CLASS_LATE || class_now == CLASS_RESERVE) ? `FSL_STATUS_LATE
+        : status_reg;
+    s1_tick <= tick;
+    s1_deadline <= tick + budget_wide;
+    s1_rr_later <= rr_present && rr_after_base;
+    s1_base_start <= base;
+    s1_base_end <= base + t_load_wide;
+    s1_base_rr <= base + t_rr_wide;
+    s1_base_done <= base + t_sum_wide;
     s1_rr_start <= rr_stamp;
     s1_rr_end <= rr_stamp + t_load_wide;
     s1_rr_rr <= rr_stamp + t_rr_wide;
     s1_rr_done <= rr_stamp + t_sum_wide;
     for (e = 0; e < ENGINES; e = e + 1) begin
-      s1_shadow_later[e] <= shadow_busy[e] && shadow_after_base[e];
+      s1_shadow_later[e] <= shadow_present[e] && shadow_after_base[e];
       s1_shadow_over_rr[e] <= shadow_after_rr[e];
       s1_shadow_start[e] <= shadow_stamp[CYCLE_W*e+:CYCLE_W];
       s1_shadow_end[e] <= shadow_stamp[CYCLE_W*e+:CYCLE_W] + t_load_wide;
       s1_shadow_rr[e] <= shadow_stamp[CYCLE_W*e+:CYCLE_W] + t_rr_wide;
       s1_shadow_done[e] <= shadow_stamp[CYCLE_W*e+:CYCLE_W] + t_sum_wide;
-      s1_engine_busy[e] <= engine_busy[e];
+      s1_engine_busy[e] <= engine_present[e];
       s1_engine_free[e] <= engine_stamp[CYCLE_W*e+:CYCLE_W];
       s1_engine_done[e] <= engine_stamp[CYCLE_W*e+:CYCLE_W] + t_exec_wide;
     end
@@ -413,6 +636,38 @@ module fsl_sched_admit #(
   wire [ENGINE_W-1:0] best = chain_best[ENGINE_W*(ENGINES-1)+:ENGINE_W];
   wire within_budget = !chain_past[ENGINES-1];
   wire admit = s3_valid && (s3_class == CLASS_RUN) && within_budget;
+  wire reserve = s3_valid && (s3_class == CLASS_RESERVE) && within_budget;
+
+  // a reserved free-time sets its busy flag only when it is still ahead of this cycle
+  wire [ENGINES-1:0] rr_ahead;
+  wire [ENGINES-1:0] dec_ahead;
+  wire [ENGINES-1:0] done_ahead;
+
+  generate
+    for (unit = 0; unit < ENGINES; unit = unit + 1) begin : g_ahead
+      fsl_sched_later #(
+          .CYCLE_W(CYCLE_W)
+      ) u_rr_ahead (
+          .first (s3_rr[unit]),
+          .second(cycle),
+          .later (rr_ahead[unit])
+      );
+      fsl_sched_later #(
+          .CYCLE_W(CYCLE_W)
+      ) u_dec_ahead (
+          .first (s3_dec[unit]),
+          .second(cycle),
+          .later (dec_ahead[unit])
+      );
+      fsl_sched_later #(
+          .CYCLE_W(CYCLE_W)
+      ) u_done_ahead (
+          .first (s3_done[unit]),
+          .second(cycle),
+          .later (done_ahead[unit])
+      );
+    end
+  endgenerate
 
   assign chain_best[0+:ENGINE_W] = {ENGINE_W{1'b0}};
   assign chain_done[0+:CYCLE_W] = s3_done[0];
@@ -452,8 +707,12 @@ module fsl_sched_admit #(
     engine_next = chain_done[CYCLE_W*(ENGINES-1)+:CYCLE_W];
   end
 
-  assign stamp_set = admit;
+  assign stamp_set = admit || reserve;
+  assign rr_set_busy = admit || rr_ahead[best];
+  assign shadow_set_busy = admit || dec_ahead[best];
+  assign engine_set_busy = admit || done_ahead[best];
   assign commit = admit;
+  assign commit_reserve = reserve;
   assign commit_engine = best;
   assign commit_load_start = s3_start[best];
   assign commit_rr_free = s3_rr[best];
@@ -464,7 +723,7 @@ module fsl_sched_admit #(
   generate
     for (unit = 0; unit < ENGINES; unit = unit + 1) begin : g_set
       localparam [ENGINE_W-1:0] UNIT_INDEX = unit;
-      assign engine_set[unit] = admit && (best == UNIT_INDEX);
+      assign engine_set[unit] = stamp_set && (best == UNIT_INDEX);
     end
   endgenerate
 

@@ -9,8 +9,9 @@ module fsl_sched_launch #(
     input rst,
     input [CYCLE_W-1:0] cycle,
 
-    // admitted job, taking effect at the end of cycle d_k + 3
+    // admitted job or reservation, taking effect at the end of cycle d_k + 3
     input admit,
+    input reserve,
     input [ENGINE_W-1:0] admit_engine,
     input [CYCLE_W-1:0] admit_load_start,
     input [CYCLE_W-1:0] admit_rr_free,
@@ -99,7 +100,8 @@ module fsl_sched_launch #(
   + `FSL_K_W + `FSL_E_W + 5 + `FSL_RNTI_COUNT * `FSL_RNTI_W + 3 + 1 + 31 + 1 + 14 + 8 + 3 + 2 + 1 +
       8 + 2 + 2 + 9;
 
-  // admitted jobs waiting for their load start, in load-start order
+  // admitted jobs and reservations waiting for their load start, in load-start order
+  wire push = admit || reserve;
   wire [ENTRY_W-1:0] entry_in = {
     admit_engine,
     admit_load_start,
@@ -144,7 +146,7 @@ module fsl_sched_launch #(
   ) u_pending (
       .clk(clk),
       .rst(rst),
-      .s_valid(admit),
+      .s_valid(push),
       .s_ready(push_ready_unused),
       .s_data(entry_in),
       .m_valid(entry_valid),
@@ -170,14 +172,39 @@ module fsl_sched_launch #(
           rr_llr_offset, rr_first_cce, rr_al_log2, rr_duration, rr_interleaved, rr_coreset_cces,
           rr_bundle, rr_il_size, rr_shift} = entry;
 
+  // A reservation's load start can be over before it reaches the head, so it leaves on the
+  // first cycle at or after its load start and starts nothing.
+  reg [DEPTH-1:0] reserve_reg;
+  wire job_reserve;
+  wire start_passed;
+  wire end_ahead;
+
+  fsl_sched_later #(
+      .CYCLE_W(CYCLE_W)
+  ) u_start_passed (
+      .first (cycle),
+      .second(job_load_start),
+      .later (start_passed)
+  );
+
+  fsl_sched_later #(
+      .CYCLE_W(CYCLE_W)
+  ) u_end_ahead (
+      .first (job_rr_free),
+      .second(cycle),
+      .later (end_ahead)
+  );
+
   // load start on the committed cycle
-  assign fire = entry_valid && (cycle == job_load_start);
+  wire on_start = cycle == job_load_start;
+  assign fire = entry_valid && (on_start || (job_reserve && start_passed));
+  wire launch = fire && !job_reserve;
 
   genvar unit;
   generate
     for (unit = 0; unit < ENGINES; unit = unit + 1) begin : g_start
       localparam [ENGINE_W-1:0] UNIT_INDEX = unit;
-      assign load_start[unit] = fire && (job_engine == UNIT_INDEX);
+      assign load_start[unit] = launch && (job_engine == UNIT_INDEX);
     end
   endgenerate
 
@@ -194,7 +221,7 @@ module fsl_sched_launch #(
   assign occ_query_seq = job_occasion;
 
   // a cancelled job leaves the rate recovery idle, since its occasion may already hold new data
-  assign rr_start = fire && (cancel == `FSL_STATUS_FOUND);
+  assign rr_start = launch && (cancel == `FSL_STATUS_FOUND);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -210,7 +237,7 @@ module fsl_sched_launch #(
     track_cancel <= cancel;
   end
 
-  // occasions named by admitted jobs that have not finished loading
+  // occasions named by admitted jobs and reservations that have not finished loading
   reg [15:0] occasion_reg[0:DEPTH-1];
   reg [DEPTH-1:0] waiting_reg;
   reg [PTR_W-1:0] write_ptr_reg;
@@ -221,9 +248,12 @@ module fsl_sched_launch #(
   reg [2:0] need;
   integer i;
 
+  assign job_reserve = reserve_reg[read_ptr_reg];
+
   always @(posedge clk) begin
-    if (admit) begin
+    if (push) begin
       occasion_reg[write_ptr_reg] <= admit_occasion;
+      reserve_reg[write_ptr_reg]  <= reserve;
     end
   end
 
@@ -236,7 +266,7 @@ module fsl_sched_launch #(
       loading_occasion_reg <= 16'd0;
       loading_end_reg <= {CYCLE_W{1'b0}};
     end else begin
-      if (admit) begin
+      if (push) begin
         waiting_reg[write_ptr_reg] <= 1'b1;
         write_ptr_reg <= write_ptr_reg + 1'b1;
       end
@@ -245,8 +275,8 @@ module fsl_sched_launch #(
         read_ptr_reg <= read_ptr_reg + 1'b1;
       end
 
-      // a loading job counts through cycle load_start + T_rr
-      if (fire && (cancel == `FSL_STATUS_FOUND)) begin
+      // a loading job or reservation counts through cycle load_start + T_rr
+      if (rr_start || (fire && job_reserve && end_ahead)) begin
         loading_reg <= 1'b1;
         loading_occasion_reg <= job_occasion;
         loading_end_reg <= job_rr_free;
