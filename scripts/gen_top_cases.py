@@ -1091,8 +1091,45 @@ def late_drain_bound(name, seed, build):
     return check_late_run(case, {1, 2, 3, 7, 8})
 
 
+def late_strobes_lost(name, seed, build):
+    """A job decided after three later strobes reserves nothing and leaves d_0 + C_SCH as the
+    schedule term, so the job of the third strobe behind it is on schedule on that term; on
+    s_0 + C_SCH it would have been LATE. On the next ticks a job two strobes late still
+    reserves."""
+    case = TopCase(name, seed, build)
+    # a refused job ahead puts the configuration in the construction cache
+    descs = [late_job(1, 0, 0x6A0F + 16 * seed),
+             late_job(1, BIG_BUDGET, 0x6A00 + 16 * seed),
+             late_job(4, BIG_BUDGET, 0x6A01 + 16 * seed, first=2),
+             late_job(4, BIG_BUDGET, 0x6A02 + 16 * seed, first=4)]
+    later = [late_job(5, BIG_BUDGET, 0x6A03 + 16 * seed),
+             late_job(8, BIG_BUDGET, 0x6A04 + 16 * seed, first=2, last=True)]
+    one_occasion(case, descs[0], present=100)
+    for slot, cycle in ((1, 2000), (2, 2200), (3, 2400), (4, 2600), (5, 12000), (6, 12200),
+                        (7, 12400), (8, 12600)):
+        case.strobe(cycle, slot)
+    ready = 3000
+    case.submit(descs, 300, ready=held_windows(4, 1, ready, (300, 1900)),
+                holds={1: ready - HELD_READY})
+    ready = 12500
+    case.submit(later, 9000, ready=held_windows(2, 0, ready, None),
+                holds={0: ready - HELD_READY})
+    case.consume(6)
+    case.finish()
+    case.solve()
+    records = {r.index: r for r in case.records(0)}
+    first = records[1].decision
+    assert first.status == job.LATE and first.strobes_lost and first.reserved is None
+    assert [records[k].decision.scheduled for k in (2, 3)] == \
+        [first.decision + job.C_SCH, first.decision + 2 * job.C_SCH]
+    assert all(records[k].decision.admitted and records[k].decision.tick == 2600 for k in (2, 3))
+    assert not records[4].decision.strobes_lost and records[4].decision.reserved is not None
+    assert records[5].decision.admitted
+    return case
+
+
 LATE_SCENARIOS = (("deadline", late_deadline), ("past", late_past), ("two", late_two),
-                  ("drain_bound", late_drain_bound))
+                  ("drain_bound", late_drain_bound), ("strobes_lost", late_strobes_lost))
 
 
 def late_scenario(kind, build_name):

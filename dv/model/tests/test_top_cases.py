@@ -163,3 +163,44 @@ def test_random_codes_spread(built):
     assert {c.crc_len for c in codes} == {6, 11}
     assert {c.rate for c in codes} == {nr.RATE_REPETITION, nr.RATE_PUNCTURING, nr.RATE_SHORTENING}
     assert len({c.N for c in codes}) >= 4
+
+
+# late jobs: the generator asserts each run against the run with every job on schedule
+
+LATE_SMALL = ["late_reserve_gnb_pair_ontime", "late_reserve_gnb_pair_delayed", "late_deadline_gnb",
+              "late_past_gnb", "late_two_gnb", "late_drain_bound_gnb", "late_strobes_lost_gnb",
+              "late_drain_bound_ue"]
+
+
+@pytest.fixture(scope="module")
+def late_built():
+    generator = load_generator()
+    builders = {builder.__name__: builder for builder in generator.LATE_CASES}
+    return {name: builders[name]() for name in LATE_SMALL}
+
+
+def test_late_cases_match_the_committed_files(late_built, tmp_path):
+    for case in late_built.values():
+        directory = case.write_files(str(tmp_path))
+        for file in sorted(os.listdir(directory)):
+            assert filecmp.cmp(os.path.join(directory, file), os.path.join(CASES, case.name, file),
+                               shallow=False), f"{case.name}/{file} differs from the generator"
+
+
+def test_late_pair_keeps_the_jobs_on_schedule(late_built):
+    on_time = results(late_built["late_reserve_gnb_pair_ontime"])
+    delayed = results(late_built["late_reserve_gnb_pair_delayed"])
+    assert [r.status for r in delayed][1] == job.LATE
+    assert delayed[1].decision.reserved is not None
+    for early, late in zip(on_time[2:], delayed[2:]):
+        assert early.record.words() == late.record.words()
+    assert [r.status for r in delayed][2] == job.DEADLINE
+    assert delayed[3].decision.admitted
+
+
+def test_drain_bound_is_exact(late_built):
+    case = late_built["late_drain_bound_ue"]
+    lateness = [r.decision.r - r.decision.scheduled for r in results(case)]
+    drain = job.C_SCH - job.C_ADM
+    assert lateness[1:5] == [2 * drain + 1, drain + 1, 1, 1 - drain]
+    assert lateness[7:11] == [2 * drain, drain, 0, -drain]
