@@ -1128,6 +1128,47 @@ def late_strobes_lost(name, seed, build):
     return case
 
 
+def ready_boundary_hit(name, seed, build):
+    """Jobs of a cached configuration whose held read makes them ready exactly on their s_k,
+    which is on schedule, and one cycle after it, which is LATE."""
+    case = TopCase(name, seed, build)
+    descs = [late_job(1, 0, 0x6B00 + 16 * seed), late_job(2, BIG_BUDGET, 0x6B01 + 16 * seed),
+             late_job(3, BIG_BUDGET, 0x6B02 + 16 * seed, first=2, last=True)]
+    one_occasion(case, descs[1], present=100)
+    for slot, cycle in ((1, 2000), (2, 4000), (3, 8000)):
+        case.strobe(cycle, slot)
+    case.submit(descs[:1], 300, ready=(300, 1900))
+    for desc, cycle, ready in ((descs[1], 3000, 4000), (descs[2], 7000, 8001)):
+        case.submit([desc], cycle, ready=[(ready, ready)], holds={0: ready - HELD_READY})
+    case.consume(3)
+    case.finish()
+    case.solve()
+    statuses = [r.decision for r in sorted(case.records(0), key=lambda r: r.index)]
+    assert statuses[1].admitted and not statuses[1].late
+    assert statuses[2].late and statuses[2].reserved is not None
+    return case
+
+
+def ready_boundary_miss(name, seed, build):
+    """The first job after reset misses the construction cache. Its held read makes it ready
+    one cycle after its s_k (LATE) and, after a reset, exactly on it (admitted)."""
+    case = TopCase(name, seed, build)
+    for phase, (tag, ready, late) in enumerate(((0x6C00, 2001, True), (0x6C01, 2000, False))):
+        if phase:
+            case.reset(5)
+        desc = late_job(1, BIG_BUDGET, tag + 16 * seed, last=True)
+        one_occasion(case, desc, present=100)
+        case.strobe(2000, 1)
+        case.submit([desc], 300, ready=[(ready, ready)],
+                    holds={0: ready - miss_ready(desc, build)})
+        case.consume(1)
+        case.expect_reg(REG_DEC_CONS, 1)
+    case.finish()
+    case.solve()
+    assert [case.records(p)[0].decision.late for p in (0, 1)] == [True, False]
+    return case
+
+
 LATE_SCENARIOS = (("deadline", late_deadline), ("past", late_past), ("two", late_two),
                   ("drain_bound", late_drain_bound), ("strobes_lost", late_strobes_lost))
 
@@ -1141,6 +1182,10 @@ def late_scenario(kind, build_name):
 
 LATE_CASES = [late_reserve_gnb_pair_ontime, late_reserve_gnb_pair_delayed,
               late_drain_48_ue_ontime, late_drain_48_ue_delayed20, late_drain_48_ue_delayed100]
+LATE_CASES += [lambda: ready_boundary_hit("top_ready_boundary_hit_ue", 80, job.UE_BUILD),
+               lambda: ready_boundary_miss("top_ready_boundary_miss_ue", 81, job.UE_BUILD)]
+LATE_CASES[-2].__name__ = "ready_boundary_hit_ue"
+LATE_CASES[-1].__name__ = "ready_boundary_miss_ue"
 for _kind, _ in LATE_SCENARIOS:
     for _build in ("ue", "gnb"):
         _builder = late_scenario(_kind, _build)
