@@ -537,18 +537,20 @@ its worst flop-to-flop path:
   128 in `fsl_pe.v`, and the `default` arm of `fsl_sched_latency.v`'s state
   machine. `make coverage` merges whatever data the test runs left, so after
   an RTL change it must follow a full `make test`.
-- A job refused `LATE` or `DEADLINE` reserves no engine time, so a refusal
-  changes the load start and completion of the admitted jobs behind it.
-  Whether a job is refused `LATE` depends on when memory answers its
-  descriptor read, so the completion of a later admitted job is fixed by the
-  strobes, descriptors and ring order only while every earlier job was on
-  schedule. A job that is late by x cycles also makes every later job of its
-  tick late. The fix, a reservation for a job refused `LATE` as if it had
-  been decided on its scheduled cycle, needs the tick and strobe history at
-  the cycle the job becomes ready and is not built (design review).
-- With a 16-bit cycle counter, a chain of about 8,200 decisions on one tick
-  without a strobe lets done minus tick pass 2^15, and the deadline compare
-  wraps. The shipped 32-bit counter would need 2^29 decisions.
+- A job refused `LATE` because it came after its scheduled cycle reserves
+  the time it would have had there, so the completion of a job on schedule
+  does not depend on when memory answered the descriptors ahead of it, and a
+  job late by x cycles makes at most ceil(x / 28) - 1 later jobs late
+  (`top_late_*` cases in `make test-top`). The specification leaves two
+  exceptions. A job decided after three later strobes, more than two symbol
+  periods late, reserves nothing and the jobs behind it are scheduled from
+  its decision cycle (`top_late_strobes_lost_*`), and a job decided more
+  than 2^(CYCLE_W - 2) cycles after its tick reserves nothing (no top-level
+  case, model tests only).
+- With a 16-bit cycle counter, a chain of about 1,000 decisions on one tick
+  without a strobe, C_SCH = 32 cycles apart, lets done minus tick pass 2^15,
+  and the deadline compare wraps. The shipped 32-bit counter would need 2^26
+  decisions.
 - An encode `BUS_ERROR` record can pass the `DONE` record of an earlier
   started encode job. The specification states this; carrying the error
   through the encoder's ordered path would keep issue order.
