@@ -46,6 +46,7 @@ rtl/job/fsl_sched_timer.v
 rtl/job/fsl_sched_parse.v
 rtl/job/fsl_sched_queue.v
 rtl/job/fsl_sched_latency.v
+rtl/job/fsl_sched_late.v
 rtl/job/fsl_sched_admit.v
 rtl/job/fsl_sched_launch.v
 rtl/job/fsl_sched_engine.v

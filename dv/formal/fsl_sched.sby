@@ -21,10 +21,10 @@ cover: smtbmc yices
 cover_two: smtbmc yices
 
 [script]
-prove: read_slang -I. --top fsl_sched_formal fsl_fifo.v fsl_ram_1r1w.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_latency_free.sv fsl_sched_formal.sv
-bmc: read_slang -I. --top fsl_sched_formal fsl_fifo.v fsl_ram_1r1w.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_latency_free.sv fsl_sched_formal.sv
-cover: read_slang -I. --top fsl_sched_formal fsl_fifo.v fsl_ram_1r1w.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_latency_free.sv fsl_sched_formal.sv
-cover_two: read_slang -I. --top fsl_sched_formal -G MAX_JOBS=4 -G INVARIANTS=0 -G COVERS=2 fsl_fifo.v fsl_ram_1r1w.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_latency_free.sv fsl_sched_formal.sv
+prove: read_slang -I. --top fsl_sched_formal fsl_fifo.v fsl_ram_1r1w.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_late.v fsl_sched_latency_free.sv fsl_sched_formal.sv
+bmc: read_slang -I. --top fsl_sched_formal fsl_fifo.v fsl_ram_1r1w.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_late.v fsl_sched_latency_free.sv fsl_sched_formal.sv
+cover: read_slang -I. --top fsl_sched_formal fsl_fifo.v fsl_ram_1r1w.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_late.v fsl_sched_latency_free.sv fsl_sched_formal.sv
+cover_two: read_slang -I. --top fsl_sched_formal -G MAX_JOBS=4 -G INVARIANTS=0 -G COVERS=2 fsl_fifo.v fsl_ram_1r1w.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_late.v fsl_sched_latency_free.sv fsl_sched_formal.sv
 prep -top fsl_sched_formal
 check -assert
 flatten
@@ -40,6 +40,7 @@ rtl/job/fsl_sched.v
 rtl/job/fsl_sched_admit.v
 rtl/job/fsl_sched_engine.v
 rtl/job/fsl_sched_later.v
+rtl/job/fsl_sched_late.v
 rtl/job/fsl_sched_launch.v
 rtl/job/fsl_sched_parse.v
 rtl/job/fsl_sched_queue.v

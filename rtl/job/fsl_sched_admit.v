@@ -63,8 +63,6 @@ module fsl_sched_admit #(
   localparam [1:0] CLASS_LATE = 2'd1;
   localparam [1:0] CLASS_RUN = 2'd2;
   localparam [1:0] CLASS_RESERVE = 2'd3;
-  localparam [CYCLE_W-1:0] D_ADM = 4;
-  localparam [CYCLE_W-1:0] SCH_SPACING = C_SCH;
 
   // head registers, loaded one cycle after the queue read
   reg loading_reg;
@@ -87,9 +85,6 @@ module fsl_sched_admit #(
   wire [ENGINES-1:0] shadow_held;
   wire [ENGINES-1:0] engine_busy;
   wire [ENGINES-1:0] engine_held;
-  wire term_busy;
-  wire term_held;
-  wire [CYCLE_W-1:0] term_stamp;
   wire decide;
 
   assign head_re = head_available && !loaded_reg && !loading_reg;
@@ -99,134 +94,64 @@ module fsl_sched_admit #(
   wire [31:0] reach_distance = start_reg - latest_slot;
   wire start_reached = latest_seen && (reach_distance == 32'd0 || reach_distance[31]);
 
-  // per kept strobe: at or past START, exactly START, and later than the schedule term c
-  reg [N_STROBE-1:0] reach_reg;
-  reg [N_STROBE-1:0] exact_reg;
-  reg [N_STROBE-1:0] after_reg;
-  reg [N_STROBE-1:0] reach_next;
-  reg [N_STROBE-1:0] exact_next;
-  reg [N_STROBE-1:0] after_next;
-  wire [N_STROBE-1:0] head_reach;
-  wire [N_STROBE-1:0] head_exact;
-  wire [N_STROBE-1:0] after_term;
-  wire [31:0] enter_head_distance = head_start - strobe_enter_slot;
-  wire [31:0] enter_start_distance = start_reg - strobe_enter_slot;
-  wire enter_head_reach = enter_head_distance == 32'd0 || enter_head_distance[31];
-  wire enter_start_reach = enter_start_distance == 32'd0 || enter_start_distance[31];
+  // schedule term, kept strobes and the pick of a late job's strobe
+  wire term_due;
+  wire late;
+  wire [CYCLE_W-1:0] late_base;
+  wire [CYCLE_W-1:0] late_tick;
+  wire late_reserve;
 
-  genvar unit;
-  generate
-    for (unit = 0; unit < N_STROBE; unit = unit + 1) begin : g_kept
-      wire [31:0] slot = kept_slot[32*unit+:32];
-      wire [31:0] distance = head_start - slot;
-      wire later_than_term;
-      assign head_reach[unit] = kept_valid[unit] && (distance == 32'd0 || distance[31]);
-      assign head_exact[unit] = kept_valid[unit] && (distance == 32'd0);
-
-      // a term that is not held counts as absent, and an entry that is not held is older
-      fsl_sched_later #(
-          .CYCLE_W(CYCLE_W)
-      ) u_after (
-          .first (kept_cycle[CYCLE_W*unit+:CYCLE_W]),
-          .second(term_stamp),
-          .later (later_than_term)
-      );
-      assign after_term[unit] = kept_valid[unit] && (!term_held || (kept_held[unit] && later_than_term));
-    end
-  endgenerate
-
-  integer k;
-
-  always @(*) begin
-    for (k = 0; k < N_STROBE; k = k + 1) begin
-      if (loading_reg) begin
-        if (!strobe_enter) begin
-          reach_next[k] = head_reach[k];
-          exact_next[k] = head_exact[k];
-        end else if (k == 0) begin
-          reach_next[k] = enter_head_reach;
-          exact_next[k] = enter_head_distance == 32'd0;
-        end else begin
-          reach_next[k] = head_reach[k-1];
-          exact_next[k] = head_exact[k-1];
-        end
-      end else if (strobe_enter) begin
-        if (k == 0) begin
-          reach_next[k] = enter_start_reach;
-          exact_next[k] = enter_start_distance == 32'd0;
-        end else begin
-          reach_next[k] = reach_reg[k-1];
-          exact_next[k] = exact_reg[k-1];
-        end
-      end else begin
-        reach_next[k] = reach_reg[k];
-        exact_next[k] = exact_reg[k];
-      end
-      if (!strobe_enter) begin
-        after_next[k] = after_term[k];
-      end else if (k == 0) begin
-        after_next[k] = !term_busy;
-      end else begin
-        after_next[k] = after_term[k-1];
-      end
-    end
-  end
-
-  // the decision's entry: with m entries after c and j + 1 at or past START, entry min(m, j)
-  wire [N_STROBE-1:0] after_seen = kept_valid & (after_reg | {N_STROBE{!term_held}});
-  reg [N_STROBE-2:0] pick;
-  reg [CYCLE_W-1:0] pick_cycle;
-  reg [CYCLE_W-1:0] pick_adm;
-  reg pick_held;
-  reg pick_exact;
-  reg pick_on_term;
-
-  always @(*) begin
-    pick_cycle = {CYCLE_W{1'b0}};
-    pick_adm = {CYCLE_W{1'b0}};
-    pick_held = 1'b0;
-    pick_exact = 1'b0;
-    pick_on_term = 1'b0;
-    for (k = 0; k < N_STROBE - 1; k = k + 1) begin
-      if (k == 0) begin
-        pick[k] = reach_reg[k] && (after_seen[k] ? !reach_reg[k+1] : 1'b1);
-      end else begin
-        pick[k] = reach_reg[k] && (after_seen[k] ? !reach_reg[k+1] : after_seen[k-1]);
-      end
-      pick_cycle = pick_cycle | ({CYCLE_W{pick[k]}} & kept_cycle[CYCLE_W*k+:CYCLE_W]);
-      pick_adm = pick_adm | ({CYCLE_W{pick[k]}} & kept_cycle_adm[CYCLE_W*k+:CYCLE_W]);
-      pick_held = pick_held | (pick[k] && kept_held[k]);
-      pick_exact = pick_exact | (pick[k] && exact_reg[k]);
-      pick_on_term = pick_on_term | (pick[k] && !after_seen[k]);
-    end
-  end
-
-  // strobes no longer kept when N_STROBE - 1 or more lie after s_k
-  wire strobes_lost = ~|pick;
+  fsl_sched_late #(
+      .CYCLE_W (CYCLE_W),
+      .N_STROBE(N_STROBE),
+      .C_SCH   (C_SCH)
+  ) u_late (
+      .clk(clk),
+      .rst(rst),
+      .cycle(cycle),
+      .cycle_plus_sch(cycle_plus_sch),
+      .strobe_enter(strobe_enter),
+      .strobe_enter_slot(strobe_enter_slot),
+      .kept_valid(kept_valid),
+      .kept_held(kept_held),
+      .kept_cycle(kept_cycle),
+      .kept_cycle_adm(kept_cycle_adm),
+      .kept_slot(kept_slot),
+      .head_arrive(loading_reg),
+      .head_start(head_start),
+      .start(start_reg),
+      .refuse(refuse_reg),
+      .decide(decide),
+      .term_due(term_due),
+      .late(late),
+      .late_base(late_base),
+      .late_tick(late_tick),
+      .late_reserve(late_reserve)
+  );
 
   // r_k is the first loaded cycle at or after d_(k-1) + C_ADM
   wire spacing_due = !prev_busy || (prev_stamp == cycle);
-  wire term_due = !term_busy || (term_stamp == cycle);
   wire ready = loaded_reg && spacing_due;
 
-  // d_k = max(r_k, s_k): the job is on schedule when c is still busy or its strobe is new
-  wire scheduled = term_busy || (!refuse_reg && !reach_reg[0]);
-  wire late = !refuse_reg && !scheduled;
+  // d_k = max(r_k, s_k)
   assign decide = ready && term_due && (refuse_reg || start_reached);
 
   reg [1:0] class_now;
+  wire refused_late;
 
   always @(*) begin
     if (refuse_reg) begin
       class_now = CLASS_REFUSE;
     end else if (late) begin
-      class_now = (strobes_lost || !pick_held || !pick_exact) ? CLASS_LATE : CLASS_RESERVE;
+      class_now = late_reserve ? CLASS_RESERVE : CLASS_LATE;
     end else if (latest_slot != start_reg) begin
       class_now = CLASS_LATE;
     end else begin
       class_now = CLASS_RUN;
     end
   end
+
+  assign refused_late = (class_now == CLASS_LATE) || (class_now == CLASS_RESERVE);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -240,14 +165,8 @@ module fsl_sched_admit #(
       t_load_reg <= 16'd0;
       t_exec_reg <= 16'd0;
       t_sum_reg <= 16'd0;
-      reach_reg <= {N_STROBE{1'b0}};
-      exact_reg <= {N_STROBE{1'b0}};
-      after_reg <= {N_STROBE{1'b0}};
     end else begin
       loading_reg <= head_re;
-      reach_reg <= reach_next;
-      exact_reg <= exact_next;
-      after_reg <= after_next;
       if (loading_reg) begin
         loaded_reg <= 1'b1;
         start_reg  <= head_start;
@@ -264,86 +183,9 @@ module fsl_sched_admit #(
     end
   end
 
-  // schedule term c: on schedule d_k + C_SCH, after a failed check c + C_SCH while c is held,
-  // and for a late job s_k + C_SCH one cycle later
-  reg [CYCLE_W-1:0] term_adm_reg;
-  reg [CYCLE_W-1:0] term_sch_reg;
-  reg late_term_reg;
-  reg [CYCLE_W-1:0] late_term_value_reg;
-  reg late_term_held_reg;
-  wire term_sch_ahead;
-  wire late_term_ahead;
-  reg term_set;
-  reg [CYCLE_W-1:0] term_value;
-  reg term_set_busy;
-  reg term_set_held;
-
-  fsl_sched_later #(
-      .CYCLE_W(CYCLE_W)
-  ) u_term_sch_ahead (
-      .first (term_sch_reg),
-      .second(cycle),
-      .later (term_sch_ahead)
-  );
-
-  fsl_sched_later #(
-      .CYCLE_W(CYCLE_W)
-  ) u_late_term_ahead (
-      .first (late_term_value_reg),
-      .second(cycle),
-      .later (late_term_ahead)
-  );
-
-  always @(*) begin
-    term_set = 1'b0;
-    term_value = cycle_plus_sch;
-    term_set_busy = 1'b1;
-    term_set_held = 1'b1;
-    if (late_term_reg) begin
-      term_set = 1'b1;
-      term_value = late_term_value_reg;
-      term_set_busy = late_term_held_reg && late_term_ahead;
-      term_set_held = late_term_held_reg;
-    end else if (decide && scheduled) begin
-      term_set = 1'b1;
-    end else if (decide && refuse_reg && term_held) begin
-      term_set = 1'b1;
-      term_value = term_sch_reg;
-      term_set_busy = term_sch_ahead;
-    end
-  end
-
-  fsl_sched_stamp #(
-      .CYCLE_W(CYCLE_W)
-  ) u_term (
-      .clk(clk),
-      .rst(rst),
-      .cycle(cycle),
-      .set(term_set),
-      .set_value(term_value),
-      .set_busy(term_set_busy),
-      .set_held(term_set_held),
-      .busy(term_busy),
-      .held(term_held),
-      .stamp(term_stamp)
-  );
-
-  always @(posedge clk) begin
-    if (rst) begin
-      late_term_reg <= 1'b0;
-    end else begin
-      late_term_reg <= decide && late;
-    end
-    term_adm_reg <= term_stamp + D_ADM;
-    term_sch_reg <= term_stamp + SCH_SPACING;
-    late_term_value_reg <= strobes_lost ? cycle_plus_sch
-        : (pick_on_term ? term_sch_reg : pick_cycle + SCH_SPACING);
-    late_term_held_reg <= strobes_lost || pick_on_term || pick_held;
-  end
-
   // a late job is placed on s_k + D_ADM against every held free-time
-  wire [CYCLE_W-1:0] base = !late ? cycle_plus_adm : (pick_on_term ? term_adm_reg : pick_adm);
-  wire [CYCLE_W-1:0] tick = late ? pick_cycle : latest_cycle;
+  wire [CYCLE_W-1:0] base = late ? late_base : cycle_plus_adm;
+  wire [CYCLE_W-1:0] tick = late ? late_tick : latest_cycle;
   wire rr_present = late ? rr_held : rr_busy;
   wire [ENGINES-1:0] shadow_present = late ? shadow_held : shadow_busy;
   wire [ENGINES-1:0] engine_present = late ? engine_held : engine_busy;
@@ -391,6 +233,7 @@ module fsl_sched_admit #(
       .stamp(rr_stamp)
   );
 
+  genvar unit;
   generate
     for (unit = 0; unit < ENGINES; unit = unit + 1) begin : g_free
       fsl_sched_stamp #(
@@ -504,8 +347,7 @@ module fsl_sched_admit #(
       s1_valid <= decide;
     end
     s1_class <= class_now;
-    s1_status <= (class_now == CLASS_LATE || class_now == CLASS_RESERVE) ? `FSL_STATUS_LATE
-        : status_reg;
+    s1_status <= refused_late ? `FSL_STATUS_LATE : status_reg;
     s1_tick <= tick;
     s1_deadline <= tick + budget_wide;
     s1_rr_later <= rr_present && rr_after_base;

@@ -53,6 +53,7 @@ module fsl_sched_latency #(
   localparam [2:0] STATE_ORDER = 3'd3;
   localparam [2:0] STATE_CALC = 3'd4;
   localparam [2:0] STATE_WRITE = 3'd5;
+  localparam [2:0] STATE_SETTLE = 3'd6;
 
   reg [2:0] state_reg;
 
@@ -162,7 +163,8 @@ module fsl_sched_latency #(
       .lm_wr_data(cons_lm_wr_data_unused)
   );
 
-  // sequencing in queue order, four cycles a job when the cache hits
+  // Sequencing in queue order, four cycles a job when the cache hits. A miss spends one more
+  // cycle after the construction's done, so that it takes T_cons + 5 cycles in all.
   assign key_re = (state_reg == STATE_IDLE) && pending;
 
   always @(posedge clk) begin
@@ -175,7 +177,8 @@ module fsl_sched_latency #(
           if (!(key_bad || hit)) state_reg <= STATE_CONS;
           else state_reg <= key_interleaved_job ? STATE_ORDER : STATE_CALC;
         end
-        STATE_CONS: if (cons_done) state_reg <= interleaved ? STATE_ORDER : STATE_CALC;
+        STATE_CONS: if (cons_done) state_reg <= STATE_SETTLE;
+        STATE_SETTLE: state_reg <= interleaved ? STATE_ORDER : STATE_CALC;
         STATE_ORDER: if (bundles_ready) state_reg <= STATE_CALC;
         STATE_CALC: state_reg <= STATE_WRITE;
         STATE_WRITE: state_reg <= STATE_IDLE;
