@@ -394,8 +394,8 @@ than on an idle machine:
 | fsl_regs | 4,558 | 438 | 0 | 889 | | `make synth-job` |
 | fsl_dma, with the encode ring | 13,406 | 3,015 | 7 | 970 | 1 min | `make synth-job` |
 | fsl_llr_buf | 4,352 | 221 | 24 | 794 | under 1 min | `make synth-job` |
-| fsl_sched, UE (6,208 flops in the record merge) | 116,660 | 18,496 | 25 | 435 | 51 min | `make synth-job` |
-| fsl_sched, gNB | 115,884 | 18,695 | 25 | 564 | 50 min | `make synth-job` |
+| fsl_sched, UE (6,208 flops in the record merge), with the late reservation | 123,908 | 19,028 | 25 | 441 | 9 min | `make synth-job` |
+| fsl_sched, gNB, before the late reservation (not run since) | 115,884 | 18,695 | 25 | 564 | 50 min | `make synth-job` |
 | fsl_ratercv, UE | 41,835 | 6,125 | 0 | 618 | 3 min | `make synth-job` |
 | fsl_ratercv, gNB, with the coded-bit deinterleaver | 29,473 | 2,746 | 34 | 537 | 4 min | `make synth-job` |
 | fsl_enc_front | 92,033 | 10,159 | 9 | 776 | | `make synth-enc` |
@@ -541,12 +541,13 @@ its worst flop-to-flop path:
   the time it would have had there, so the completion of a job on schedule
   does not depend on when memory answered the descriptors ahead of it, and a
   job late by x cycles makes at most ceil(x / 28) - 1 later jobs late
-  (`top_late_*` cases in `make test-top`). The specification leaves two
+  (`top_late_*` cases in `make test-top`). The specification leaves three
   exceptions. A job decided after three later strobes, more than two symbol
   periods late, reserves nothing and the jobs behind it are scheduled from
-  its decision cycle (`top_late_strobes_lost_*`), and a job decided more
-  than 2^(CYCLE_W - 2) cycles after its tick reserves nothing (no top-level
-  case, model tests only).
+  its decision cycle (`top_late_strobes_lost_*`). A job decided more than
+  2^(CYCLE_W - 2) cycles after its tick reserves nothing, and a schedule
+  term more than 2^(CYCLE_W - 2) cycles old counts as absent (no top-level
+  case for either, model tests only).
 - With a 16-bit cycle counter, a chain of about 1,000 decisions on one tick
   without a strobe, C_SCH = 32 cycles apart, lets done minus tick pass 2^15,
   and the deadline compare wraps. The shipped 32-bit counter would need 2^26
