@@ -336,7 +336,9 @@ Late reservation
 
 A late job is decided on r_k, after its s_k, so the scheduler finds s_k and
 the tick among the strobes it has kept, and evaluates the admission pipeline
-with s_k + D_ADM in place of d_k + D_ADM. The state below serves only this.
+with s_k + D_ADM in place of d_k + D_ADM. The timer keeps the strobes, and
+fsl_sched_late keeps the compare bits and the schedule term and picks the
+deciding strobe. The state below serves only this.
 
 .. list-table:: Scheduler state for late jobs
    :header-rows: 1
@@ -350,10 +352,11 @@ with s_k + D_ADM in place of d_k + D_ADM. The state below serves only this.
        strobe enters at the end of its own cycle and shifts the others down,
        so the history seen by a decision on cycle t holds the strobes before
        t and never one on t.
-   * - Reach bits
-     - Per entry, ``slot_time`` at or past the head job's ``START``. All
-       entries are compared on the cycle the head job's fields arrive from
-       the queue, and a strobe that enters later is compared as it enters.
+   * - Reach and exact bits
+     - Per entry, ``slot_time`` at or past the head job's ``START``, and
+       ``slot_time`` equal to it. All entries are compared on the cycle the
+       head job's fields arrive from the queue, and a strobe that enters
+       later is compared as it enters.
    * - After bits
      - Per entry, cycle later than c. They are compared again on every
        cycle from the registered entries and c, and the bit of a strobe that

@@ -368,7 +368,9 @@ module fsl_sched_admit_chk #(
 
   always_comb expect_now = expect_pipe[2];
 
-  // d_k = max(r_k, s_k) with s_k = max(a_k, s_(k-1) + C_SCH), on exactly that cycle
+  // d_k = max(r_k, s_k) with s_k = max(a_k, s_(k-1) + C_SCH), on exactly that cycle. The
+  // rule assumes increasing slot_time values, as the port requires, so the checks below stop
+  // until the next reset after a strobe that repeats or steps back.
   a_decide_rule :
   assert property (@(posedge clk) disable iff (rst) monotone |-> decide == ref_due);
 
