@@ -547,6 +547,13 @@ its worst flop-to-flop path:
   its decision cycle (`top_late_strobes_lost_*`), and a job decided more
   than 2^(CYCLE_W - 2) cycles after its tick reserves nothing (no top-level
   case, model tests only).
+- A job that misses the construction cache is at the head one cycle earlier
+  than the doorbell-to-head times of the specification (Decisions) give, as
+  if its figure took T_cons + 4 cycles rather than T_cons + 5. A job of a
+  cached configuration is at the head on the specified cycle. The case
+  `top_ready_boundary_miss_ue` fails on it in `make test-top` and is listed
+  in `dv/tests/known_failures.txt`. The late-job cases that need an exact
+  ready cycle put the configuration in the cache first.
 - With a 16-bit cycle counter, a chain of about 1,000 decisions on one tick
   without a strobe, C_SCH = 32 cycles apart, lets done minus tick pass 2^15,
   and the deadline compare wraps. The shipped 32-bit counter would need 2^26
