@@ -886,6 +886,18 @@ def check_late_run(case, late, phase=0):
     return case
 
 
+def check_pair(on_time, delayed):
+    """Every job that is not late in the delayed run has the outcome and OBSERVED of the run
+    with every descriptor on time."""
+    before = {r.index: r for r in on_time.records(0)}
+    for result in delayed.records(0):
+        if not result.decision.late:
+            early = before[result.index].record
+            assert (result.record.status, result.record.observed) == (early.status, early.observed), \
+                (delayed.name, result.index)
+    return delayed
+
+
 def late_job(start, budget, tag, first=0, last=False):
     return dci(40, 1, first, 8, start=start, budget=budget, occasion=1, tag=tag, last=last)
 
@@ -918,7 +930,7 @@ def late_reserve_gnb_pair(delay):
     check_late_run(case, {1} if delay else set())
     outcome = [r.decision.admitted for r in sorted(case.records(0), key=lambda r: r.index)]
     assert outcome == [False, not delay, False, True], outcome
-    return case
+    return check_pair(late_reserve_gnb_pair(0), case) if delay else case
 
 
 def late_reserve_gnb_pair_ontime():
@@ -970,7 +982,8 @@ def late_drain_48(delay):
     lateness = delay - 8
     late = {len(warm) + held + i for i in range(-(-lateness // (job.C_SCH - job.C_ADM)))} \
         if lateness > 0 else set()
-    return check_late_run(case, late)
+    check_late_run(case, late)
+    return check_pair(late_drain_48(0), case) if delay else case
 
 
 def late_drain_48_ue_ontime():
