@@ -276,6 +276,7 @@ RNTI mask, so it cannot serve as the reference for these codes.
 | UE blind search, 48 candidates at N = 512 with shared CCEs and PDCCH scrambling, first start tick to last completion | 28,046 cycles | 72,000 | `make test-top` (cases `top_blind_search_48` and `top_enc_stall_blind_search`, the second with `m_axis_enc` held throughout) |
 | gNB back-to-back UCI decodes, 20 at N = 1024 with K up to 200, longest interval between consecutive completions with the record channel unstalled | 1,676 cycles | 3,000 | `make test-top` (case `top_gnb_back_to_back`) |
 | predicted minus observed completion, every decode of every top-level case in both builds | 0 cycles | 0 | `make test-top` |
+| jobs on schedule behind a job whose descriptor memory answered late: gNB strobes 100 cycles apart with job 0's read 11 cycles later, UE search of 48 with descriptor 3's read 20 and 100 cycles later | same outcome and `OBSERVED` as with every descriptor on time, with 1, 1 and 4 jobs `LATE` | same, at most ceil(x / 28) - 1 jobs late behind one x cycles late (interface specification, Late jobs) | `make test-top` (cases `top_late_reserve_gnb_pair_*` and `top_late_drain_48_ue_*`) |
 | engine done cycle, payload, status and metric against the model, every `dec_*` case in five builds | exact | exact | `make test-dec` |
 | engine against the model on 2,000 random frames (seed 1), after the last engine change (the merge of the single decode start cycle with the per-bank stage RAM controls) | 2,012 of 2,012 jobs equal | equal | `make test-dec-frames` |
 | encoder streams against the model at the top level: DCI at every aggregation level, BCH, UCI with CRC6, PC bits and CRC11 across repetition, puncturing and shortening, loopback through the decoder | exact | exact | `make test-top` (`top_enc_*`, and `top_gnb_enc_*` in the gNB build) |
@@ -547,13 +548,6 @@ its worst flop-to-flop path:
   its decision cycle (`top_late_strobes_lost_*`), and a job decided more
   than 2^(CYCLE_W - 2) cycles after its tick reserves nothing (no top-level
   case, model tests only).
-- A job that misses the construction cache is at the head one cycle earlier
-  than the doorbell-to-head times of the specification (Decisions) give, as
-  if its figure took T_cons + 4 cycles rather than T_cons + 5. A job of a
-  cached configuration is at the head on the specified cycle. The case
-  `top_ready_boundary_miss_ue` fails on it in `make test-top` and is listed
-  in `dv/tests/known_failures.txt`. The late-job cases that need an exact
-  ready cycle put the configuration in the cache first.
 - With a 16-bit cycle counter, a chain of about 1,000 decisions on one tick
   without a strobe, C_SCH = 32 cycles apart, lets done minus tick pass 2^15,
   and the deadline compare wraps. The shipped 32-bit counter would need 2^26
