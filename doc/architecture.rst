@@ -271,23 +271,31 @@ the earliest load start. T_load, T_core + T_out and the sum of all three are
 computed when the job enters the queue, so the decision itself only adds and
 compares.
 
-Each free-time and the previous decision time is a busy flag and a 32-bit
-stamp. The flag is cleared by an equality compare with the cycle counter.
-Every admitted completion lies within its budget of its tick, so a stamp whose
-flag is set is less than 2^30 cycles ahead of the counter and wrap-safe
-compares on it are exact. A stamp whose flag is clear is never compared.
+Each free-time, the previous decision time and the schedule term is a busy
+flag and a 32-bit stamp. The busy flag is cleared by an equality compare with
+the cycle counter at the end of the cycle on which they are equal. Every
+admitted completion lies within its budget of its tick, so a stamp whose flag
+is set is less than 2^30 cycles ahead of the counter and wrap-safe compares
+on it are exact. A stamp whose busy flag is clear is never compared in a
+decision on schedule.
 
 A job at the head is decided on the first cycle on which the previous
-decision stamp is clear or equal to the counter and, unless the job failed
-its checks, the latest strobe counting one on that cycle is at or past its
-``START``. That cycle is max(r_k, s_k). The schedule term s_(k-1) + C_ADM
-needs no stamp of its own. When the previous decision was on schedule it
-equals the previous decision time, and otherwise it is at most r_(k-1) + 3,
-which has passed before job k can be ready at r_(k-1) + C_ADM or later. The
-scheduler therefore keeps one flag that says the previous decision was on
-schedule. A job is on schedule when that flag and the previous decision's
-busy flag are both set, or when it passed its checks and the strobe held
-before its first ready cycle had not reached its ``START``.
+decision stamp is clear or equal to the counter, the schedule term
+c = s_(k-1) + C_SCH is clear or equal to the counter, and, unless the job
+failed its checks, the latest strobe counting one on that cycle is at or past
+its ``START``. That cycle is max(r_k, s_k), because from c on the latest
+strobe reaches ``START`` exactly from a_k. The term needs a stamp of its own,
+because a late job leaves a term up to C_SCH - 1 cycles past its decision.
+The job is on schedule when c is busy on its decision cycle, or when it
+passed its checks and the strobe held before that cycle had not reached its
+``START``.
+
+A decision on schedule writes c = d_k + C_SCH on d_k. A job that failed its
+checks writes c + C_SCH on d_k when c is held (see Late reservation) and
+leaves c as it is when c is not held, so that a term absent since reset
+stays absent. A late job writes s_k + C_SCH on d_k + 1, or d_k + C_SCH when
+its strobes were no longer kept. Every write sets the busy flag only when the
+value is later than the cycle of the write.
 
 Load start and decode start are pulses that the scheduler raises when the
 counter equals the committed stamps. The engine asserts its done on exactly
@@ -322,6 +330,90 @@ its RAM is read on D (see Decoding by ordinal). A load start may fall on the
 decode start cycle, since the new shadow side is the old active one and its
 writes begin a cycle later. fsl_construct takes a new start on its own done
 cycle, so one load can follow another after exactly T_cons cycles.
+
+Late reservation
+----------------
+
+A late job is decided on r_k, after its s_k, so the scheduler finds s_k and
+the tick among the strobes it has kept, and evaluates the admission pipeline
+with s_k + D_ADM in place of d_k + D_ADM. The timer keeps the strobes, and
+fsl_sched_late keeps the compare bits and the schedule term and picks the
+deciding strobe. The state below serves only this.
+
+.. list-table:: Scheduler state for late jobs
+   :header-rows: 1
+   :widths: 25 75
+
+   * - State
+     - Use
+   * - Strobe history
+     - The N_STROBE = 4 latest strobes, newest first, each with its cycle,
+       its cycle + D_ADM, its ``slot_time``, a valid bit and a held bit. A
+       strobe enters at the end of its own cycle and shifts the others down,
+       so the history seen by a decision on cycle t holds the strobes before
+       t and never one on t.
+   * - Reach and exact bits
+     - Per entry, ``slot_time`` at or past the head job's ``START``, and
+       ``slot_time`` equal to it. All entries are compared on the cycle the
+       head job's fields arrive from the queue, and a strobe that enters
+       later is compared as it enters.
+   * - After bits
+     - Per entry, cycle later than c. They are compared again on every
+       cycle from the registered entries and c, and the bit of a strobe that
+       enters is the inverse of c's busy flag. The bits are read with c's
+       held flag: a c that is not held counts as absent, so every entry is
+       after it.
+   * - Held flags
+     - Every free-time stamp, c and every history entry has a second flag,
+       cleared at the end of the cycle on which the counter equals the
+       value + 2^(CYCLE_W - 2), a two-bit add on the top bits.
+
+A held value lies less than 2^(CYCLE_W - 2) cycles behind the counter, or
+ahead of it, so two held values are compared exactly as true times. A value
+whose held flag is clear is earlier than every held value. The compare of an
+entry with c therefore gives after = 1 when c is not held, after = 0 when
+the entry is not held and c is, and the wrap-safe compare of the two values
+otherwise. c is written at least three cycles before the next decision, so
+the after bits are settled when it reads them.
+
+Because ``slot_time`` increases from strobe to strobe, reach and after are
+each set on a run of the newest entries. With m the number of entries after
+c and j + 1 the number that reach ``START``, the entry that decides is
+i = min(m, j). A late job always has reach set on entry 0, because its held
+strobe reached ``START`` before r_k. The deciding entry is the latest strobe
+on c when i = m, and then s_k = c. Otherwise it is the first strobe after c
+at or past ``START``, and s_k is its cycle. In both cases i is the number of
+strobes after s_k and before r_k. Its cycle is the tick when its
+``slot_time`` equals ``START``. The job's strobes are no longer kept when
+i >= N_STROBE - 1, and its tick is too old when the deciding entry is not
+held. Per entry, the select is reach and, when the entry is after c, the
+next entry's reach clear, or when it is not, the previous entry after c. The
+select and the mux of c + D_ADM or the entry's cycle + D_ADM fit in the
+decision cycle ahead of the existing stage 0 adds. No cycle is added to the
+decision or to D_ADM.
+
+In stage 0 a late job takes that base, uses the held flags where a job on
+schedule uses the busy flags, and takes the deciding entry as its tick. The
+three later stages are shared. In stage 3 a late job within budget writes
+the free-time stamps of its engine as an admission does and sets their held
+flags, but sets a busy flag only on a stamp later than the commit cycle
+d_k + 3. Every reserved value is at least s_k + D_ADM, and s_k is held on
+d_k, so the value is still held at the commit. The commit stays at the end
+of d_k + 3, so the next decision, at d_k + C_ADM or later, sees it.
+
+The written c is held when the late job's s_k is held on d_k, or when its
+strobes were no longer kept. Its busy flag is set only when it is held and
+later than d_k + 1.
+
+The reservation also enters the load-start list, in load-start order with
+the admitted jobs, marked as a reservation. Its entry leaves the list on its
+load start, or on the cycle it reaches the head when that load start has
+passed, and starts neither rate recovery, an engine nor a tracker. It only
+keeps its occasion counted as needed through its reserved load_start + T_rr,
+as an admitted job's load does, so the release of the occasion does not
+depend on when the job was decided. A reservation's load start is at least
+the rate-recovery free-time that every entry ahead of it set, so the list
+stays in load-start order.
 
 Load durations
 --------------
@@ -1084,10 +1176,10 @@ Rate recovery and the LLR buffer
 
 fsl_llr_buf stores an occasion in buffer 0 when both buffers are free and
 otherwise in the free one, and keeps it until the release watermark passes it
-and no admitted job still has to load from it. fsl_sched answers the second
+and no job still has to load from it. fsl_sched answers the second
 question every cycle, by a parallel compare of the held and arriving sequence
-numbers with the occasions of its admitted jobs that have not finished
-loading. The buffer is banked so that one read port delivers 16 LLRs from any
+numbers with the occasions of its admitted jobs and reservations that have not
+finished loading. The buffer is banked so that one read port delivers 16 LLRs from any
 LLR offset per cycle, two cycles after the request, and candidates that
 overlap read the same stored LLRs.
 

@@ -303,6 +303,7 @@ engine test.
 | UE blind search, 48 candidates at N = 512 with shared CCEs and PDCCH scrambling, first start tick to last completion | 28,046 cycles | 72,000 | `make test-top` (cases `top_blind_search_48` and `top_enc_stall_blind_search`, the second with `m_axis_enc` held throughout) |
 | gNB back-to-back UCI decodes, 20 at N = 1024 with K up to 200, longest interval between consecutive completions with the record channel unstalled | 1,676 cycles | 3,000 | `make test-top` (case `top_gnb_back_to_back`) |
 | predicted minus observed completion, every decode of every top-level case in both builds | 0 cycles | 0 | `make test-top` |
+| jobs on schedule behind a job whose descriptor memory answered late: gNB strobes 100 cycles apart with job 0's read 11 cycles later, UE search of 48 with descriptor 3's read 20 and 100 cycles later | same outcome and `OBSERVED` as with every descriptor on time, with 1, 1 and 4 jobs `LATE` | same, at most ceil(x / 28) - 1 jobs late behind one x cycles late (interface specification, Late jobs) | `make test-top` (cases `top_late_reserve_gnb_pair_*` and `top_late_drain_48_ue_*`) |
 | engine done cycle, payload, status and metric against the model, every `dec_*` case in five builds | exact | exact | `make test-dec` |
 | engine against the model on 2,000 frames of the three frame error rate configurations at their operating points (DCI -3.0 dB, UCI -4.75 dB, short UCI -1.5 dB, seed 1): 1,985 found with the sent payload, 1 found with a wrong payload, 2 not found with a path that passed its CRC bits but matched no RNTI, 12 not found with every path failed, and the bench's four reset tests | 2,004 of 2,004 equal | equal | `make test-dec-frames` |
 | engine against the model on 2,000 random frames (seed 1), after the last engine change (the merge of the single decode start cycle with the per-bank stage RAM controls) | 2,012 of 2,012 jobs equal | equal | `make test-dec-random` (then named `make test-dec-frames`) |
@@ -478,8 +479,8 @@ than on an idle machine:
 | fsl_regs | 4,558 | 438 | 0 | 889 | | `make synth-job` |
 | fsl_dma, with the encode ring | 13,406 | 3,015 | 7 | 970 | 1 min | `make synth-job` |
 | fsl_llr_buf | 4,352 | 221 | 24 | 794 | under 1 min | `make synth-job` |
-| fsl_sched, UE (6,208 flops in the record merge) | 116,660 | 18,496 | 25 | 435 | 51 min | `make synth-job` |
-| fsl_sched, gNB | 115,884 | 18,695 | 25 | 564 | 50 min | `make synth-job` |
+| fsl_sched, UE (6,208 flops in the record merge), with the late reservation | 123,908 | 19,028 | 25 | 441 | 9 min | `make synth-job` |
+| fsl_sched, gNB, before the late reservation (not run since) | 115,884 | 18,695 | 25 | 564 | 50 min | `make synth-job` |
 | fsl_ratercv, UE | 41,835 | 6,125 | 0 | 618 | 3 min | `make synth-job` |
 | fsl_ratercv, gNB, with the coded-bit deinterleaver | 29,473 | 2,746 | 34 | 537 | 4 min | `make synth-job` |
 | fsl_enc_front | 92,033 | 10,159 | 9 | 776 | | `make synth-enc` |
@@ -622,18 +623,21 @@ its worst flop-to-flop path:
   128 in `fsl_pe.v`, and the `default` arm of `fsl_sched_latency.v`'s state
   machine. `make coverage` merges whatever data the test runs left, so after
   an RTL change it must follow a full `make test`.
-- A job refused `LATE` or `DEADLINE` reserves no engine time, so a refusal
-  changes the load start and completion of the admitted jobs behind it.
-  Whether a job is refused `LATE` depends on when memory answers its
-  descriptor read, so the completion of a later admitted job is fixed by the
-  strobes, descriptors and ring order only while every earlier job was on
-  schedule. A job that is late by x cycles also makes every later job of its
-  tick late. The fix, a reservation for a job refused `LATE` as if it had
-  been decided on its scheduled cycle, needs the tick and strobe history at
-  the cycle the job becomes ready and is not built (design review).
-- With a 16-bit cycle counter, a chain of about 8,200 decisions on one tick
-  without a strobe lets done minus tick pass 2^15, and the deadline compare
-  wraps. The shipped 32-bit counter would need 2^29 decisions.
+- A job refused `LATE` because it came after its scheduled cycle reserves
+  the time it would have had there, so the completion of a job on schedule
+  does not depend on when memory answered the descriptors ahead of it, and a
+  job late by x cycles makes at most ceil(x / 28) - 1 later jobs late
+  (`top_late_*` cases in `make test-top`). The specification leaves three
+  exceptions. A job decided after three later strobes, more than two symbol
+  periods late, reserves nothing and the jobs behind it are scheduled from
+  its decision cycle (`top_late_strobes_lost_*`). A job decided more than
+  2^(CYCLE_W - 2) cycles after its tick reserves nothing, and a schedule
+  term more than 2^(CYCLE_W - 2) cycles old counts as absent (no top-level
+  case for either, model tests only).
+- With a 16-bit cycle counter, a chain of about 1,000 decisions on one tick
+  without a strobe, C_SCH = 32 cycles apart, lets done minus tick pass 2^15,
+  and the deadline compare wraps. The shipped 32-bit counter would need 2^26
+  decisions.
 - An encode `BUS_ERROR` record can pass the `DONE` record of an earlier
   started encode job. The specification states this; carrying the error
   through the encoder's ordered path would keep issue order.
