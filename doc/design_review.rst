@@ -50,9 +50,9 @@ case, or says why there is none.
      - Decisions run at the fixed cadence C_ADM, which is part of the formula
        firmware uses, and the latency sums of each job are computed when it
        is queued. Synthesis checks the path.
-     - ``top_64_one_tick`` checks the four-cycle cadence. The timing of the
-       decision path has not been checked, because synthesis of the top level
-       does not yet complete.
+     - ``top_64_one_tick`` checks the decision spacing, now set by the
+       schedule term (C_SCH) for jobs of one tick. ``make synth-job`` times
+       the decision path in the scheduler's own run.
    * - An AL8 candidate on CCEs 0 to 7 and an AL4 candidate on CCEs 4 to 7
        need different scrambling on CCE 4 (c(432) in one, c(0) in the
        other). The demapper cannot descramble LLRs that both share, so every
@@ -449,23 +449,37 @@ case, or says why there is none.
        admitted, ``DEADLINE``, admitted, and job 0 ready on 1001 gives
        ``LATE``, admitted, ``DEADLINE``.
      - high
-     - Not fixed. The specification now states that an admitted job's
-       completion depends on the outcomes of the jobs ahead of it, and that
-       firmware which submits every job in time to be on schedule gets the
-       completions it computed. A full fix reserves, for a job refused
-       ``LATE`` because it was not ready by s_k, the engine time it would
-       have had if decided on s_k, which needs the tick and strobe history at
-       r_k. Listed in the known issues.
-     - None.
+     - A job refused ``LATE`` because r_k > s_k reserves the load,
+       shadow-buffer and engine time that it would have reserved if decided
+       on s_k, with its own tick, and nothing where it would have been
+       refused ``DEADLINE`` or fallen under the row of a ``START`` that no
+       strobe carries. The scheduler keeps the last four strobes and a held
+       flag on every stamp for the true-time compares. The exceptions (strobes
+       no longer kept, a tick or schedule term more than 2^(CYCLE_W - 2)
+       cycles old) are stated in the interface specification and the known
+       issues.
+     - ``top_late_reserve_gnb_pair_ontime`` and ``_delayed`` in
+       ``make test-top`` run the failing case with job 0 ready on 990 and on
+       1001, and the generator checks that jobs 1 and 2 have the same
+       outcomes and ``OBSERVED`` in both. ``a_decide_rule``,
+       ``a_commit_times`` and the stamp checks of ``fsl_sched_chk`` recompute
+       every reservation in every top-level case, and
+       ``c_late_reservation`` of ``fsl_cover_chk`` is hit.
    * - Same review. A job that is late by x cycles makes every later job of
        the same tick late too, because decisions stay C_ADM apart while the
        scheduled cycles of one tick advance by C_ADM. One late descriptor in
        a 48-candidate search refuses the rest.
      - medium
-     - Not changed. The specification states the effect. Spacing the
-       schedule wider than the decisions would let a backlog recover, at the
-       price of the cadence of every run.
-     - ``top_passed_tick`` (three jobs of one passed tick, all ``LATE``).
+     - The schedule term advances by C_SCH = 32, which is below the
+       shortest T_rr (45), so the load starts of a run of admitted jobs are
+       unchanged. A job late by x cycles makes at most
+       ceil(x / 28) - 1 jobs behind it late.
+     - ``top_late_drain_48_ue_ontime``, ``_delayed20`` and ``_delayed100``
+       (one of 48 candidates late by 20 and by 100 cycles, jobs 3 to 6 late
+       in the second), ``top_late_drain_bound_ue`` and ``_gnb`` (the last
+       job still late and the first on schedule again), and
+       ``c_drained_backlog`` of ``fsl_cover_chk``. The blind-search figure
+       of ``make test-top`` is unchanged at 28,046 cycles.
    * - Same review. a_k was defined as the first strobe since reset at or
        past ``START``, while the scheduler compares the latest strobe only. A
        ``slot_time`` that steps back, repeats, or has advanced 2^31 slots
@@ -499,6 +513,66 @@ case, or says why there is none.
      - Not changed. The shipped counter is 32 bits, where the chain would
        need 2^29 decisions. Listed in the known issues.
      - None.
+   * - Review of the late reservation. The architecture decided a job on
+       the first cycle after the previous decision stamp d_(k-1) + C_ADM,
+       which never waits for the schedule term. Two early jobs on the strobe
+       at T were decided on T and T + 4 instead of T and T + 32.
+     - medium
+     - The decision also waits until the schedule term is clear or equal to
+       the counter, in the architecture and in ``fsl_sched_admit``.
+     - ``a_decide_rule`` of ``fsl_sched_chk`` on every decision of every
+       top-level case, ``top_64_one_tick``.
+   * - Same review. The strobe entries' "after the term" bits were compared
+       once when the head job arrived, with no rule for a term no longer
+       held. At a 16-bit counter a late job 34,000 cycles after the previous
+       decision picked the old term as s_k and left a term that looked
+       31,299 cycles in the future, stalling the next job.
+     - medium
+     - The bits are compared every cycle with held flags. A value whose held
+       flag is clear is earlier than every held value, and a term not held
+       counts as absent.
+     - ``a_decide_rule`` and ``a_chain_matches`` of ``fsl_sched_chk`` in true
+       time. No top-level case has a late job after an idle gap at
+       ``CYCLE_W`` = 16.
+   * - Same review. A late last-of-occasion job released its occasion on
+       d_k + D_ADM, so a later job's ``INPUT_MISSING`` depended on whether
+       the job ahead was late.
+     - medium
+     - A reservation holds its occasion through its reserved load start plus
+       T_rr, or until d_k + D_ADM if that is later. The Release section says
+       so.
+     - ``a_reserve_holds`` and ``a_reserve_starts_nothing`` of
+       ``fsl_sched_chk``. No top-level case shows the input status effect.
+   * - Same review. The two documents disagreed on whether a strobe on the
+       decision cycle counts among those kept, and on when a held flag
+       clears.
+     - low
+     - A decision sees the strobes before its own cycle, and held flags clear
+       at the end of the cycle. Both documents say so.
+     - ``top_late_strobes_lost_ue`` and ``_gnb``, and
+       ``c_late_strobes_lost`` of ``fsl_cover_chk``.
+   * - Same review. A job whose tick is more than 2^(CYCLE_W - 2) cycles old
+       reserves nothing, which can move a later on-schedule completion when
+       a later late job reserves inside its time.
+     - low
+     - Listed as an exception in the interface specification and the known
+       issues. At a 32-bit counter it needs 2^30 cycles with fewer than three
+       strobes.
+     - None. The model tests of ``make test-model`` cover the rule, no
+       top-level case reaches it.
+   * - Same review. Reset did not list the kept strobes, the schedule term
+       and the held flags, and a job that failed its checks after reset
+       wrote a term where the specification has none.
+     - low
+     - Reset clears them, and a failed job writes the term only while it is
+       held.
+     - ``a_chain_matches`` of ``fsl_sched_chk``, ``top_passed_tick``.
+   * - Same review. The drain bound assumed each job behind is at the head
+       with its figure by d_(j-1) + C_ADM, which a construction-cache miss
+       breaks.
+     - low
+     - The premise is stated with the miss figure time.
+     - None (text only).
    * - Review of the single decode start cycle and the engine's write
        timing. The channel-source row of the write timing omitted the lane
        mask written on F(n), the pointer-row stability sentence contradicted
