@@ -1,5 +1,6 @@
 module fsl_dma #(
-    parameter ENCODER = 0
+    parameter ENCODER      = 0,
+    parameter RESULT_DEPTH = 128
 ) (
     input wire clk,
     input wire rst,
@@ -178,7 +179,9 @@ module fsl_dma #(
 
   // records
 
-  fsl_dma_record u_record (
+  fsl_dma_record #(
+      .QUEUE_DEPTH(RESULT_DEPTH)
+  ) u_record (
       .clk(clk),
       .rst(rst),
       .m_axi_awaddr(m_axi_awaddr),

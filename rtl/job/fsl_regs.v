@@ -2,7 +2,11 @@ module fsl_regs #(
     parameter ENGINES    = 2,
     parameter DEC_N_MAX  = 512,
     parameter DEC_UPLINK = 0,
-    parameter LIST_SIZE  = 8
+    parameter LIST_SIZE  = 8,
+    parameter DEC_QUEUE  = 64,
+    parameter ENC_QUEUE  = 16,
+    parameter DEC_RESULT = 64,
+    parameter ENC_RESULT = 16
 ) (
     input wire clk,
     input wire rst,
@@ -274,7 +278,12 @@ module fsl_regs #(
   wire [ 7:0] enc_result_free;
   wire [15:0] cpl_free;
 
-  fsl_regs_credit u_credit (
+  fsl_regs_credit #(
+      .DEC_QUEUE (DEC_QUEUE),
+      .ENC_QUEUE (ENC_QUEUE),
+      .DEC_RESULT(DEC_RESULT),
+      .ENC_RESULT(ENC_RESULT)
+  ) u_credit (
       .clk(clk),
       .rst(rst),
       .dec_reserve(dec_reserve),

@@ -6,7 +6,8 @@ module fsl_sched #(
     parameter DEC_UPLINK = 0,
     parameter ENGINE_W = 1,
     parameter CYCLE_W = 32,
-    parameter ENC_SOURCES = 3
+    parameter ENC_SOURCES = 3,
+    parameter QUEUE_DEPTH = 64
 ) (
     input clk,
     input rst,
@@ -255,7 +256,9 @@ module fsl_sched #(
   wire [15:0] head_t_sum;
   wire [14:0] head_extent;
 
-  fsl_sched_queue u_queue (
+  fsl_sched_queue #(
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
       .clk(clk),
       .rst(rst),
       .push(desc_valid_reg),
@@ -577,7 +580,8 @@ module fsl_sched #(
   fsl_sched_launch #(
       .ENGINES (ENGINES),
       .ENGINE_W(ENGINE_W),
-      .CYCLE_W (CYCLE_W)
+      .CYCLE_W (CYCLE_W),
+      .DEPTH   (QUEUE_DEPTH)
   ) u_launch (
       .clk(clk),
       .rst(rst),

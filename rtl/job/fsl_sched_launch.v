@@ -3,7 +3,8 @@
 module fsl_sched_launch #(
     parameter ENGINES  = 2,
     parameter ENGINE_W = 1,
-    parameter CYCLE_W  = 32
+    parameter CYCLE_W  = 32,
+    parameter DEPTH    = 64
 ) (
     input clk,
     input rst,
@@ -92,8 +93,7 @@ module fsl_sched_launch #(
     output reg [`FSL_STATUS_W-1:0] track_cancel
 );
 
-  localparam DEPTH = 64;
-  localparam PTR_W = 6;
+  localparam PTR_W = $clog2(DEPTH);
   localparam ENTRY_W = ENGINE_W + CYCLE_W * 5 + 32 + 16 + 16 + 15 + `FSL_MODE_W + `FSL_N_LOG_W +
   `FSL_A_W
   + `FSL_K_W + `FSL_E_W + 5 + `FSL_RNTI_COUNT * `FSL_RNTI_W + 3 + 1 + 31 + 1 + 14 + 8 + 3 + 2 + 1 +

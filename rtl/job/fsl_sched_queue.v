@@ -1,6 +1,8 @@
 `include "fsl_defs.vh"
 
-module fsl_sched_queue (
+module fsl_sched_queue #(
+    parameter DEPTH = 64
+) (
     input clk,
     input rst,
 
@@ -97,8 +99,7 @@ module fsl_sched_queue (
     output [14:0] head_extent
 );
 
-  localparam DEPTH = 64;
-  localparam PTR_W = 7;
+  localparam PTR_W = $clog2(DEPTH) + 1;
   localparam JOB_W = 16 + `FSL_MODE_W + 3 + `FSL_A_W + `FSL_E_W + 32 + 30 + 16 + 3 + 14 + 8 + 3 + 2
       + 31 + `FSL_RNTI_COUNT * `FSL_RNTI_W + 1 + 8 + 2 + 2 + 9;
   localparam KEY_W = 1 + `FSL_MODE_W + `FSL_A_W + `FSL_E_W + 1 + 2 + 3 + 1 + 8 + 14 + 8 + 2 + 2 + 9;
