@@ -11,9 +11,12 @@ TOP_VFLAGS := $(BENCH_VFLAGS) --assert --x-assign unique --x-initial unique \
               -Wno-fatal -Wno-lint -Wno-style --top-module tb_top
 
 # the bench a case needs, <build>_w<counter width>, from its cfg.txt: "build ue" or "build gnb"
-# (ue when absent) and "cycle_w", 32 for the shipped block
+# (ue when absent) and "cycle_w", 32 for the shipped block. A case of a reduced build also
+# gives "n_max" and "list_size", and its bench is <build>_w<width>_e<engines>_n<n_max>_l<list size>.
 TOP_BENCH_OF = build=$$(sed -n "s/^build //p" $$case/cfg.txt); \
-  width=$$(sed -n "s/^cycle_w //p" $$case/cfg.txt); bench=$${build:-ue}_w$$width
+  width=$$(sed -n "s/^cycle_w //p" $$case/cfg.txt); bench=$${build:-ue}_w$$width; \
+  n_max=$$(sed -n "s/^n_max //p" $$case/cfg.txt); \
+  [ -z "$$n_max" ] || bench=$${bench}_e$$(sed -n "s/^engines //p" $$case/cfg.txt)_n$${n_max}_l$$(sed -n "s/^list_size //p" $$case/cfg.txt)
 
 .PHONY: test-top top-cases top-random-cases
 
@@ -22,10 +25,15 @@ $(TOP_DIR)/%/Vtb_top: rtl/fsl_ue.f rtl/fsl_gnb.f $(TOP_RTL) $(TOP_SVA) $(TOP_TB)
 	@mkdir -p $(@D)
 	@rm -f $@
 	@echo "verilate tb_top $*"
-	@build=$(firstword $(subst _w, ,$*)); width=$(lastword $(subst _w, ,$*)); \
+	@set -- $(subst _, ,$*); build=$$1; width=$${2#w}; shift 2; \
 	case "$$width" in [0-9]*) ;; *) echo "$*: no counter width"; exit 1;; esac; \
 	defines=; [ $$build = ue ] || defines=+define+TB_GNB; \
 	[ $$width = 32 ] || defines="$$defines +define+TB_CYCLE_W=$$width"; \
+	for field; do case $$field in \
+	  e[0-9]*) defines="$$defines -GENGINES=$${field#e}";; \
+	  n[0-9]*) defines="$$defines -GDEC_N_MAX=$${field#n}";; \
+	  l[0-9]*) defines="$$defines -GLIST_SIZE=$${field#l}";; \
+	  *) echo "$*: unknown bench field $$field"; exit 1;; esac; done; \
 	$(VERILATOR) $(TOP_VFLAGS) $$defines -Mdir $(@D) -o Vtb_top \
 	  -f rtl/fsl_$$build.f $(TOP_SVA) $(TOP_TB) </dev/null >$(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }

@@ -1139,6 +1139,36 @@ CASES += [enc_dci_levels, enc_uci_straddle, enc_rate_32, enc_rate_n64, enc_stall
           enc_loopback, enc_order_behind_stall]
 
 
+# The reduced UE build of the gate-level run (one engine, N up to 128, L = 2) with one encode
+# streamed back into one decode at AL1, the smallest DCI code (N = 128).
+GATES = job.Build(1, 128, False, 2)
+
+
+def gates_loopback():
+    case = encode_case("top_gates_loopback", 52, build=GATES)
+    case.strobes_every(3000, 2000, 4, 3)
+    dci_payload = case.random_bits(40)
+    sent = case.enc_desc(0, 40, 108, 3, FAR_START, 0xEA00, CS_RNTI)
+    case.submit_encode([(sent, case.payload(dci_payload), False)], 300)
+    case.loopback(3, 0xEA00, sent, magnitude=20, offset=0)
+    back = job.DecodeDescriptor(mode=0, a=40, e=108, start=5, budget=BIG_BUDGET, occasion=3,
+                                tag=0x7A00, last_of_occasion=True, rnti_count=2,
+                                rntis=(UE_RNTI, CS_RNTI, 0, 0))
+    case.submit([back], 300)
+    case.consume_encode(1)
+    case.consume(1)
+    case.finish_encode()
+    case.finish()
+    case.solve()
+    record = case.records(0)[0].record
+    assert record.status == job.FOUND and record.rnti_index == 1
+    assert record.payload == sum(b << j for j, b in enumerate(dci_payload))
+    return case
+
+
+CASES += [gates_loopback]
+
+
 # the encoder is the same unit in the gNB build
 def gnb_enc_dci_levels():
     return enc_dci_levels("top_gnb_enc_dci_levels", GNB)

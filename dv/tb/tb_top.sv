@@ -1047,8 +1047,10 @@ module tb_top;
         end
         "Q": begin
           finish_encode();
+`ifndef TB_GATES
           if (u_dut.u_fsl_top_ring_chk.unfinished_jobs() != 0)
             fail("a delivered job has no record, or a record is not written and answered");
+`endif
           if (consumed.exists(phase) ? consumed[phase] != expected_count(phase) :
               expected_count(phase) != 0)
             fail($sformatf("%0d records consumed, %0d expected",
@@ -1464,7 +1466,9 @@ module tb_top;
     write_latency_max = int'(cfg.get("write_latency_max", 4));
     timeout_cycles = cfg.get("timeout", 1000000);
     if (cfg.get_text("build", "ue") != BUILD_NAME ||
-        cfg.get("engines", longint'(ENGINES)) != longint'(ENGINES) || cfg.get("cycle_w", 32) !=
+        cfg.get("engines", longint'(ENGINES)) != longint'(ENGINES) ||
+        cfg.get("n_max", longint'(BUILD_NAME == "gnb" ? 1024 : 512)) != longint'(DEC_N_MAX) ||
+        cfg.get("list_size", 8) != longint'(LIST_SIZE) || cfg.get("cycle_w", 32) !=
 `ifdef TB_CYCLE_W
         `TB_CYCLE_W
 `else

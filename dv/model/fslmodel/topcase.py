@@ -106,6 +106,9 @@ class TopCase:
                         timeout=2_000_000)
         if build.uplink:
             self.cfg["build"] = "gnb"
+        named = job.GNB_BUILD if build.uplink else job.UE_BUILD
+        if (build.n_max, build.list_size) != (named.n_max, named.list_size):
+            self.cfg.update(n_max=build.n_max, list_size=build.list_size)
         self.cfg.update(settings)
         self.fw = []
         self.phases = [Phase()]
