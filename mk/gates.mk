@@ -38,28 +38,30 @@ GATES_IV_CELLS  = $(GATES_COMB) $(GATES_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.
 GATES_MACROS   := dv/gates/fsl_macro_models.v
 
 # The top-level bench is built without its bound checkers, which look inside the RTL, at
-# zero delay with the specify blocks ignored. Verilator's DFG pass and the C++ optimizer
-# are off, because they cost most of the build time on a flat netlist and the case is short.
+# zero delay with the specify blocks ignored. Each part is verilated as a block of its own
+# (dv/gates/gates.vlt), JOBS at a time, because one flat verilation of the whole netlist
+# ran for over 35 CPU minutes without finishing. Verilator's DFG pass and the C++ optimizer
+# are off, because they cost most of the build time on a netlist and the case is short.
 GATES_CXX_OPT ?= -O0
-GATES_VFLAGS := --cc --exe --main --timing -fno-dfg --x-assign unique --x-initial unique \
+GATES_VFLAGS := --cc --exe --main --timing --build --hierarchical -j $(JOBS) -fno-dfg \
+                --x-assign unique --x-initial unique \
                 -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-PINNOTFOUND \
-                --top-module tb_top +define+TB_GATES $(addprefix -G,$(GATES_PARAMS))
+                --top-module tb_top +define+TB_GATES $(addprefix -G,$(GATES_PARAMS)) \
+                -MAKEFLAGS "OPT_FAST=$(GATES_CXX_OPT) OPT_GLOBAL=$(GATES_CXX_OPT)"
 
 .PHONY: gates gates-top gates-x
 
 gates: gates-top gates-x
 
-$(GATES_DIR)/top/Vtb_top: $(GATES_NETLISTS) $(GATES_MACROS) dv/gates/fsl_asap7_dff_models.v dv/tb/tb_top.sv
+$(GATES_DIR)/top/Vtb_top: $(GATES_NETLISTS) $(GATES_MACROS) dv/gates/fsl_asap7_dff_models.v \
+  dv/gates/gates.vlt dv/tb/tb_top.sv
 	@test -n "$(FLOW_HOME)" || { echo "FAIL gates-top: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(@D)
 	@rm -f $@
 	@echo "verilate tb_top on the $(GATES_RUN) netlist"
 	@begin=$$(date +%s); \
-	$(VERILATOR) $(GATES_VFLAGS) -Mdir $(@D) -o Vtb_top $(GATES_NETLISTS) $(GATES_VL_CELLS) \
-	  $(GATES_MACROS) dv/tb/tb_top.sv </dev/null >$(@D)/build.log 2>&1 \
-	  || { tail -n 40 $(@D)/build.log; exit 1; }; \
-	$(MAKE) --no-print-directory -C $(@D) -f Vtb_top.mk OPT_FAST=$(GATES_CXX_OPT) \
-	  OPT_GLOBAL=$(GATES_CXX_OPT) -j$(JOBS) </dev/null >>$(@D)/build.log 2>&1 \
+	$(VERILATOR) $(GATES_VFLAGS) -Mdir $(@D) -o Vtb_top dv/gates/gates.vlt $(GATES_NETLISTS) \
+	  $(GATES_VL_CELLS) $(GATES_MACROS) dv/tb/tb_top.sv </dev/null >$(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }; \
 	echo "gates-top: bench built in $$(($$(date +%s) - begin)) s"
 

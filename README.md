@@ -93,8 +93,8 @@ one engine, N up to 1,024, uplink):
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, and
-Python 3.11 with the packages in `dv/model/requirements.txt`
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
+Icarus Verilog 13 (for `make gates` only), and Python 3.11 with the packages in `dv/model/requirements.txt`
 (`pip install -r dv/model/requirements.txt`).
 
 The test command is:
@@ -122,7 +122,8 @@ with `JOBS` jobs, at `-O1` (`BENCH_CXX_OPT`), which takes about half the
 compile time of Verilator's default `-Os` and simulates as fast. The cases and
 seeds then run `JOBS` at a time, each with its own log. `test-top` builds one
 bench per build and counter width, as named by the `build` and `cycle_w` lines
-of each case's `cfg.txt`, and reports the cases listed in
+of each case's `cfg.txt` (and, for a case of a reduced build, one per engine
+count, `n_max` and `list_size`), and reports the cases listed in
 `dv/tests/known_failures.txt` (one line and reason each) without failing.
 Every top-level case stops at its own cycle limit, the model's last event in
 each phase plus an eighth and 10,000 cycles (see `dv/testplan_top.rst`), so a
@@ -248,6 +249,8 @@ whole.
 | `make formal-ci` | the formal step of `make ci`: every unbounded SymbiYosys proof, the covers that fit the CI budget and the bounded scheduler and ring checks at depths 12, 10 and 8, `JOBS` runs at a time, one line per run with its result, depth and times (see Formal runs below) |
 | `make formal` | the runs of `make formal-ci` and the deeper runs outside CI: the scheduler's k-induction and covers, and the ring proofs' k-induction, depth-12 runs and covers |
 | `make synth` | synthesis and static timing on ASAP7 (outside CI); `make synth-<unit>` runs one unit's list of runs, for example `make synth-pe` for `fsl_pe` alone |
+| `make synth-gates` | the netlist of the reduced UE build that `make gates` checks, from the synthesis flow of `make synth` (outside CI) |
+| `make gates` | gate-level checks of that netlist (outside CI): `gates-top` runs the top-level case `top_gates_loopback` on it in Verilator, and `gates-x` starts it from X in Icarus and checks every control output after reset (see Gate level) |
 
 ## Reference model
 
@@ -413,8 +416,80 @@ its worst flop-to-flop path:
 | `dec_n512_l8`, fsl_dec, N 512, L = 8, downlink | 736,868 | 85,929 | 35 | 591 | 5.9 | `u_seq` stage register to a node register of `u_pe`, 30 cells | 132 min | `make synth-dec` |
 | `dec_n1024_l8_up`, fsl_dec, N 1024, L = 8, uplink | 719,155 | 71,622 | 139 | 595 | 5.9 | `u_seq` stage register to a node register of `u_pe`, 32 cells | 137 min | `make synth-dec` |
 
+### Gate level
+
+`make gates` checks the synthesized netlist of a reduced UE build with one
+engine, `DEC_N_MAX` 128 and list size 2. The scheduler, encoder, rate
+recovery, DMA, registers and occasion buffer are those of the shipped UE
+build. The full UE top would be about 1.6 million cells (each engine is
+736,868 cells at N = 512 and L = 8), too large to synthesize and simulate
+here. N = 128 is the smallest code of a DCI (AL1, E = 108), so no smaller
+build can run a decode with its record next to an encode with its stream.
+The top-level bench and the model both take the reduced build, and the case
+`top_gates_loopback` also runs in `make test-top` on the RTL, which builds a
+fourth bench for it.
+
+`make synth-gates` builds the netlist with `syn/synth.tcl` in the way that
+`make synth` builds a top. Five parts are mapped flat by their own runs (the
+scheduler, the encoder, the engine, rate recovery and the construction unit
+of the engine), and a top run maps the rest with the parts as black boxes.
+The fakeram macros stay black boxes in the netlist. At simulation they bind
+to the project's own models in `dv/gates/fsl_macro_models.v`, which lose the
+read word on a cycle without a chip enable, as the macros do. The platform's
+`verilog` folder has fakeram models too, but their write ORs the new word
+into the old one, and its register-file models have the single-port pins, so
+they are not used. The cell models are the platform's own, read where they
+lie: the combinational cells in both simulators, the flow's UDP-free flop
+models with one added flop (`DFFHQx4`, in `dv/gates/fsl_asap7_dff_models.v`)
+in Verilator, and the PDK's UDP flops, which start at X, in Icarus. Both
+simulations run at zero delay with the timing checks off.
+
+| netlist part | cells | flops | macros | yosys wall time (s) |
+|---|---|---|---|---|
+| `fsl_sched`, one engine, `DEC_N_MAX` 128 | 101,602 | 16,217 | 25 | 1,083 |
+| `fsl_enc` | 179,912 | 19,714 | 9 | 2,907 |
+| `fsl_dec`, N 128, L = 2 | 143,136 | 19,160 | 27 | 3,088 |
+| `fsl_ratercv`, one engine, `DEC_N_MAX` 128 | 25,809 | 3,040 | 0 | 551 |
+| `fsl_construct`, `DEC_N_MAX` 128 | 25,164 | 3,262 | 0 | 407 |
+| `fsl_top` with the parts as black boxes | 22,194 | 3,674 | 31 | 67 |
+| whole netlist | 497,817 | 65,067 | 92 | 70 minutes for `make synth-gates` |
+
+The runs went two at a time on the shared machine at a load average of 20 to
+28 on eight cores, so the times are longer than on an idle machine. The
+macros of this build are `fakeram7_256x32`, `fakeram_64x20`,
+`fakeregfile_32x46`, `fakeregfile_64x64` and `fakeregfile_128x64`, so only
+those five of the eighteen macro models were simulated.
+
+| check | what was run | result | wall time |
+|---|---|---|---|
+| `make gates-top` | `tb_top` with `+define+TB_GATES` in Verilator on the netlist, case `top_gates_loopback` (one DCI encode with its stream and record, one decode with its record, expected values from the model) | no result yet (see Known issues) | |
+| `make gates-x` | `dv/gates/tb_gates_x.v` in Icarus (`iverilog -g2012`): every input driven, every flop and macro word at X, reset held 16 cycles, then 600 cycles with symbol strobes and one `ID` read; `s_axil` ready and valid, `m_axi` valid and ready, `m_axis_enc_tvalid`, `s_axis_llr_tready` and `irq` must be 0 or 1 on every cycle after reset, and the read must return 0x4653_0100 | pass | 637 s for the compile and both runs |
+
+`gates-x` also runs the harness a second time with `+inject_x`, which drives
+`s_axil_arvalid` to X for one cycle after reset, and fails unless that run
+reports an unknown output (it reports `s_axil_rvalid` and `s_axil_arready`
+unknown in cycle 22). Once, in a copy of the tree that was not committed, the
+reset of `read_response_reg` in `fsl_regs` was removed and the top run
+synthesized again. `gates-x` then failed with `s_axil_rvalid` and
+`s_axil_arready` unknown in cycle 0 after reset.
+
 ## Known issues
 
+- `make gates-top` has not yet given a result. The first build verilated
+  the whole netlist with the bench in one run, which was stopped after
+  35 CPU minutes (49 minutes wall) without finishing, so the bench is now
+  built with each mapped part as a Verilator block of its own. Two blocks at a
+  time took all the free memory of the shared machine (each block run holds
+  about 4 GB next to the top run's 4.6 GB) and was stopped, and the build with
+  one block at a time had not finished when this was written.
+- Only the reduced UE build (one engine, `DEC_N_MAX` 128, L = 2) has been
+  checked at gate level (`make gates`). The netlists of the shipped UE and
+  gNB builds have not been simulated, and the gate-level bench runs without
+  the bound checkers, which read signals inside the RTL.
+- Verilator's lint of the top-level bench at the reduced build's parameters
+  reports `WIDTHTRUNC` on `BUILD_LIST` in `fsl_regs.v` (the 32-bit
+  `LIST_SIZE` given to an 8-bit local parameter), so `lint-tb-top` does not
+  cover that build.
 - The encoder's interval in a long run holds only while memory answers
   record writes soon enough, a condition that Encode timing states. Trial
   runs of 60 DCI jobs at N = 256 (not committed cases) met 2I = 9 on every
