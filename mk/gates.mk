@@ -40,8 +40,9 @@ GATES_MACROS   := dv/gates/fsl_macro_models.v
 # The top-level bench is built without its bound checkers, which look inside the RTL, at
 # zero delay with the specify blocks ignored. Each part is verilated as a block of its own
 # (dv/gates/gates.vlt), JOBS at a time, because one flat verilation of the whole netlist
-# ran for over 35 CPU minutes without finishing. Verilator's DFG pass and the C++ optimizer
-# are off, because they cost most of the build time on a netlist and the case is short.
+# ran for over 35 CPU minutes without finishing. Verilator's DFG pass is off, which took a
+# fifth off the verilation of the scheduler's netlist, and the C++ is built at -O0 because
+# the case is short.
 GATES_CXX_OPT ?= -O0
 GATES_VFLAGS := --cc --exe --main --timing --build --hierarchical -j $(JOBS) -fno-dfg \
                 --x-assign unique --x-initial unique \
