@@ -94,8 +94,8 @@ one engine, N up to 1,024, uplink):
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-Icarus Verilog 13 (for `make gates` only), and Python 3.11 with the packages in `dv/model/requirements.txt`
-(`pip install -r dv/model/requirements.txt`).
+Icarus Verilog 13 (for `make gates` only), and Python 3.11 with the packages
+in `dv/model/requirements.txt` (`pip install -r dv/model/requirements.txt`).
 
 The test command is:
 
@@ -476,12 +476,13 @@ synthesized again. `gates-x` then failed with `s_axil_rvalid` and
 ## Known issues
 
 - `make gates-top` has not yet given a result. The first build verilated
-  the whole netlist with the bench in one run, which was stopped after
-  35 CPU minutes (49 minutes wall) without finishing, so the bench is now
+  the whole netlist with the bench in one run, which was stopped after about
+  37 CPU minutes (50 minutes wall) without finishing, so the bench is now
   built with each mapped part as a Verilator block of its own. Two blocks at a
-  time took all the free memory of the shared machine (each block run holds
-  about 4 GB next to the top run's 4.6 GB) and was stopped, and the build with
-  one block at a time had not finished when this was written.
+  time took all the free memory of the shared machine (each block run held 3
+  to 4 GB next to the top run's 4.6 GB) and were stopped. With one block at a
+  time the construction block took about 3 CPU minutes and the engine block
+  more than 6, and that build had not finished when this was written.
 - Only the reduced UE build (one engine, `DEC_N_MAX` 128, L = 2) has been
   checked at gate level (`make gates`). The netlists of the shipped UE and
   gNB builds have not been simulated, and the gate-level bench runs without
