@@ -480,9 +480,13 @@ synthesized again. `gates-x` then failed with `s_axil_rvalid` and
   37 CPU minutes (50 minutes wall) without finishing, so the bench is now
   built with each mapped part as a Verilator block of its own. Two blocks at a
   time took all the free memory of the shared machine (each block run held 3
-  to 4 GB next to the top run's 4.6 GB) and were stopped. With one block at a
-  time the construction block took about 3 CPU minutes and the engine block
-  more than 6, and that build had not finished when this was written.
+  to 4 GB next to the top run's 4.6 GB) and were stopped. In the run with
+  one block at a time the construction block took about 3 CPU minutes, and
+  the top run was then ended by the kernel's out-of-memory killer while a
+  block run left over from the stopped build still held memory. The engine
+  block run went on alone and was stopped after 14 CPU minutes unfinished.
+  Each block run reads every netlist, which is what makes it large. The
+  build still has to be run on a machine with about 10 GB free.
 - Only the reduced UE build (one engine, `DEC_N_MAX` 128, L = 2) has been
   checked at gate level (`make gates`). The netlists of the shipped UE and
   gNB builds have not been simulated, and the gate-level bench runs without
