@@ -99,7 +99,7 @@ module fsl_regs #(
   localparam [7:0] BUILD_ENGINES = ENGINES;
   localparam integer N_LOG = $clog2(DEC_N_MAX);
   localparam [7:0] BUILD_N_LOG = N_LOG[7:0];
-  localparam [7:0] BUILD_LIST = LIST_SIZE;
+  localparam [7:0] BUILD_LIST = LIST_SIZE[7:0];
   localparam BUILD_UPLINK = (DEC_UPLINK != 0);
   localparam [31:0] BUILD_VALUE = {7'd0, BUILD_UPLINK, BUILD_LIST, BUILD_N_LOG, BUILD_ENGINES};
 
