@@ -9,11 +9,15 @@ FORMAL_SBY   ?= sby
 FORMAL_CI_RUNS := fsl_path-l2 fsl_path-l4 fsl_path-cover_l2 fsl_path-cover_l4 \
                   fsl_lazy-l2 fsl_lazy-l4 fsl_lazy-cover_l2 \
                   fsl_dec_seq-prove fsl_dec_seq-prove_all_n fsl_dec_seq-cover \
-                  fsl_sched-bmc.d12 \
-                  fsl_ring_room-prove fsl_ring_room-cover fsl_ring-bmc.d10 fsl_ring_enc-bmc.d8
+                  fsl_ring_room-prove fsl_ring_room-cover \
+                  fsl_ring-bmc fsl_ring-cover_fetch fsl_ring_enc-bmc fsl_ring_enc-cover_fetch \
+                  fsl_ring_cpl-bmc fsl_ring_cpl-cover \
+                  fsl_sched-bmc.d12 fsl_sched_issue-prove fsl_sched_issue-cover
 FORMAL_DEEP_RUNS := fsl_sched-prove fsl_sched-cover fsl_sched-cover_two fsl_sched-bmc \
-                    fsl_ring-prove fsl_ring-bmc fsl_ring-cover fsl_ring_enc-prove fsl_ring_enc-bmc \
-                    fsl_ring_enc-cover
+                    fsl_sched-contract fsl_sched-contract_cover \
+                    fsl_sched_issue-prove_four fsl_sched_issue-bmc \
+                    fsl_ring-prove fsl_ring-cover fsl_ring_enc-prove fsl_ring_enc-cover \
+                    fsl_ring_cpl-prove fsl_ring_cpl-prove_enc fsl_ring_cpl-bmc_enc fsl_ring_cpl-cover_enc
 FORMAL_RUNS := $(FORMAL_CI_RUNS) $(FORMAL_DEEP_RUNS)
 
 FORMAL_SOURCES := $(wildcard dv/formal/*.sv dv/formal/*.svh) rtl/fsl_defs.vh \
@@ -38,7 +42,7 @@ $(FORMAL_BUILD)/%.result: $(FORMAL_SOURCES) dv/formal/*.sby
 	result=$$(awk 'NR == 1 {print $$1}' $$dir/status 2>/dev/null); [ -n "$$result" ] || result=ERROR; \
 	mode=$$(awk '$$1 == "mode" {print $$2}' $$dir/config.sby 2>/dev/null); \
 	depth=$$(awk '$$1 == "depth" {print $$2}' $$dir/config.sby 2>/dev/null); \
-	engine=$$(awk 'found && NF {print; exit} /^\[engines\]/ {found = 1}' $$dir/config.sby 2>/dev/null); \
+	engine=$$(awk 'found && /^\[/ {exit} found && NF {printf "%s%s", sep, $$0; sep = " + "} /^\[engines\]/ {found = 1}' $$dir/config.sby 2>/dev/null); \
 	times=$$(awk 'NF == 3 {printf "%d s wall, %d s CPU", $$1, $$2 + $$3}' $(FORMAL_BUILD)/$*.time 2>/dev/null); \
 	if [ "$$mode" = cover ]; then \
 	  reached=$$(grep 'reached cover statement\|reachable at bound' $$dir/logfile.txt | grep -vc unreached); \
@@ -49,7 +53,8 @@ $(FORMAL_BUILD)/%.result: $(FORMAL_SOURCES) dv/formal/*.sby
 	  step=$$(sed -n 's/.*Trying induction in step \([0-9]*\).*/\1/p' $$dir/logfile.txt | tail -n 1); \
 	  bound="not proved"; [ "$$result" = PASS ] && bound=unbounded; \
 	  detail="k-induction, $$engine: $$bound, base case to depth $$depth, induction from step $${step:-none}"; \
-	  case "$$engine" in *pdr*) detail="pdr, $$engine: $$bound";; esac; \
+	  case "$$engine" in abc\ pdr) detail="pdr, $$engine: $$bound";; \
+	    *pdr*) detail="k-induction and pdr side by side, $$engine: $$bound, induction from step $${step:-none}";; esac; \
 	elif [ -n "$$mode" ]; then \
 	  detail="$$mode, $$engine: bounded to depth $$depth, steps 0 to $$(( depth - 1 ))"; \
 	else \

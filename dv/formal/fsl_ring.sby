@@ -1,25 +1,31 @@
 [tasks]
-prove
-bmc
-cover
+prove: proof invariants
+bmc: bounded properties
+cover: reach covers
+cover_fetch: reach_fetch fetch_covers
 
 [options]
-prove: mode prove
-prove: depth 3
-bmc: mode bmc
-bmc: depth 12
-cover: mode cover
-cover: depth 30
+proof: mode prove
+proof: depth 3
+bounded: mode bmc
+bounded: depth 17
+reach: mode cover
+reach: depth 30
+reach_fetch: mode cover
+reach_fetch: depth 24
 
 [engines]
-prove: smtbmc yices
-bmc: smtbmc yices
-cover: btor btormc
+proof: smtbmc yices
+proof: abc pdr
+bounded: abc bmc3
+reach: btor btormc
+reach_fetch: btor btormc
 
 [script]
-prove: read_slang -I. --top fsl_ring_formal -G COVERS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
-bmc: read_slang -I. --top fsl_ring_formal -G COVERS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
-cover: read_slang -I. --top fsl_ring_formal fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
+invariants: read_slang -I. --top fsl_ring_formal -G COVERS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
+properties: read_slang -I. --top fsl_ring_formal -G COVERS=0 -G INVARIANTS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
+covers: read_slang -I. --top fsl_ring_formal fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
+fetch_covers: read_slang -I. --top fsl_ring_formal -G COVERS=2 -G INVARIANTS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
 prep -top fsl_ring_formal
 
 [files]

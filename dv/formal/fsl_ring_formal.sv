@@ -4,7 +4,8 @@ module fsl_ring_formal #(
     parameter int ENGINES = 2,
     parameter int SIZE_MAX = 2,
     parameter bit ENCODER = 0,
-    parameter bit COVERS = 1
+    parameter int COVERS = 1,
+    parameter bit INVARIANTS = 1
 ) (
     input logic clk,
     input logic rst,
@@ -202,10 +203,9 @@ module fsl_ring_formal #(
   // the result queue is cut from 128 to 16 entries, the smallest depth built
   // as RAM and output buffer like the shipped queue. a_queue_counts holds it
   // below full
-  defparam u_dma.u_record.QUEUE_DEPTH = 16;
-
   fsl_dma #(
-      .ENCODER(ENCODER)
+      .ENCODER(ENCODER),
+      .RESULT_DEPTH(16)
   ) u_dma (
       .clk(clk),
       .rst(rst),
@@ -802,7 +802,7 @@ module fsl_ring_formal #(
   end
 
   a_fetch_counts : assert property (@(posedge clk)
-      !checking || (dec_issued == ring_reads[0] && enc_issued == ring_reads[1] &&
+      !INVARIANTS || !checking || (dec_issued == ring_reads[0] && enc_issued == ring_reads[1] &&
                     payload_count == payload_reads &&
                     u_dma.u_fetch.total_reg == dec_issued + enc_issued + payload_count &&
                     order_count == reads_out + 4'(fetch_address_valid) &&
@@ -811,12 +811,35 @@ module fsl_ring_formal #(
                     dec_doomed <= dec_issued && enc_doomed <= enc_issued &&
                     pay_issued_count == pay_done_count + 16'(payload_count)));
   a_fetch_beats : assert property (@(posedge clk)
-      !checking || (u_dma.u_fetch.beat_reg == read_beat && u_dma.u_fetch.error_reg == read_error &&
+      !INVARIANTS || !checking || (u_dma.u_fetch.beat_reg == read_beat && u_dma.u_fetch.error_reg == read_error &&
                     (reads_out != 4'd0 || (read_beat == 2'd0 && !read_error)) &&
                     (!read_short[0] || reads_out == 4'd0 || read_beat <= 2'd1) &&
                     pay_second == (reads_out != 4'd0 && read_payload[0] && read_beat == 2'd1) &&
                     (!fetch_retire || (read_beat == 2'd0 && u_dma.u_fetch.retire_error_reg == last_error))));
-  a_fetch_order : assert property (@(posedge clk) !checking || fetch_ok);
+  a_fetch_order : assert property (@(posedge clk) !INVARIANTS || !checking || fetch_ok);
+
+  // the fetch unit's contract, which fsl_ring_cpl_formal assumes: a read
+  // reserves a completion slot of its ring only when the credits allow, one
+  // ring at a time and never on two cycles in a row, and each read in flight
+  // retires once, as a delivered descriptor or as a discard
+  logic reserved_last;
+
+  always_ff @(posedge clk) begin
+    if (rst) reserved_last <= 1'b0;
+    else reserved_last <= dec_reserve || enc_reserve;
+  end
+
+  a_reserve_rule : assert property (@(posedge clk)
+      !checking || (!(dec_reserve && enc_reserve) && (!dec_reserve || dec_can_reserve) &&
+                    (!enc_reserve || (ENCODER && enc_can_reserve)) &&
+                    (!reserved_last || !(dec_reserve || enc_reserve))));
+  a_retire_rule : assert property (@(posedge clk)
+      !checking || ((4'(dec_discard) + 4'(dec_desc_valid) + 4'(enc_discard) + 4'(enc_desc_valid) <= 4'd1) &&
+                    (!(dec_discard || dec_desc_valid) || dec_issued != 4'd0) &&
+                    (!(enc_discard || enc_desc_valid) || enc_issued != 4'd0) &&
+                    dec_busy == (dec_issued != 4'd0) && enc_busy == (enc_issued != 4'd0) &&
+                    dec_cons_advance == dec_desc_valid && enc_cons_advance == enc_desc_valid &&
+                    dec_issued < 4'd8 && enc_issued < 4'd8));
 
   // a ring reads only submitted slots, and while it may issue, its address
   // pipeline holds the address of its next slot
@@ -837,13 +860,13 @@ module fsl_ring_formal #(
     end
   end
 
-  a_fetch_ready : assert property (@(posedge clk) !checking || fetch_ready_ok);
+  a_fetch_ready : assert property (@(posedge clk) !INVARIANTS || !checking || fetch_ready_ok);
   a_read_submitted : assert property (@(posedge clk)
-      !checking || !dec_reserve || 16'(dec_issued - dec_doomed) < 16'(dec_prod - dec_cons));
+      !INVARIANTS || !checking || !dec_reserve || 16'(dec_issued - dec_doomed) < 16'(dec_prod - dec_cons));
   a_enc_read_submitted : assert property (@(posedge clk)
-      !checking || !enc_reserve || 16'(enc_issued - enc_doomed) < 16'(enc_prod - enc_cons));
+      !INVARIANTS || !checking || !enc_reserve || 16'(enc_issued - enc_doomed) < 16'(enc_prod - enc_cons));
   a_fetch_first_beat : assert property (@(posedge clk)
-      !checking || ((!fetch_retire || ring_doomed(retire_ring) != 4'd0 ||
+      !INVARIANTS || !checking || ((!fetch_retire || ring_doomed(retire_ring) != 4'd0 ||
                      first_beat == ring_address(retire_ring, ring_cons(retire_ring))) &&
                     (reads_out == 4'd0 || read_beat == 2'd0 || read_payload[0] ||
                      first_beat == read_addr[0])));
@@ -908,7 +931,7 @@ module fsl_ring_formal #(
   endfunction
 
   a_writer_stages : assert property (@(posedge clk)
-      !checking || (u_dma.u_record.beat_reg == write_beat && (data_staged || write_beat == 2'd0) &&
+      !INVARIANTS || !checking || (u_dma.u_record.beat_reg == write_beat && (data_staged || write_beat == 2'd0) &&
                     (!address_done || address_staged) &&
                     (!record_address_valid || (address_staged && !address_done)) &&
                     writer_pending == 3'(aw_count) + 3'(record_address_valid) &&
@@ -923,10 +946,10 @@ module fsl_ring_formal #(
   wire [15:0] writer_index = cpl_prod + 16'(writer_pending);
 
   a_writer_ready : assert property (@(posedge clk)
-      !checking || !writer_ready ||
+      !INVARIANTS || !checking || !writer_ready ||
       {u_dma.u_record.address_reg, 6'd0} == {cpl_base + (58'(writer_index) & cpl_mask), 6'd0});
   a_queue_counts : assert property (@(posedge clk)
-      !checking || (queue_count == 5'(buffer_count) + 5'(in_flight) + ram_count &&
+      !INVARIANTS || !checking || (queue_count == 5'(buffer_count) + 5'(in_flight) + ram_count &&
                     queue_count <= 5'd8 && ram_count <= 5'd16 && buffer_count <= 2'd2 &&
                     u_dma.u_record.u_queue.full_reg == queue_count[4] &&
                     5'(buffer_count) + 5'(in_flight) <= 5'd2 &&
@@ -934,7 +957,7 @@ module fsl_ring_formal #(
                     u_dma.u_record.u_queue.g_ram.buffer_write_ptr_reg == (buffer_read ^ buffer_count[0]) &&
                     4'(u_dma.u_record.u_queue.g_ram.ram_write_ptr_reg - ram_read) == 4'(ram_count)));
   a_record_counts : assert property (@(posedge clk)
-      !checking || (made_count == merge_index + 16'(merge_held) && merge_held <= 5'd8 &&
+      !INVARIANTS || !checking || (made_count == merge_index + 16'(merge_held) && merge_held <= 5'd8 &&
                     16'(written_count - answered_count) == 16'(w_done_count) +
                         16'(data_staged && write_beat != 2'd0)));
 
@@ -973,7 +996,7 @@ module fsl_ring_formal #(
     end
   end
 
-  a_records_held : assert property (@(posedge clk) !checking || records_ok);
+  a_records_held : assert property (@(posedge clk) !INVARIANTS || !checking || records_ok);
 
   // completion slots: the credit unit's reserved count is every read issued
   // and every delivered job whose record is unanswered, and these fit in the
@@ -982,7 +1005,7 @@ module fsl_ring_formal #(
   wire [15:0] unconsumed = cpl_prod - cpl_cons;
 
   a_reserved_count : assert property (@(posedge clk)
-      !checking || (u_regs.u_credit.cpl_pending_reg == 9'(reserved) &&
+      !INVARIANTS || !checking || (u_regs.u_credit.cpl_pending_reg == 9'(reserved) &&
                     made_count == dec_made_count + enc_made_count &&
                     16'(delivered_count - popped_count) <= reserved &&
                     16'(popped_count - dec_made_count) <= reserved &&
@@ -1052,10 +1075,10 @@ module fsl_ring_formal #(
     end
   end
 
-  a_encoder_slots : assert property (@(posedge clk) !checking || slots_ok);
+  a_encoder_slots : assert property (@(posedge clk) !INVARIANTS || !checking || slots_ok);
 
   always_comb begin
-    if (COVERS && checking) begin
+    if (COVERS == 1 && checking) begin
       c_idle_read : cover (status_read_reg && !s_axil_rdata[4] && answered_count == 16'd1);
       c_record_written : cover (b_take && written_count == 16'd2);
       c_ring_full : cover (aw_take && 17'(slot_ahead) + 17'd1 == (17'd1 << cpl_size) &&
@@ -1072,6 +1095,13 @@ module fsl_ring_formal #(
                                 earlier(marked_job, write_job));
       end else begin
         c_refusal_and_engine : cover (w_first && written_count == 16'd1 && m_axi_wdata[9:8] == 2'd1);
+      end
+    end
+    // the fetch side's second descriptor of each ring, for the bounded runs
+    if (COVERS == 2 && checking) begin
+      c_two_delivered : cover (dec_desc_valid && delivered_count == 16'd1);
+      if (ENCODER) begin
+        c_enc_two_delivered : cover (enc_desc_valid && enc_delivered_count == 16'd1);
       end
     end
   end

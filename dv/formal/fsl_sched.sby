@@ -1,35 +1,45 @@
 [tasks]
-prove
-bmc
-cover
-cover_two
+prove: proof whole
+bmc: bounded whole
+cover: reach whole_covers
+cover_two: reach_two two_covers
+contract: contract_bounded decision
+contract_cover: contract_reach decision_covers
 
 [options]
-prove: mode prove
-prove: depth 8
-bmc: mode bmc
-bmc: depth 34
-cover: mode cover
-cover: depth 36
-cover_two: mode cover
-cover_two: depth 60
+proof: mode prove
+proof: depth 8
+bounded: mode bmc
+bounded: depth 34
+reach: mode cover
+reach: depth 36
+reach_two: mode cover
+reach_two: depth 60
+contract_bounded: mode bmc
+contract_bounded: depth 24
+contract_reach: mode cover
+contract_reach: depth 24
 
 [engines]
-prove: smtbmc yices
-bmc: smtbmc yices
-cover: smtbmc yices
-cover_two: smtbmc yices
+proof: smtbmc yices
+proof: abc pdr
+bounded: smtbmc yices
+reach: smtbmc yices
+reach_two: smtbmc yices
+contract_bounded: abc bmc3
+contract_reach: btor btormc
 
 [script]
-prove: read_slang -I. --top fsl_sched_formal fsl_fifo.v fsl_ram_1r1w.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_latency_free.sv fsl_sched_formal.sv
-bmc: read_slang -I. --top fsl_sched_formal fsl_fifo.v fsl_ram_1r1w.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_latency_free.sv fsl_sched_formal.sv
-cover: read_slang -I. --top fsl_sched_formal fsl_fifo.v fsl_ram_1r1w.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_latency_free.sv fsl_sched_formal.sv
-cover_two: read_slang -I. --top fsl_sched_formal -G MAX_JOBS=4 -G INVARIANTS=0 -G COVERS=2 fsl_fifo.v fsl_ram_1r1w.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_latency_free.sv fsl_sched_formal.sv
+whole: read_slang -I. --top fsl_sched_formal -G COVERS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_latency_free.sv fsl_sched_formal.sv
+whole_covers: read_slang -I. --top fsl_sched_formal fsl_fifo.v fsl_ram_1r1w.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_latency_free.sv fsl_sched_formal.sv
+two_covers: read_slang -I. --top fsl_sched_formal -G MAX_JOBS=4 -G INVARIANTS=0 -G COVERS=2 fsl_fifo.v fsl_ram_1r1w.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_latency_free.sv fsl_sched_formal.sv
+decision: read_slang -I. --top fsl_sched_formal -G MAX_JOBS=4 -G INVARIANTS=0 -G ORDER=0 -G RECORDS=0 -G COVERS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_latency_free.sv fsl_sched_formal.sv
+decision_covers: read_slang -I. --top fsl_sched_formal -G MAX_JOBS=4 -G INVARIANTS=0 -G ORDER=0 -G RECORDS=0 -G COVERS=3 fsl_fifo.v fsl_ram_1r1w.v fsl_sched.v fsl_sched_admit.v fsl_sched_engine.v fsl_sched_later.v fsl_sched_launch.v fsl_sched_parse.v fsl_sched_queue.v fsl_sched_record.v fsl_sched_stamp.v fsl_sched_timer.v fsl_sched_latency_free.sv fsl_sched_formal.sv
 prep -top fsl_sched_formal
 check -assert
 flatten
-prove: memory_map
-~prove: memory_map t:$mem_v2 r:SIZE<64 %i
+proof: memory_map
+~proof: memory_map t:$mem_v2 r:SIZE<64 %i
 opt -fast
 
 [files]

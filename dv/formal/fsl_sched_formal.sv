@@ -7,7 +7,9 @@ module fsl_sched_formal #(
     parameter int MAX_JOBS = 2,
     parameter int COVERS = 1,
     parameter bit ORDER = 1,
-    parameter bit INVARIANTS = 1
+    parameter bit INVARIANTS = 1,
+    parameter int QUEUE_DEPTH = 16,
+    parameter bit RECORDS = 1
 ) (
     input logic clk,
     input logic rst,
@@ -96,7 +98,8 @@ module fsl_sched_formal #(
   always_comb begin
     if (!started) assume (rst);
     if (dec_desc_valid) begin
-      assume (outstanding < 16'(MAX_JOBS));
+      // without the record path, the bound is on jobs since reset
+      assume ((RECORDS ? outstanding : submitted) < 16'(MAX_JOBS));
       assume (dec_desc_data[7:0] == 8'h01);
       assume (dec_desc_data[9:8] == `FSL_MODE_UCI);
       assume (!dec_desc_data[12]);
@@ -137,7 +140,8 @@ module fsl_sched_formal #(
       .DEC_N_MAX(1024),
       .DEC_UPLINK(1),
       .ENGINE_W(ENGINE_W),
-      .CYCLE_W(CYCLE_W)
+      .CYCLE_W(CYCLE_W),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
   ) dut (
       .clk(clk),
       .rst(rst),
@@ -428,11 +432,15 @@ module fsl_sched_formal #(
         near(entry.done, entry.dec_start);
   endfunction
 
-  wire [6:0] queue_head = dut.u_queue.head_reg;
-  wire [6:0] queue_lat = dut.u_queue.lat_reg;
-  wire [6:0] queue_tail = dut.u_queue.tail_reg;
-  wire [6:0] queued = queue_tail - queue_head;
-  wire [6:0] figured = queue_lat - queue_head;
+  localparam int SLOT_W = $clog2(QUEUE_DEPTH);
+
+  wire [SLOT_W:0] queue_head = dut.u_queue.head_reg;
+  wire [SLOT_W:0] queue_lat = dut.u_queue.lat_reg;
+  wire [SLOT_W:0] queue_tail = dut.u_queue.tail_reg;
+  wire [SLOT_W:0] queue_used = queue_tail - queue_head;
+  wire [SLOT_W:0] queue_figured = queue_lat - queue_head;
+  wire [6:0] queued = 7'(queue_used);
+  wire [6:0] figured = 7'(queue_figured);
   wire [2:0] pipeline = 3'(dut.u_admit.s1_valid) + 3'(dut.u_admit.s2_valid) + 3'(dut.u_admit.s3_valid);
   wire [6:0] launch_count = dut.u_launch.u_pending.count_reg;
   wire [4:0] merged = dut.u_record.write_ptr_reg - dut.u_record.read_ptr_reg;
@@ -471,7 +479,7 @@ module fsl_sched_formal #(
   genvar d;
   generate
     for (d = 0; d < MAX_JOBS; d++) begin : g_queued
-      wire [5:0] index = 6'(queue_head + 7'(d));
+      wire [SLOT_W-1:0] index = SLOT_W'(queue_head + (SLOT_W + 1)'(d));
       wire [JOB_W-1:0] job_word = dut.u_queue.u_jobs.g_flops.memory[index];
       wire [KEY_W-1:0] key_word = dut.u_queue.u_keys.g_flops.memory[index];
       wire [LAT_W-1:0] figure_word = dut.u_queue.u_figures.g_flops.memory[index];
@@ -489,7 +497,7 @@ module fsl_sched_formal #(
   endgenerate
 
   // latency stand-in working on the entry at lat
-  wire [5:0] lat_index = 6'(queue_lat);
+  wire [SLOT_W-1:0] lat_index = SLOT_W'(queue_lat);
   wire [KEY_W-1:0] key_read = dut.u_queue.u_keys.g_flops.rdata_reg;
   wire [KEY_W-1:0] key_at_lat = dut.u_queue.u_keys.g_flops.memory[lat_index];
   wire [1:0] lat_state = dut.u_latency.state_reg;
@@ -505,7 +513,7 @@ module fsl_sched_formal #(
        refusal_ok(dut.u_latency.lat_refuse, dut.u_latency.lat_status)));
 
   // queue head as read for the decision
-  wire [5:0] head_index = 6'(queue_head);
+  wire [SLOT_W-1:0] head_index = SLOT_W'(queue_head);
   wire [JOB_W-1:0] head_job_word = dut.u_queue.u_jobs.g_flops.memory[head_index];
   wire [LAT_W-1:0] head_figure_word = dut.u_queue.u_figures.g_flops.memory[head_index];
   job_t head_job;
@@ -543,23 +551,38 @@ module fsl_sched_formal #(
                     (!dut.u_admit.rr_busy || near(dut.u_admit.rr_stamp, now))));
 
   // load-start queue: at most two entries, so both sit in the output buffer
-  wire [1:0] buffered = dut.u_launch.u_pending.g_ram.buffer_count_reg;
-  wire buffer_read = dut.u_launch.u_pending.g_ram.buffer_read_ptr_reg;
+  // the invariants read the queue's RAM form, built at QUEUE_DEPTH 16 and up
+  logic [1:0] buffered;
+  logic buffer_read;
+  logic [ENTRY_W-1:0] oldest_word;
+  logic [ENTRY_W-1:0] youngest_word;
   entry_t oldest;
-  assign oldest = entry_fields(dut.u_launch.u_pending.g_ram.buffer_reg[buffer_read]);
   entry_t youngest;
-  assign youngest = entry_fields(dut.u_launch.u_pending.g_ram.buffer_reg[!buffer_read]);
-  wire [ENTRY_W-1:0] oldest_word = dut.u_launch.u_pending.g_ram.buffer_reg[buffer_read];
-  wire [ENTRY_W-1:0] youngest_word = dut.u_launch.u_pending.g_ram.buffer_reg[!buffer_read];
+
+  assign oldest = entry_fields(oldest_word);
+  assign youngest = entry_fields(youngest_word);
+
   wire [15:0] oldest_tag = oldest_word[236:221];
   wire [15:0] youngest_tag = youngest_word[236:221];
 
-  a_launch_buffer : assert property (@(posedge clk)
-      !INVARIANTS || !checking || (dut.u_launch.u_pending.g_ram.ram_count_reg == '0 &&
-                    !dut.u_launch.u_pending.g_ram.in_flight_reg && 7'(buffered) == launch_count &&
-                    !dut.u_launch.u_pending.full_reg &&
-                    dut.u_launch.u_pending.g_ram.buffer_write_ptr_reg == (buffer_read ^ buffered[0]) &&
-                    buffered <= 2'd2));
+  if (INVARIANTS) begin : g_launch_ram
+    assign buffered = dut.u_launch.u_pending.g_ram.buffer_count_reg;
+    assign buffer_read = dut.u_launch.u_pending.g_ram.buffer_read_ptr_reg;
+    assign oldest_word = dut.u_launch.u_pending.g_ram.buffer_reg[buffer_read];
+    assign youngest_word = dut.u_launch.u_pending.g_ram.buffer_reg[!buffer_read];
+
+    a_launch_buffer : assert property (@(posedge clk)
+        !checking || (dut.u_launch.u_pending.g_ram.ram_count_reg == '0 &&
+                      !dut.u_launch.u_pending.g_ram.in_flight_reg && 7'(buffered) == launch_count &&
+                      !dut.u_launch.u_pending.full_reg &&
+                      dut.u_launch.u_pending.g_ram.buffer_write_ptr_reg == (buffer_read ^ buffered[0]) &&
+                      buffered <= 2'd2));
+  end else begin : g_launch_none
+    assign buffered = '0;
+    assign buffer_read = 1'b0;
+    assign oldest_word = '0;
+    assign youngest_word = '0;
+  end
   a_launch_ticks : assert property (@(posedge clk)
       !INVARIANTS || !checking || ((buffered == 2'd0 || oldest_word[284:269] == oldest_word[252:237]) &&
                     (buffered < 2'd2 || youngest_word[284:269] == youngest_word[252:237])));
@@ -861,7 +884,7 @@ module fsl_sched_formal #(
                         at_or_after(youngest.load_start, loaded_dec_start)))));
 
       a_start_when_free : assert property (@(posedge clk)
-          !checking || !eng_dec_start[unit] || !busy || eng_done[unit]);
+          !RECORDS || !checking || !eng_dec_start[unit] || !busy || eng_done[unit]);
       always_comb begin
         if (COVERS == 1 && checking) begin
           c_record : cover (record_here && rec_status == `FSL_STATUS_FOUND);
@@ -872,8 +895,68 @@ module fsl_sched_formal #(
 
   // every engine record is on its predicted cycle, and TIMING never rises
   a_predicted : assert property (@(posedge clk)
-      !checking || !rec_from_engine || rec_predicted == rec_observed);
-  a_no_timing : assert property (@(posedge clk) !checking || !err_timing);
+      !RECORDS || !checking || !rec_from_engine || rec_predicted == rec_observed);
+  a_no_timing : assert property (@(posedge clk) !RECORDS || !checking || !err_timing);
+
+  // the decision's contract with the load-start queue and the trackers, which
+  // fsl_sched_issue_formal assumes: fewer than MAX_JOBS load starts waiting,
+  // load starts in commit order and at least CONTRACT_LEAD cycles out, rate
+  // recovery for at least two cycles, decode for exactly the engine time, and
+  // on one engine a load only after the previous job's decode start and a
+  // decode only after its done cycle
+  localparam int CONTRACT_LEAD = 1;
+  localparam int CONTRACT_WINDOW = HALF / 4;
+
+  function automatic logic ahead(logic [CYCLE_W-1:0] later, logic [CYCLE_W-1:0] earlier,
+                                 int unsigned least);
+    logic [CYCLE_W-1:0] difference;
+    difference = later - earlier;
+    return difference >= CYCLE_W'(least) && difference < CYCLE_W'(CONTRACT_WINDOW);
+  endfunction
+
+  logic [15:0] committed;
+  logic [15:0] load_started;
+  logic commit_seen;
+  logic [CYCLE_W-1:0] commit_last_load;
+  logic [ENGINES-1:0] commit_used;
+  logic [ENGINES-1:0][CYCLE_W-1:0] commit_engine_dec;
+  logic [ENGINES-1:0][CYCLE_W-1:0] commit_engine_done;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      committed <= '0;
+      load_started <= '0;
+      commit_seen <= 1'b0;
+      commit_used <= '0;
+    end else begin
+      load_started <= load_started + 16'(eng_load_start != '0);
+      if (issue) begin
+        committed <= committed + 16'd1;
+        commit_seen <= 1'b1;
+        commit_last_load <= dut.commit_load_start;
+        commit_used[issue_engine] <= 1'b1;
+        commit_engine_dec[issue_engine] <= dut.commit_dec_start;
+        commit_engine_done[issue_engine] <= dut.commit_done;
+      end
+    end
+  end
+
+  wire [15:0] commit_time = decode_time({dut.job_a_reg[0], dut.job_e_reg[0]}, dut.job_k_reg);
+
+  a_commit_room : assert property (@(posedge clk)
+      !checking || !issue || 16'(committed - load_started) < 16'(MAX_JOBS));
+  a_commit_stamps : assert property (@(posedge clk)
+      !checking || !issue ||
+      (ahead(dut.commit_load_start, now, CONTRACT_LEAD) &&
+       (!commit_seen || ahead(dut.commit_load_start, commit_last_load, 1)) &&
+       ahead(dut.commit_rr_free, dut.commit_load_start, 2) &&
+       ahead(dut.commit_dec_start, dut.commit_rr_free, 0) &&
+       dut.commit_done - dut.commit_dec_start == CYCLE_W'(commit_time) &&
+       ahead(dut.commit_done, now, 0)));
+  a_commit_engine : assert property (@(posedge clk)
+      !checking || !issue || !commit_used[issue_engine] ||
+      (ahead(dut.commit_load_start, commit_engine_dec[issue_engine], 0) &&
+       ahead(dut.commit_dec_start, commit_engine_done[issue_engine], 0)));
 
   // two records of each engine
   logic [ENGINES-1:0][1:0] engine_records;
@@ -888,9 +971,27 @@ module fsl_sched_formal #(
     end
   end
 
+  // two commits to each engine
+  logic [ENGINES-1:0][1:0] engine_commits;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      engine_commits <= '0;
+    end else begin
+      for (int e = 0; e < ENGINES; e++) begin
+        if (issue && 32'(issue_engine) == e && engine_commits[e] != 2'd3) begin
+          engine_commits[e] <= engine_commits[e] + 2'd1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     if (COVERS == 2 && checking) begin
       c_two_each : cover (engine_records[0] >= 2'd2 && engine_records[1] >= 2'd2);
+    end
+    if (COVERS == 3 && checking) begin
+      c_two_commits_each : cover (engine_commits[0] >= 2'd2 && engine_commits[1] >= 2'd2);
     end
     if (COVERS == 1 && checking) begin
       c_cancelled : cover (rec_from_engine && rec_status == `FSL_STATUS_INPUT_MISSING);
