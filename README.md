@@ -245,8 +245,8 @@ whole.
 | `make test-dec-frames` | the engine against the model on a batch of 2,000 random frames (outside CI) |
 | `make fer` | fixed-point model against the floating-point reference, 20,000 frames a point (outside CI, several CPU-hours) |
 | `make mutants` | re-runs every killed row of `dv/mutants.tsv` (deliberate one-line test bugs, each planted only in a copy of the tree, never in the product) against the test named in its row, the rows of one test sharing a copy with each fault behind a switch, and fails if one now survives or if a copy fails its tests with every fault off |
-| `make formal-ci` | the formal step of `make ci`: every unbounded SymbiYosys proof, the covers that fit the CI budget and the bounded scheduler and ring checks at depths 12, 10 and 8, `JOBS` runs at a time, one line per run with its result, depth and times (see Formal runs below) |
-| `make formal` | the runs of `make formal-ci` and the deeper runs outside CI: the scheduler's k-induction and covers, and the ring proofs' k-induction, depth-12 runs and covers |
+| `make formal-ci` | the formal step of `make ci`: every unbounded SymbiYosys proof, the bounded ring, completion-side and scheduler checks at the depths in the Formal runs table, and the covers that show those depths reached, `JOBS` runs at a time, one line per run with its result, depth and times |
+| `make formal` | the runs of `make formal-ci` and the deeper runs outside CI: the k-induction and pdr runs of the ring, completion-side and scheduler harnesses, the decision contract's own runs, the deeper bounded runs and the longer covers |
 | `make synth` | synthesis and static timing on ASAP7 (outside CI); `make synth-<unit>` runs one unit's list of runs, for example `make synth-pe` for `fsl_pe` alone |
 
 ## Reference model
@@ -292,85 +292,145 @@ and `make formal` adds the deeper runs. Each run prints one line with its
 result, mode, engine, depth or deepest cover step, and its wall and CPU
 seconds (user plus system of SymbiYosys and its solvers), and the target
 fails on any run that does not end in PASS or whose status cannot be read. A
-bound of D checks steps 0 to D - 1. The figures below were measured with the
-rule that `make formal-ci` uses, two runs at a time (`JOBS` = 2, and a prove
-task runs its base case and its induction side by side), on the shared
-machine at a load average of about 28 on its eight cores, so the wall times
-are longer than on an idle machine. `make formal-ci` as a whole has not been
-timed in one go.
+bound of D checks steps 0 to D - 1. The CI rows below are from one
+`make formal-ci` run with `JOBS` = 3 (a prove task with two engines runs them
+side by side) on the shared machine at a load average of 15 to 29 on its
+eight cores, so the wall times are longer than on an idle machine. Its first
+19 runs took 1,158 s; the run was cut off before its last two ended, and
+those (`fsl_sched_issue-prove` and `-cover`) were run again on their own with
+`JOBS` = 2, so `make formal-ci` as a whole has not been timed in one go. The
+rows marked outside CI are from single runs on the same machine, some of them
+stopped by hand.
 
 | run | what it shows | result | mode, engine and depth | wall (s) | CPU (s) |
 |---|---|---|---|---|---|
-| `fsl_path-l2` | the selector keeps the L smallest metrics, L = 2 | PASS | k-induction, smtbmc bitwuzla: unbounded, base case to depth 6, induction from step 2 | 47 | 9 |
-| `fsl_path-l4` | the same at L = 4 | PASS | k-induction, smtbmc bitwuzla: unbounded, base case to depth 6, induction from step 2 | 358 | 78 |
-| `fsl_path-cover_l2` | covers of the selector at L = 2 | PASS | cover, smtbmc bitwuzla: 4 covers reached, deepest at step 7 (bound 12) | 12 | 4 |
-| `fsl_path-cover_l4` | covers of the selector at L = 4 | PASS | cover, smtbmc bitwuzla: 4 covers reached, deepest at step 10 (bound 12) | 57 | 16 |
-| `fsl_lazy-l2` | no path reads a lazy-copy slot that another path has overwritten, N = 32, L = 2 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 10, induction from step 6 | 289 | 68 |
-| `fsl_lazy-l4` | the same at L = 4 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 10, induction from step 6 | 442 | 109 |
-| `fsl_lazy-cover_l2` | covers of the lazy copy at L = 2 | PASS | cover, smtbmc yices: 2 covers reached, deepest at step 20 (bound 24) | 450 | 107 |
-| `fsl_dec_seq-prove` | the engine sequencer finishes exactly T_core + T_out after its decode start, N = 8 to 32 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 8, induction from step 5 | 132 | 28 |
-| `fsl_dec_seq-prove_all_n` | the same at N = 8 to 1,024 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 8, induction from step 5 | 137 | 28 |
-| `fsl_dec_seq-cover` | covers of the sequencer | PASS | cover, smtbmc yices: 3 covers reached, deepest at step 41 (bound 60) | 100 | 21 |
-| `fsl_ring_room-prove` | completion-slot accounting of `fsl_regs` with every firmware write allowed | PASS | k-induction, smtbmc yices: unbounded, base case to depth 6, induction from step 3 | 232 | 72 |
-| `fsl_ring_room-cover` | a ring filled by written and reserved records, a resize of the idle ring | PASS | cover, btor btormc: 2 covers reached, deepest at step 8 (bound 20) | 10 | 2 |
-| `fsl_sched-bmc.d12` | the scheduler properties below, bounded | PASS | bmc, smtbmc yices, depth 12 | 180 | 169 |
-| `fsl_ring-bmc.d10` | the ring path's properties with the encode ring idle, bounded | PASS | bmc, smtbmc yices, depth 10 | 62 | 60 |
-| `fsl_ring_enc-bmc.d8` | the same with both submission rings and the encoder stand-in, bounded | PASS | bmc, smtbmc yices, depth 8 | 246 | 244 |
-| `fsl_sched-prove` (outside CI) | the scheduler properties below, unbounded | not proved: the base case passes to depth 8, and the induction finds unreachable states that break `a_launch_youngest` and an engine's `a_stamps` | k-induction, smtbmc yices, depth 8 | 800 | 353 |
-| `fsl_sched-cover` (outside CI) | an engine record, a cancelled record and a `DEADLINE` refusal | `DEADLINE` refusal at step 15; the other two not yet reached when the run was at step 25 after 20 minutes | smtbmc yices, bound 36 | over 1,200 | |
-| `fsl_sched-cover_two` (outside CI) | two records of each engine, four jobs without a record | not reached by step 39; stopped in step 40 after 47 minutes | smtbmc yices, bound 60 | over 2,700 | |
+| `fsl_path-l2` | the selector keeps the L smallest metrics, L = 2 | PASS | k-induction, smtbmc bitwuzla: unbounded, base case to depth 6, induction from step 2 | 27 | 8 |
+| `fsl_path-l4` | the same at L = 4 | PASS | k-induction, smtbmc bitwuzla: unbounded, base case to depth 6, induction from step 2 | 170 | 65 |
+| `fsl_path-cover_l2` | covers of the selector at L = 2 | PASS | cover, smtbmc bitwuzla: 4 covers reached, deepest at step 7 (bound 12) | 11 | 4 |
+| `fsl_path-cover_l4` | covers of the selector at L = 4 | PASS | cover, smtbmc bitwuzla: 4 covers reached, deepest at step 10 (bound 12) | 41 | 14 |
+| `fsl_lazy-l2` | no path reads a lazy-copy slot that another path has overwritten, N = 32, L = 2 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 10, induction from step 6 | 150 | 63 |
+| `fsl_lazy-l4` | the same at L = 4 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 10, induction from step 6 | 233 | 119 |
+| `fsl_lazy-cover_l2` | covers of the lazy copy at L = 2 | PASS | cover, smtbmc yices: 2 covers reached, deepest at step 19 (bound 24) | 164 | 87 |
+| `fsl_dec_seq-prove` | the engine sequencer finishes exactly T_core + T_out after its decode start, N = 8 to 32 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 8, induction from step 6 | 36 | 18 |
+| `fsl_dec_seq-prove_all_n` | the same at N = 8 to 1,024 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 8, induction from step 6 | 49 | 26 |
+| `fsl_dec_seq-cover` | covers of the sequencer | PASS | cover, smtbmc yices: 3 covers reached, deepest at step 41 (bound 60) | 34 | 19 |
+| `fsl_ring_room-prove` | completion-slot accounting of `fsl_regs` with every firmware write allowed | PASS | k-induction, smtbmc yices: unbounded, base case to depth 6, induction from step 3 | 213 | 60 |
+| `fsl_ring_room-cover` | a ring filled by written and reserved records, a resize of the idle ring | PASS | cover, btor btormc: 2 covers reached, deepest at step 8 (bound 20) | 4 | 2 |
+| `fsl_ring-bmc` | the ring path and the fetch contract, encode ring idle: two decode descriptors | PASS | bmc, abc bmc3: bounded to depth 17, steps 0 to 16 | 157 | 44 |
+| `fsl_ring-cover_fetch` | the second decode descriptor delivered | PASS | cover, btor btormc: 1 covers reached, deepest at step 16 (bound 24) | 78 | 16 |
+| `fsl_ring_enc-bmc` | the same with both submission rings and the encoder stand-in: two descriptors of each ring | PASS | bmc, abc bmc3: bounded to depth 17, steps 0 to 16 | 475 | 117 |
+| `fsl_ring_enc-cover_fetch` | the second decode and the second encode descriptor delivered | PASS | cover, btor btormc: 2 covers reached, deepest at step 16 (bound 24) | 182 | 37 |
+| `fsl_ring_cpl-bmc` | the completion side under the fetch contract: two records written | PASS | bmc, abc bmc3: bounded to depth 16, steps 0 to 15 | 123 | 30 |
+| `fsl_ring_cpl-cover` | covers of the completion side (second record written at step 15) | PASS | cover, btor btormc: 5 covers reached, deepest at step 20 (bound 24) | 333 | 77 |
+| `fsl_sched-bmc.d12` | the whole scheduler: record checks and the decision's contract, bounded | PASS | bmc, smtbmc yices: bounded to depth 12, steps 0 to 11 | 504 | 108 |
+| `fsl_sched_issue-prove` | load-start queue and trackers under the decision's contract: the tracked job's record on its committed cycle, once, in engine order | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 1 | 150 | 84 |
+| `fsl_sched_issue-cover` | one and two records of each engine under the contract | PASS | cover, btor btormc: 3 covers reached, deepest at step 20 (bound 24) | 135 | 68 |
+| `fsl_sched_issue-prove_four` (outside CI) | the launch-and-tracker properties at a load-start queue of four entries | not finished: stopped in its induction after 555 s, with bitwuzla alone | k-induction, smtbmc bitwuzla, depth 3 | over 555 | |
+| `fsl_sched-contract` (outside CI) | the decision's contract with four jobs since reset and no record path, bounded | not finished: steps 0 to 16 passed in 235 s, stopped in step 17 after about 750 s | bmc, abc bmc3, depth 24 | over 750 | |
+| `fsl_sched-contract_cover` (outside CI) | two commits to each engine | FAIL: not reached within the bound | cover, btor btormc, bound 24 | 406 | |
+| `fsl_sched-prove`, `-cover`, `-cover_two` (outside CI) | the whole scheduler, unbounded, and its record covers | not run on the committed harness; on the 64-entry queue the induction failed on unreachable states and the covers did not finish (see Known issues) | k-induction and pdr side by side; smtbmc yices covers | | |
+| `fsl_ring_cpl-prove` (outside CI) | the completion side, unbounded | not finished: yices alone stopped in its first induction step after 1,420 s, bitwuzla alone after 570 s | k-induction and pdr side by side, depth 3 | over 1,420 | |
+| `fsl_ring_cpl-cover_enc` (outside CI) | two decode and two encode records written, and the encode covers | not finished: bound 15 reached after about 1,000 s | cover, btor btormc, bound 28 | over 1,000 | |
+| `fsl_ring-prove`, `fsl_ring_enc-prove`, `-cover`, `fsl_ring_cpl-prove_enc`, `-bmc_enc`, `fsl_sched_issue-bmc` (outside CI) | the remaining ring and launch-and-tracker runs | not run on the committed harnesses | | | |
 
-The ring runs share one harness (`dv/formal/fsl_ring_formal.sv`) and its
-k-induction, deeper bounded and cover tasks (`fsl_ring-prove`, `fsl_ring-bmc`
-to depth 12, `fsl_ring-cover`, and the same for `fsl_ring_enc`) are in
-`make formal` only. The covers passed (5 of 5 and 10 of 10, first record
-write at step 16, two records written by step 27, 186 and 544 CPU seconds,
-the encode cover on an earlier form of the harness), the proofs were stopped
-undecided, and the depth-12 runs were not run on the committed harness. No
-depth that fits the CI budget reaches a record.
+The ring is checked in two harnesses that meet at the descriptor fetch.
+`dv/formal/fsl_ring_formal.sv` keeps `fsl_regs`, the whole of `fsl_dma` and
+the scheduler's record merge, with the job layer replaced by a stand-in that
+gives each popped job one record. It checks that descriptors of each ring
+leave in ring order from the consumer index, never one whose read failed,
+that at most eight reads are outstanding, that records reach memory in
+production order at consecutive slots, and the fetch unit's contract with
+the completion side: a read reserves a completion slot only when the credits
+allow, for one ring at a time and never on two cycles in a row, and each read
+in flight retires once, as a delivered descriptor or as a discard.
+`dv/formal/fsl_ring_cpl_formal.sv` keeps `fsl_regs`, the record merge and
+`fsl_dma_record`, takes that contract as its assumption in place of the
+fetch unit, and checks the completion side: records written in production
+order, each once, at consecutive slots from the producer index, never over a
+record that firmware has not consumed, the result credit of each write
+response returned to its record's ring, CPL_BUSY while a read or a record
+is open, and the encode order rule. Both harnesses cut the result queue from
+128 to 16 entries (the smallest depth built as RAM and output buffer like the
+shipped queue, through `fsl_dma`'s `RESULT_DEPTH`), the rings to four entries
+(two for the encode ring), and tie record fields other than tag, kind,
+engine, status and the encode job number to zero. Every firmware write to
+the ring registers is allowed. The encoder stand-in gives each popped job a
+class (refusal, `BUS_ERROR`, `DONE`) and lets a record pass an earlier job's
+record only where the specification's order allows. The bounded runs leave
+out the induction invariants (`INVARIANTS` = 0) and use the `abc bmc3`
+engine, which drops the record bits that no check reads.
 
-The scheduler proof (`fsl_sched`) keeps the whole of `fsl_sched`, from the
-descriptor intake through the job queue, the decision pipeline, the
-load-start queue and the engine trackers to the record merge, and replaces
-the latency unit and the engines by stand-ins. Each engine stand-in takes its
-job's figures at load start and finishes exactly T_core + T_out after its
-decode start, which is what `fsl_dec_seq-prove` proves of the engine's
-sequencer. T_core of each of four configuration classes is a free constant
-chosen in reset, and the latency stand-in writes the same T_core + T_out with
-free T_rr and T_load. T_rr is held to at least 2 cycles (the specification's
-is at least 42), because a job's tracker entry is written on the cycle after
-its load start, so a decode start one cycle after the load start would be
-missed. Jobs are UCI descriptors at N = 32 with CRC6, with any
-tag not held by a job that has no record, at most two jobs without a record
-(`MAX_JOBS`), and symbol strobes on free cycles carrying the cycle count. The
-scheduler has no list-size parameter and the stand-in's T_core is free, so
-one run serves L = 2 and L = 4. The cycle counter is narrowed to 16 bits
-(`CYCLE_W`, the narrowest that the admission arithmetic accepts), so slot
-times and stamps wrap every 65,536 cycles. The properties are that every
-engine record carries OBSERVED equal to PREDICTED and
-to the stand-in's done cycle counted from the job's tick, that `TIMING` never
-rises, that no engine is started while it decodes, that every record belongs
-to a job without one (a refusal to a job never issued, an engine record to a
-job issued to that engine), that records per engine leave in issue order,
-that every job is issued at most once, and that every job without a record is
-held in exactly one place in the scheduler, so none is lost. The prove task
-is meant to show them by k-induction at depth 8, with invariants that tie
-each long-lived state to the jobs it holds:
-the queue's descriptor, key and figure stores, the latency stand-in, the
-decision's head registers, the load-start queue, the trackers against the
-stand-ins' counters, and each free-time stamp against the jobs behind it.
-The decision pipeline, the tracker push and the record merge last a few
-cycles and are left to the induction depth. The induction does not close
-yet (see Known issues), so the scheduler is checked in CI only by the
-bounded run `fsl_sched-bmc.d12`, which checks the properties and the
-invariants from reset through step 11. Reckoned from the pipeline
-latencies, the first decision can come at step 8 and an engine record needs
-at least 27 steps, and the cover reached the first refusal record at step
-15, so that depth covers the intake, queueing, latency figures and
-decisions of up to two jobs, at most one refusal record, and no engine
-record on either engine. The `cover` task is to reach an engine record, a
-cancelled record and a `DEADLINE` refusal, and `cover_two`, which allows
-four jobs without a record, two records of each engine.
+The scheduler is checked in two harnesses that meet at the commit of a job.
+`dv/formal/fsl_sched_formal.sv` keeps the whole of `fsl_sched` with the
+latency unit and the engines replaced by stand-ins, at a job queue and a
+load-start queue of 16 entries (`fsl_sched`'s `QUEUE_DEPTH`, the smallest
+depth at which the load-start queue keeps its RAM form). Each engine stand-in
+takes its job's figures at load start and finishes exactly T_core + T_out
+after its decode start, which is what `fsl_dec_seq-prove` proves of the
+engine's sequencer. T_core of each of four configuration classes is a free
+constant chosen in reset, and T_rr is held to at least 2 cycles (the
+specification's is at least 42), because a job's tracker entry is written on
+the cycle after its load start. Jobs are UCI descriptors at N = 32 with CRC6,
+at most two without a record (`MAX_JOBS`), with symbol strobes on free cycles
+carrying the cycle count, and the cycle counter is narrowed to 16 bits
+(`CYCLE_W`). The scheduler has no list-size parameter and T_core is free, so
+one run serves L = 2 and L = 4. The harness checks that every engine record
+carries OBSERVED equal to PREDICTED and to the stand-in's done cycle counted
+from the tick, that `TIMING` never rises, that no engine is started while it
+decodes, that each record belongs to a job without one (a refusal to a job
+never issued, an engine record to a job issued to that engine), that records
+per engine leave in issue order and that each job is issued once. It also
+asserts the decision's contract on every commit: a load start at least one
+cycle out and after the previous commit's, rate recovery for at least two
+cycles, decode for exactly the stand-in's time, and, while the engine's
+previous job has no record, a load only after that job's decode start and a
+decode only after its done cycle.
+
+`dv/formal/fsl_sched_issue_formal.sv` keeps the load-start queue and both
+engine trackers with the same engine stand-ins and takes commits under that
+contract as its assumption. It follows one tracked job, chosen freely at its
+commit: the job's record comes on its committed done cycle with OBSERVED
+equal to PREDICTED and to that cycle from its tick, it comes once and from
+its engine, and no record of a later job on that engine comes first. As the
+choice is free, this holds for every job. The k-induction closes with
+invariants on the queue entries, the push register, each tracker's decoding
+and loaded job and the tracked job's place, which bound the load starts
+since each tracker entry's own by the cycles that entry has left. It runs with an 8-bit cycle counter
+(stamps within a window of 32 cycles, engine times below 32 cycles) and a
+load-start queue of two entries, which matches the whole-scheduler harness's
+two jobs without a record but is built as registers rather than in the
+shipped RAM form, so the RAM form of the load-start queue is covered only by
+`fsl_sched-bmc.d12` and the unit and top-level tests. The proof at a queue
+of four entries (`fsl_sched_issue-prove_four`) is in `make formal` and has
+not finished.
+
+What each bounded depth covers, from the covers of the same harness: the
+second decode descriptor leaves the fetch unit at step 16 at the earliest
+(`c_two_delivered`), and in the encode harness the second decode descriptor
+at step 13 and the second encode descriptor at step 16, so `fsl_ring-bmc`
+and `fsl_ring_enc-bmc` at depth 17 check the fetch-side properties on two
+descriptors of each ring and the record order on at most one record. In the
+completion harness the second record's first beat is written at step 15
+(`c_refusal_and_engine`) and its write response comes at step 19
+(`c_record_written`), so `fsl_ring_cpl-bmc` at depth 16 checks the order,
+slot and room of the first two records. In the encode completion harness no
+trace writes two decode and two encode records by step 15, where its cover
+stood after about 1,000 s. `fsl_sched-bmc.d12` covers the intake, queueing
+and figures of up to two jobs and the first decision (step 8 at the
+earliest), so it checks the decision's contract on the first commit at most
+and no engine record.
+`fsl_sched_issue-cover` shows a cancelled record at step 11, one record of
+each engine at step 13 and two of each at step 20 under the contract, and
+`fsl_sched_issue-prove` covers every step by k-induction.
+
+Each property has a concurrent twin in `dv/sva/`, run in every top-level
+case: `fsl_top_ring_chk`, `fsl_dma_fetch_chk`, `fsl_dma_record_state_chk` and
+`fsl_regs_slots_chk` for the ring, `fsl_top_completion_chk` for OBSERVED and
+PREDICTED, and `fsl_sched_order_chk` for the per-engine issue order, the
+open-job accounting (every record closes an open job, every job is issued
+once, and the open decode jobs equal the jobs held in the queue, the
+decision, the load-start queue, the trackers and the merge) and the
+decision's contract on every commit.
 
 Synthesis and static timing on ASAP7 at the slow corner (RVT), 2,083 ps
 clock, before placement and without wires, so these slacks are optimistic.
@@ -482,45 +542,43 @@ its worst flop-to-flop path:
 - Only `fsl_path` at list size 4 has been taken through layout, with the
   OpenROAD flow on `syn/config.mk` and `syn/fsl.sdc`. There is no `make pnr`
   target yet.
-- The scheduler proof (`fsl_sched-prove`) is not unbounded yet. Its
-  k-induction at depth 8 still finds unreachable states that break an
-  invariant (last `a_launch_youngest`, an ordering of two load-start queue
-  entries, and `a_stamps`, an engine's free-time stamps), so `make formal`
-  fails on it, and CI checks the scheduler only to depth 12
-  (`fsl_sched-bmc.d12`, 169 CPU seconds), which covers the first decision
-  (step 8 at the earliest) and no engine record (27 steps at least). Each
-  step past 12 about doubles the run time (steps 13 and 14 took 2 and
-  4 minutes more on the loaded machine). Neither scheduler cover has completed: `cover` reached
-  the `DEADLINE` refusal at step 15 and was at step 25 after 20 minutes, and
-  `cover_two` (two records of each engine) was stopped in step 40. The proof
-  holds at most two jobs without a record, UCI jobs at N = 32 only, a 16-bit
-  cycle counter and no encoder records, and its invariants read registers of
-  `fsl_sched_admit`, `fsl_sched_launch` and `fsl_fifo` by name. With the
-  scheduled decision rule its invariant on the old classification registers
-  was dropped and no invariant on the new on-schedule flag was added. The per-engine issue order and
-  the open-job checks have no concurrent twin in `dv/sva/`; the top-level
-  checkers cover OBSERVED, PREDICTED and `TIMING` only.
-- The ring proofs are not unbounded. Their k-induction runs (`fsl_ring-prove`
-  and `fsl_ring_enc-prove`, in `make formal`) were stopped undecided after
-  about 22 minutes each, after earlier attempts had each been answered by a
-  counterexample to induction that a new invariant then closed (counter
-  wrap, the fetch and writer address pipelines, a beat count with no read
-  outstanding, 16-bit job numbers). `make formal-ci` runs both ring harnesses
-  bounded to depth 10 (`fsl_ring-bmc.d10`, `fsl_ring_enc-bmc.d10`), which
-  covers at most one delivered decode descriptor and no record of a fetched
-  job. The covers show the first record write at step 16 and two records
-  written by step 27, so a bounded run that checks the order of two records
-  needs about 27 steps. The harness cuts the result queue to 16 entries and
-  the rings to four entries (decode) and two (encode), replaces the job layer
-  by a stand-in that gives each popped job one record, and ties record fields
-  other than tag, kind, engine, status and the encode job number to zero. The
-  encoder stand-in gives each popped job a class (refusal, `BUS_ERROR`,
-  `DONE`) and may let a record pass an earlier job's record only where the
-  specification's order allows, so every allowed order is checked. The
-  concurrent twins (`fsl_top_completion_chk`, `fsl_top_ring_chk`,
-  `fsl_dma_fetch_chk`, `fsl_dma_record_state_chk`, `fsl_regs_slots_chk`) run
-  in every top-level case, and `fsl_top_ring_chk` checks at the end of each
-  case that every delivered job, decode and encode, has exactly one record.
+- The scheduler's "predicted completion equals the actual one" is not yet
+  shown from reset through two records of each engine. The launch-and-tracker
+  part is proved unbounded under the decision's contract
+  (`fsl_sched_issue-prove`, k-induction, in CI, with its cover reaching two
+  records of each engine at step 20), but the contract itself is checked
+  only from reset in the whole scheduler, to depth 12 in CI
+  (`fsl_sched-bmc.d12`, the first commit at most), and the two commits of
+  each engine that the requirement's two records need were not reached by
+  the decision harness's cover within 24 steps (`fsl_sched-contract_cover`,
+  outside CI). Its bounded run (`fsl_sched-contract`, four jobs, no record
+  path) passed steps 0 to 16 in 235 s and was stopped in step 17 after
+  about 750 s. The whole-scheduler k-induction (`fsl_sched-prove`) failed
+  on unreachable states of the load-start queue and the free-time stamps in
+  its last run (on the 64-entry queue, not repeated on the committed
+  harness), and no invariant reads the decision unit, whose admission rule
+  (schedule spacing and the reservation for a job refused `LATE`) is being
+  changed. Neither whole-scheduler cover (`cover`, `cover_two`) has
+  completed. The launch-and-tracker proof runs at an 8-bit cycle counter
+  and a two-entry load-start queue built as registers, so the shipped RAM
+  form of that queue is not in it; its run at four entries
+  (`fsl_sched_issue-prove_four`) was not finished.
+- The encode completion ring is not checked in CI through two encode
+  records. `fsl_ring_cpl-bmc` runs the decode-only completion harness, and
+  the encode completion harness (`fsl_ring_cpl-bmc_enc`,
+  `fsl_ring_cpl-cover_enc`) is in `make formal` only: its cover had not
+  reached two decode and two encode records written by step 15 after
+  about 1,000 s. On the fetch side both submission rings pass two descriptors
+  in CI.
+- The ring proofs are not unbounded. The k-induction and pdr runs of both
+  ring harnesses (`fsl_ring-prove`, `fsl_ring_enc-prove`,
+  `fsl_ring_cpl-prove`, `fsl_ring_cpl-prove_enc`) are in `make formal`
+  only and have not finished: the whole-path ring induction was stopped
+  undecided after about 22 minutes in an earlier form, and the completion
+  harness's induction was stopped unfinished after 1,420 s with yices and
+  570 s with bitwuzla. The completion-side harness rests on the fetch
+  unit's contract, which `fsl_ring-bmc` and `fsl_ring_enc-bmc` check from
+  reset to depth 17 only.
 - The lazy-copy proof in `make formal` cuts the SRAM stage banks, which do
   not exist at N = 32. The ownership shadow in the engine bench's checkers
   covers them in simulation only.
