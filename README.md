@@ -294,37 +294,35 @@ seconds (user plus system of SymbiYosys and its solvers), and the target
 fails on any run that does not end in PASS or whose status cannot be read. A
 bound of D checks steps 0 to D - 1. The CI rows below are from one
 `make formal-ci` run with `JOBS` = 3 (a prove task with two engines runs them
-side by side) on the shared machine at a load average of 15 to 29 on its
-eight cores, so the wall times are longer than on an idle machine. Its first
-19 runs took 1,158 s; the run was cut off before its last two ended, and
-those (`fsl_sched_issue-prove` and `-cover`) were run again on their own with
-`JOBS` = 2, so `make formal-ci` as a whole has not been timed in one go. The
-rows marked outside CI are from single runs on the same machine, some of them
-stopped by hand.
+side by side) on the shared machine at a load average of 7 to 15 on its
+eight cores, so the wall times are longer than on an idle machine. All 21
+runs passed, and the target took 763 s wall and 1,151 CPU seconds in all.
+The rows marked outside CI are from single runs on the same machine, some
+of them stopped by hand.
 
 | run | what it shows | result | mode, engine and depth | wall (s) | CPU (s) |
 |---|---|---|---|---|---|
-| `fsl_path-l2` | the selector keeps the L smallest metrics, L = 2 | PASS | k-induction, smtbmc bitwuzla: unbounded, base case to depth 6, induction from step 2 | 27 | 8 |
-| `fsl_path-l4` | the same at L = 4 | PASS | k-induction, smtbmc bitwuzla: unbounded, base case to depth 6, induction from step 2 | 170 | 65 |
-| `fsl_path-cover_l2` | covers of the selector at L = 2 | PASS | cover, smtbmc bitwuzla: 4 covers reached, deepest at step 7 (bound 12) | 11 | 4 |
-| `fsl_path-cover_l4` | covers of the selector at L = 4 | PASS | cover, smtbmc bitwuzla: 4 covers reached, deepest at step 10 (bound 12) | 41 | 14 |
-| `fsl_lazy-l2` | no path reads a lazy-copy slot that another path has overwritten, N = 32, L = 2 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 10, induction from step 6 | 150 | 63 |
-| `fsl_lazy-l4` | the same at L = 4 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 10, induction from step 6 | 233 | 119 |
-| `fsl_lazy-cover_l2` | covers of the lazy copy at L = 2 | PASS | cover, smtbmc yices: 2 covers reached, deepest at step 19 (bound 24) | 164 | 87 |
-| `fsl_dec_seq-prove` | the engine sequencer finishes exactly T_core + T_out after its decode start, N = 8 to 32 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 8, induction from step 6 | 36 | 18 |
-| `fsl_dec_seq-prove_all_n` | the same at N = 8 to 1,024 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 8, induction from step 6 | 49 | 26 |
-| `fsl_dec_seq-cover` | covers of the sequencer | PASS | cover, smtbmc yices: 3 covers reached, deepest at step 41 (bound 60) | 34 | 19 |
-| `fsl_ring_room-prove` | completion-slot accounting of `fsl_regs` with every firmware write allowed | PASS | k-induction, smtbmc yices: unbounded, base case to depth 6, induction from step 3 | 213 | 60 |
-| `fsl_ring_room-cover` | a ring filled by written and reserved records, a resize of the idle ring | PASS | cover, btor btormc: 2 covers reached, deepest at step 8 (bound 20) | 4 | 2 |
-| `fsl_ring-bmc` | the ring path and the fetch contract, encode ring idle: two decode descriptors | PASS | bmc, abc bmc3: bounded to depth 17, steps 0 to 16 | 157 | 44 |
-| `fsl_ring-cover_fetch` | the second decode descriptor delivered | PASS | cover, btor btormc: 1 covers reached, deepest at step 16 (bound 24) | 78 | 16 |
-| `fsl_ring_enc-bmc` | the same with both submission rings and the encoder stand-in: two descriptors of each ring | PASS | bmc, abc bmc3: bounded to depth 17, steps 0 to 16 | 475 | 117 |
-| `fsl_ring_enc-cover_fetch` | the second decode and the second encode descriptor delivered | PASS | cover, btor btormc: 2 covers reached, deepest at step 16 (bound 24) | 182 | 37 |
-| `fsl_ring_cpl-bmc` | the completion side under the fetch contract: two records written | PASS | bmc, abc bmc3: bounded to depth 16, steps 0 to 15 | 123 | 30 |
-| `fsl_ring_cpl-cover` | covers of the completion side (second record written at step 15) | PASS | cover, btor btormc: 5 covers reached, deepest at step 20 (bound 24) | 333 | 77 |
-| `fsl_sched-bmc.d12` | the whole scheduler: record checks and the decision's contract, bounded | PASS | bmc, smtbmc yices: bounded to depth 12, steps 0 to 11 | 504 | 108 |
-| `fsl_sched_issue-prove` | load-start queue and trackers under the decision's contract: the tracked job's record on its committed cycle, once, in engine order | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 1 | 150 | 84 |
-| `fsl_sched_issue-cover` | one and two records of each engine under the contract | PASS | cover, btor btormc: 3 covers reached, deepest at step 20 (bound 24) | 135 | 68 |
+| `fsl_path-l2` | the selector keeps the L smallest metrics, L = 2 | PASS | k-induction, smtbmc bitwuzla: unbounded, base case to depth 6, induction from step 2 | 13 | 8 |
+| `fsl_path-l4` | the same at L = 4 | PASS | k-induction, smtbmc bitwuzla: unbounded, base case to depth 6, induction from step 2 | 137 | 78 |
+| `fsl_path-cover_l2` | covers of the selector at L = 2 | PASS | cover, smtbmc bitwuzla: 4 covers reached, deepest at step 7 (bound 12) | 6 | 4 |
+| `fsl_path-cover_l4` | covers of the selector at L = 4 | PASS | cover, smtbmc bitwuzla: 4 covers reached, deepest at step 10 (bound 12) | 22 | 14 |
+| `fsl_lazy-l2` | no path reads a lazy-copy slot that another path has overwritten, N = 32, L = 2 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 10, induction from step 6 | 81 | 69 |
+| `fsl_lazy-l4` | the same at L = 4 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 10, induction from step 6 | 279 | 130 |
+| `fsl_lazy-cover_l2` | covers of the lazy copy at L = 2 | PASS | cover, smtbmc yices: 2 covers reached, deepest at step 19 (bound 24) | 204 | 100 |
+| `fsl_dec_seq-prove` | the engine sequencer finishes exactly T_core + T_out after its decode start, N = 8 to 32 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 8, induction from step 6 | 38 | 23 |
+| `fsl_dec_seq-prove_all_n` | the same at N = 8 to 1,024 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 8, induction from step 6 | 56 | 29 |
+| `fsl_dec_seq-cover` | covers of the sequencer | PASS | cover, smtbmc yices: 3 covers reached, deepest at step 41 (bound 60) | 48 | 21 |
+| `fsl_ring_room-prove` | completion-slot accounting of `fsl_regs` with every firmware write allowed | PASS | k-induction, smtbmc yices: unbounded, base case to depth 6, induction from step 3 | 161 | 57 |
+| `fsl_ring_room-cover` | a ring filled by written and reserved records, a resize of the idle ring | PASS | cover, btor btormc: 2 covers reached, deepest at step 8 (bound 20) | 5 | 2 |
+| `fsl_ring-bmc` | the ring path and the fetch contract, encode ring idle: two decode descriptors | PASS | bmc, abc bmc3: bounded to depth 17, steps 0 to 16 | 98 | 39 |
+| `fsl_ring-cover_fetch` | the second decode descriptor delivered | PASS | cover, btor btormc: 1 covers reached, deepest at step 16 (bound 24) | 43 | 15 |
+| `fsl_ring_enc-bmc` | the same with both submission rings and the encoder stand-in: two descriptors of each ring | PASS | bmc, abc bmc3: bounded to depth 17, steps 0 to 16 | 204 | 105 |
+| `fsl_ring_enc-cover_fetch` | the second decode and the second encode descriptor delivered | PASS | cover, btor btormc: 2 covers reached, deepest at step 16 (bound 24) | 59 | 28 |
+| `fsl_ring_cpl-bmc` | the completion side under the fetch contract: two records written | PASS | bmc, abc bmc3: bounded to depth 16, steps 0 to 15 | 46 | 26 |
+| `fsl_ring_cpl-cover` | covers of the completion side (second record written at step 15) | PASS | cover, btor btormc: 5 covers reached, deepest at step 20 (bound 24) | 136 | 75 |
+| `fsl_sched-bmc.d12` | the whole scheduler: record checks and the decision's contract, bounded | PASS | bmc, smtbmc yices: bounded to depth 12, steps 0 to 11 | 192 | 103 |
+| `fsl_sched_issue-prove` | load-start queue and trackers under the decision's contract: the tracked job's record on its committed cycle, once, in engine order | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 1 | 131 | 149 |
+| `fsl_sched_issue-cover` | one and two records of each engine under the contract | PASS | cover, btor btormc: 3 covers reached, deepest at step 20 (bound 24) | 77 | 64 |
 | `fsl_sched_issue-prove_four` (outside CI) | the launch-and-tracker properties at a load-start queue of four entries | not finished: stopped in its induction after 555 s, with bitwuzla alone | k-induction, smtbmc bitwuzla, depth 3 | over 555 | |
 | `fsl_sched-contract` (outside CI) | the decision's contract with four jobs since reset and no record path, bounded | not finished: steps 0 to 16 passed in 235 s, stopped in step 17 after about 750 s | bmc, abc bmc3, depth 24 | over 750 | |
 | `fsl_sched-contract_cover` (outside CI) | two commits to each engine | FAIL: not reached within the bound | cover, btor btormc, bound 24 | 406 | |
