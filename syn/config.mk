@@ -1,14 +1,21 @@
-# OpenROAD flow configuration for one unit build, chosen by FSL_UNIT:
-#   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=<repository>/syn/config.mk FSL_UNIT=path_l4
+# OpenROAD flow configuration for one unit build, chosen by FSL_UNIT (make pnr runs it):
+#   make -C $FLOW_HOME DESIGN_CONFIG=<repository>/syn/config.mk FSL_UNIT=path_l4 WORK_HOME=<folder>
 FSL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 FSL_UNIT ?= path_l4
 
 # unit builds: file list, top module, parameters as name-value pairs
+FSL_RUN_regs           := fsl_ue fsl_regs ENGINES 2 DEC_N_MAX 512
+FSL_RUN_llr_buf        := fsl_ue fsl_llr_buf
+FSL_RUN_dma            := fsl_ue fsl_dma ENCODER 1
 FSL_RUN_path_l4        := fsl_dec fsl_path LIST_SIZE 4
 FSL_RUN_path_l8        := fsl_dec fsl_path LIST_SIZE 8
+FSL_RUN_crc_l2         := fsl_dec fsl_crc LIST_SIZE 2 DEC_UPLINK 0
 FSL_RUN_crc_l4         := fsl_dec fsl_crc LIST_SIZE 4 DEC_UPLINK 0
-FSL_RUN_construct_n512 := fsl_construct fsl_construct DEC_N_MAX 512
+FSL_RUN_construct_n512 := fsl_construct fsl_construct DEC_N_MAX 512 SCH_DEPTH 384
+FSL_RUN_ratercv_n1024  := fsl_ue fsl_ratercv ENGINES 1 DEC_N_MAX 1024 DEC_UPLINK 1 ENGINE_W 1 CH_AW 6
 FSL_RUN_dec_n32_l2     := fsl_dec fsl_dec DEC_N_MAX 32 LIST_SIZE 2
+FSL_RUN_enc_crc        := fsl_enc_front fsl_enc_crc
+FSL_RUN_enc_xform      := fsl_enc_front fsl_enc_xform
 FSL_RUN                 = $(or $(FSL_RUN_$(FSL_UNIT)),$(error FSL_UNIT $(FSL_UNIT) is not a unit build))
 
 export PLATFORM           = asap7
@@ -44,6 +51,9 @@ export ADDITIONAL_LEFS  = $(foreach macro,$(FSL_MACROS),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS  = $(foreach macro,$(FSL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
+
+# worst slack per corner and the unrouted net count, for make pnr
+export POST_FINAL_REPORT_TCL = $(FSL_ROOT)/syn/pnr_final.tcl
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60

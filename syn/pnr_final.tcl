@@ -1,0 +1,28 @@
+# The flow's own metrics give one worst slack over both corners, so each corner is
+# reported here with its worst path.
+set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set path_end [lindex [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1] 0]
+    if {$path_end eq ""} {
+      error "no $check path at corner $corner"
+    }
+    puts $report [format "%s %s %.1f %s %s" $corner $check [expr {[$path_end slack] * 1e12}] \
+      [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]]]
+  }
+}
+
+# signal nets with more than one pin and no wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set wire [$net getWire]
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] > 1 && ($wire eq "NULL" || $wire eq "")} {
+    incr unrouted
+  }
+}
+puts $report "unrouted $unrouted"
+close $report
