@@ -4,18 +4,19 @@ FSL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 FSL_UNIT ?= path_l4
 
 # unit builds: file list, top module, parameters as name-value pairs
-FSL_RUN_regs           := fsl_ue fsl_regs ENGINES 2 DEC_N_MAX 512
-FSL_RUN_llr_buf        := fsl_ue fsl_llr_buf
-FSL_RUN_dma            := fsl_ue fsl_dma ENCODER 1
-FSL_RUN_path_l4        := fsl_dec fsl_path LIST_SIZE 4
-FSL_RUN_path_l8        := fsl_dec fsl_path LIST_SIZE 8
-FSL_RUN_crc_l2         := fsl_dec fsl_crc LIST_SIZE 2 DEC_UPLINK 0
-FSL_RUN_crc_l4         := fsl_dec fsl_crc LIST_SIZE 4 DEC_UPLINK 0
-FSL_RUN_construct_n512 := fsl_construct fsl_construct DEC_N_MAX 512 SCH_DEPTH 384
-FSL_RUN_ratercv_n1024  := fsl_ue fsl_ratercv ENGINES 1 DEC_N_MAX 1024 DEC_UPLINK 1 ENGINE_W 1 CH_AW 6
-FSL_RUN_dec_n32_l2     := fsl_dec fsl_dec DEC_N_MAX 32 LIST_SIZE 2
-FSL_RUN_enc_crc        := fsl_enc_front fsl_enc_crc
-FSL_RUN_enc_xform      := fsl_enc_front fsl_enc_xform
+FSL_RUN_regs            := fsl_ue fsl_regs ENGINES 2 DEC_N_MAX 512
+FSL_RUN_llr_buf         := fsl_ue fsl_llr_buf
+FSL_RUN_dma             := fsl_ue fsl_dma ENCODER 1
+FSL_RUN_path_l4         := fsl_dec fsl_path LIST_SIZE 4
+FSL_RUN_path_l8         := fsl_dec fsl_path LIST_SIZE 8
+FSL_RUN_crc_l2          := fsl_dec fsl_crc LIST_SIZE 2 DEC_UPLINK 0
+FSL_RUN_crc_l4          := fsl_dec fsl_crc LIST_SIZE 4 DEC_UPLINK 0
+FSL_RUN_construct_n512  := fsl_construct fsl_construct DEC_N_MAX 512 SCH_DEPTH 384
+FSL_RUN_construct_n1024 := fsl_construct fsl_construct DEC_N_MAX 1024 SCH_DEPTH 384
+FSL_RUN_ratercv_n1024   := fsl_ue fsl_ratercv ENGINES 1 DEC_N_MAX 1024 DEC_UPLINK 1 ENGINE_W 1 CH_AW 6
+FSL_RUN_dec_n32_l2      := fsl_dec fsl_dec DEC_N_MAX 32 LIST_SIZE 2
+FSL_RUN_enc_crc         := fsl_enc_front fsl_enc_crc
+FSL_RUN_enc_xform       := fsl_enc_front fsl_enc_xform
 FSL_RUN                 = $(or $(FSL_RUN_$(FSL_UNIT)),$(error FSL_UNIT $(FSL_UNIT) is not a unit build))
 
 export PLATFORM           = asap7
