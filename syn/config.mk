@@ -51,10 +51,15 @@ FSL_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakera
 export ADDITIONAL_LEFS  = $(foreach macro,$(FSL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(FSL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+# The macro placer leaves channels of twice the halo between macros, and a 2 um halo left
+# slivers without rows, where fsl_llr_buf's cells could not be legalized. A 5 um halo keeps
+# every channel at least 6 um of rows wide.
+export MACRO_PLACE_HALO = 5 5
 
 # worst slack per corner and the unrouted net count, for make pnr
 export POST_FINAL_REPORT_TCL = $(FSL_ROOT)/syn/pnr_final.tcl
 
-export CORE_UTILIZATION = 40
+# a larger die where the macros and their halos fill most of it
+FSL_UTILIZATION_llr_buf := 25
+export CORE_UTILIZATION = $(or $(FSL_UTILIZATION_$(FSL_UNIT)),40)
 export PLACE_DENSITY    = 0.60
