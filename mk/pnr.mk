@@ -4,8 +4,8 @@ PNR_CORES ?= 3
 # Layout runs of syn/config.mk (FSL_RUN_*), smallest first. A run takes up to an hour for
 # 30,000 cells and memory that grows with its size, so the runs go one at a time, outside
 # make ci.
-PNR_RUNS ?= regs llr_buf enc_crc dma enc_xform path_l8 ratercv_n1024 construct_n512 crc_l2 \
-            construct_n1024 crc_l4
+PNR_RUNS ?= regs llr_buf sched_queue enc_crc sched_admit sched_launch dma enc_xform path_l8 \
+            enc_rows ratercv_n1024 construct_n512 crc_l2 construct_n1024 crc_l4
 
 .PHONY: pnr pnr-report
 

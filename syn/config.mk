@@ -17,6 +17,10 @@ FSL_RUN_ratercv_n1024   := fsl_ue fsl_ratercv ENGINES 1 DEC_N_MAX 1024 DEC_UPLIN
 FSL_RUN_dec_n32_l2      := fsl_dec fsl_dec DEC_N_MAX 32 LIST_SIZE 2
 FSL_RUN_enc_crc         := fsl_enc_front fsl_enc_crc
 FSL_RUN_enc_xform       := fsl_enc_front fsl_enc_xform
+FSL_RUN_enc_rows        := fsl_enc_front fsl_enc_rows SLOTS 8 SLOT_W 3
+FSL_RUN_sched_queue     := fsl_ue fsl_sched_queue
+FSL_RUN_sched_admit     := fsl_ue fsl_sched_admit
+FSL_RUN_sched_launch    := fsl_ue fsl_sched_launch
 FSL_RUN                 = $(or $(FSL_RUN_$(FSL_UNIT)),$(error FSL_UNIT $(FSL_UNIT) is not a unit build))
 
 export PLATFORM           = asap7
