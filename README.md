@@ -248,6 +248,7 @@ whole.
 | `make formal-ci` | the formal step of `make ci`: every unbounded SymbiYosys proof, the covers that fit the CI budget and the bounded scheduler and ring checks at depths 12, 10 and 8, `JOBS` runs at a time, one line per run with its result, depth and times (see Formal runs below) |
 | `make formal` | the runs of `make formal-ci` and the deeper runs outside CI: the scheduler's k-induction and covers, and the ring proofs' k-induction, depth-12 runs and covers |
 | `make synth` | synthesis and static timing on ASAP7 (outside CI); `make synth-<unit>` runs one unit's list of runs, for example `make synth-pe` for `fsl_pe` alone |
+| `make pnr` | layout of the unit runs in `PNR_RUNS` with the OpenROAD flow on ASAP7, one run after another (outside CI, hours); `make pnr-report` makes the table again from the runs already made (see Place and route) |
 
 ## Reference model
 
@@ -413,6 +414,99 @@ its worst flop-to-flop path:
 | `dec_n512_l8`, fsl_dec, N 512, L = 8, downlink | 736,868 | 85,929 | 35 | 591 | 5.9 | `u_seq` stage register to a node register of `u_pe`, 30 cells | 132 min | `make synth-dec` |
 | `dec_n1024_l8_up`, fsl_dec, N 1024, L = 8, uplink | 719,155 | 71,622 | 139 | 595 | 5.9 | `u_seq` stage register to a node register of `u_pe`, 32 cells | 137 min | `make synth-dec` |
 
+### Place and route
+
+`make pnr` takes unit builds through the stock OpenROAD flow on ASAP7 at
+480 MHz (`FLOW_HOME`), every run from the one configuration `syn/config.mk`,
+which picks the unit and its parameters by `FSL_UNIT`, and the one SDC
+`syn/fsl.sdc`. The runs named by `PNR_RUNS` go one after another, each with
+`PNR_CORES` (3) threads and its own work folder `build/pnr/<run>`. The SDC
+gives every port but the clock a minimum and a maximum delay (inputs 20 and
+400 ps, outputs -20 and 400 ps) and has no timing exception. Setup and hold
+are checked at the slow (WC) and the fast (BC) corner, on the parasitics that
+the flow extracts from the routed design.
+
+After the flow's final report, `syn/pnr_final.tcl` writes the worst setup and
+hold slack of each corner with their start and end points, and the number of
+signal nets with two or more pins and no wire. `scripts/pnr_report.py` reads
+that report, the final metrics, the router's DRC report (checked against the
+router log's count) and the run's wall time, and writes one row per run to
+`build/pnr/report.md`. It fails on a missing report or figure and on a line it
+cannot parse, and `make pnr` fails on any run with an unrouted net, a DRC
+violation or a negative slack.
+
+Units up to 40,000 cells are laid out whole. The larger ones are laid out at
+reduced sizes or as their sub-units. The cells before placement come from
+`make synth` where the synthesis table above has the run, and otherwise from
+the same rule with the run given on the command line (for example
+`make build/synth/q_crc_l2/summary.txt SYNTH_RUN_q_crc_l2="fsl_dec fsl_crc LIST_SIZE=2 DEC_UPLINK=0"`):
+
+| run | module and parameters | cells before placement | part of the block |
+|---|---|---|---|
+| `regs` | fsl_regs, ENGINES 2, DEC_N_MAX 512 | 4,558 | whole unit |
+| `llr_buf` | fsl_llr_buf, 24 macros | 4,352 | whole unit |
+| `sched_queue` | fsl_sched_queue, 18 macros | 908 | job queue of fsl_sched |
+| `enc_crc` | fsl_enc_crc | 8,176 | CRC attachment of fsl_enc_front |
+| `sched_admit` | fsl_sched_admit, ENGINES 2, ENGINE_W 1, CYCLE_W 32 | 10,838 | admission of fsl_sched |
+| `sched_launch` | fsl_sched_launch, ENGINES 2, ENGINE_W 1, CYCLE_W 32, 7 macros | 13,174 | load-start queue and launch of fsl_sched |
+| `dma` | fsl_dma, ENCODER 1, 7 macros | 13,406 | whole unit |
+| `enc_xform` | fsl_enc_xform | 13,744 | butterfly of fsl_enc_front |
+| `path_l8` | fsl_path, LIST_SIZE 8 | 15,228 | whole unit |
+| `enc_rows` | fsl_enc_rows, SLOTS 8, SLOT_W 3 | 25,825 | row store of fsl_enc_front |
+| `ratercv_n1024` | fsl_ratercv, ENGINES 1, DEC_N_MAX 1024, DEC_UPLINK 1, ENGINE_W 1, CH_AW 6, 34 macros | 29,473 | whole unit, gNB build |
+| `construct_n512` | fsl_construct, DEC_N_MAX 512, SCH_DEPTH 384 | 30,733 | whole unit, UE engines |
+| `crc_l2` | fsl_crc, LIST_SIZE 2, DEC_UPLINK 0, 3 macros | 33,376 | reduced list size |
+| `construct_n1024` | fsl_construct, DEC_N_MAX 1024, SCH_DEPTH 384 | 38,097 | whole unit, gNB engine and encoder |
+| `crc_l4` | fsl_crc, LIST_SIZE 4, DEC_UPLINK 0, 3 macros | 39,499 | reduced list size |
+
+The runs below ran to the end. The machine was shared with two full-size
+synthesis runs, gate-level simulation builds and proofs during every run,
+with one-minute load averages of 6 at the start of `regs` and 14 to 29 after
+it on its eight cores (`uptime`, read every few minutes) and up to the whole 23 GB of memory in use, so the wall times are
+several times those of an idle machine. Slacks are in ps, at the end of the
+flow on extracted parasitics:
+
+| run | cells | macros | area (um2) | utilisation | WC setup | WC hold | BC setup | BC hold | DRC | unrouted nets | wall time | measured by |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `regs` | 5,709 | 0 | 661 | 45 % | 725.9 | 11.9 | 1,086.7 | 11.3 | 0 | 0 | 52 min | `make pnr` |
+
+Cells are the placed standard cells with tap cells, buffers and hold buffers,
+and without fill cells. The worst paths of `regs` run from `s_axil_wdata`
+to the decode ring's producer index (WC setup), from the `cycle` input to
+`s_axil_rdata` (WC hold) and from `enc_cons_advance` to the encode ring's
+consumer index (BC hold), so none of its worst paths is internal to the
+unit. The `regs` run was started with the flow command that `make pnr`
+issues, from the same configuration, before the target existed, and its wall
+time is that command's.
+
+The other runs of `PNR_RUNS` did not run to the end. `llr_buf` stopped in
+detailed placement with a 2 um macro halo, because the macro placer had left
+channels of 4 to 5 um between its 24 macros and 47 cells that had been placed
+or buffered into them could not be legalized. The halo is now 5 um and the
+unit's utilisation 25 %, and that setting has not been taken through layout
+yet. `enc_crc` was stopped in detailed routing (the router's third pass, at
+571 violations after its second) because it could not finish within the
+session, and the other runs were not started. `make pnr` therefore fails
+until every run of its list has a clean row.
+
+Some parts of the block have no run yet, because they are past 40,000 cells
+at the sizes tried and are not split into smaller modules.
+Their cells before placement were counted with the same `make synth` rule:
+
+| part | parameters | cells | flops | macros |
+|---|---|---|---|---|
+| fsl_dec, the whole engine | DEC_N_MAX 32, LIST_SIZE 2 | 93,347 | 13,007 | 27 |
+| fsl_pe (one module) | DEC_N_MAX 32, LIST_SIZE 2 | 70,595 | 6,005 | 0 |
+| fsl_psum (one module) | DEC_N_MAX 512, LIST_SIZE 8 | 90,175 | 6,908 | 0 |
+| fsl_sched_record, the record merge | ENGINES 2, ENC_SOURCES 3 | 46,936 | 6,642 | 0 |
+| fsl_sched_latency | DEC_N_MAX 512, UPLINK 0 | 41,524 | 5,577 | 0 |
+| fsl_enc_cache, alone | SLOTS 4, SLOT_W 2, USERS_W 2 | 250,773 | 43,697 | 0 |
+
+The engine's sequencer and channel buffer, the scheduler's parser, timer and
+engine trackers, fsl_enc_back (56,744 cells in `make synth`) and the UE
+build's fsl_ratercv (41,835 cells) have no run either. The engine is covered
+only by its `path_l8`, `crc_l2` and `crc_l4` runs.
+
 ## Known issues
 
 - The encoder's interval in a long run holds only while memory answers
@@ -479,9 +573,15 @@ its worst flop-to-flop path:
   or two gates, and the CRC row table of `fsl_crc` reads three
   register-file macros at an address decoded in its own cycle. All three
   meet the clock in their unit runs.
-- Only `fsl_path` at list size 4 has been taken through layout, with the
-  OpenROAD flow on `syn/config.mk` and `syn/fsl.sdc`. There is no `make pnr`
-  target yet.
+- `make pnr` has not yet run its list to the end. Of its 15 runs only
+  `regs` has a clean row, `llr_buf` has not been run with the wider macro
+  halo that should fix its placement failure, and the rest have not run to
+  the end (see Place and route). The engine's `fsl_pe` and `fsl_psum`, the
+  scheduler's record merge and latency unit and the encoder's cache are past
+  40,000 cells at the sizes tried and are single modules, so they
+  have no layout run, and neither have fsl_enc_back or the UE build's
+  fsl_ratercv. Before `make pnr`, `fsl_path` at list size 4 had been taken
+  through layout by hand.
 - The scheduler proof (`fsl_sched-prove`) is not unbounded yet. Its
   k-induction at depth 8 still finds unreachable states that break an
   invariant (last `a_launch_youngest`, an ordering of two load-start queue
