@@ -1,6 +1,10 @@
 PNR_BUILD := $(BUILD)/pnr
 PNR_CORES ?= 3
 
+# The flow's make is not called as $(MAKE), so that make -n pnr only prints the runs and
+# deletes no earlier run.
+FLOW_MAKE ?= make
+
 # Layout runs of syn/config.mk (FSL_RUN_*), smallest first. A run takes up to an hour for
 # 30,000 cells and memory that grows with its size, so the runs go one at a time, outside
 # make ci.
@@ -17,7 +21,7 @@ pnr:
 	  dir=$(CURDIR)/$(PNR_BUILD)/$$run; rm -rf $$dir && mkdir -p $$dir; \
 	  echo "pnr $$run: $(FLOW_HOME) flow, $(PNR_CORES) cores, log $(PNR_BUILD)/$$run/flow.log"; \
 	  begin=$$(date +%s); load=$$(cut -d ' ' -f 1-3 /proc/loadavg); \
-	  MAKEFLAGS= $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk FSL_UNIT=$$run \
+	  MAKEFLAGS= $(FLOW_MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk FSL_UNIT=$$run \
 	    WORK_HOME=$$dir NUM_CORES=$(PNR_CORES) finish </dev/null >$$dir/flow.log 2>&1 \
 	    || echo "FAIL pnr $$run: flow, see $(PNR_BUILD)/$$run/flow.log"; \
 	  { echo "wall_seconds = $$(($$(date +%s) - begin))"; echo "load_start = $$load"; \
