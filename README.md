@@ -469,25 +469,26 @@ flow on extracted parasitics:
 | run | cells | macros | area (um2) | utilisation | WC setup | WC hold | BC setup | BC hold | DRC | unrouted nets | wall time | measured by |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `regs` | 5,709 | 0 | 661 | 45 % | 725.9 | 11.9 | 1,086.7 | 11.3 | 0 | 0 | 52 min | `make pnr` |
+| `enc_crc` | 9,495 | 0 | 1,150 | 44 % | 415.7 | 18.8 | 1,118.8 | 13.7 | 0 | 0 | 106 min | `make pnr` |
 
 Cells are the placed standard cells with tap cells, buffers and hold buffers,
 and without fill cells. The worst paths of `regs` run from `s_axil_wdata`
 to the decode ring's producer index (WC setup), from the `cycle` input to
 `s_axil_rdata` (WC hold) and from `enc_cons_advance` to the encode ring's
 consumer index (BC hold), so none of its worst paths is internal to the
-unit. The `regs` run was started with the flow command that `make pnr`
+unit. The worst WC setup path of `enc_crc` runs from its job's payload length
+register to the parity register, and its hold paths start at input ports. The `regs` run was started with the flow command that `make pnr`
 issues, from the same configuration, before the target existed, and its wall
-time is that command's.
+time is that command's. `enc_crc` was run by `make pnr`, and its wall time runs
+from the start to the end of its flow.
 
 The other runs of `PNR_RUNS` did not run to the end. `llr_buf` stopped in
 detailed placement with a 2 um macro halo, because the macro placer had left
 channels of 4 to 5 um between its 24 macros and 47 cells that had been placed
 or buffered into them could not be legalized. The halo is now 5 um and the
 unit's utilisation 25 %, and that setting has not been taken through layout
-yet. `enc_crc` was stopped in detailed routing (the router's third pass, at
-571 violations after its second) because it could not finish within the
-session, and the other runs were not started. `make pnr` therefore fails
-until every run of its list has a clean row.
+yet. The other runs were not started, so `make pnr` fails until every run of
+its list has a clean row.
 
 Some parts of the block have no run yet, because they are past 40,000 cells
 at the sizes tried and are not split into smaller modules.
@@ -574,7 +575,7 @@ only by its `path_l8`, `crc_l2` and `crc_l4` runs.
   register-file macros at an address decoded in its own cycle. All three
   meet the clock in their unit runs.
 - `make pnr` has not yet run its list to the end. Of its 15 runs only
-  `regs` has a clean row, `llr_buf` has not been run with the wider macro
+  `regs` and `enc_crc` have a clean row, `llr_buf` has not been run with the wider macro
   halo that should fix its placement failure, and the rest have not run to
   the end (see Place and route). The engine's `fsl_pe` and `fsl_psum`, the
   scheduler's record merge and latency unit and the encoder's cache are past
