@@ -152,6 +152,9 @@ module fsl_sched_issue_formal #(
       .rst(rst),
       .cycle(now),
       .admit(admit),
+      // a reservation of a job refused LATE enters the list but starts nothing; the harness
+      // pushes admissions only
+      .reserve(1'b0),
       .admit_engine(admit_engine),
       .admit_load_start(admit_load_start),
       .admit_rr_free(admit_rr_free),

@@ -30,6 +30,8 @@ module fsl_sched_order_chk #(
     input logic [ENGINES-1:0] eng_load_start,
     input logic refusal,
     input logic [7:0] launch_count,
+    input logic reserve_push,
+    input logic reserve_leave,
     input logic [ENGINES-1:0] track_push,
     input logic [ENGINES-1:0] engine_rec_valid,
     input logic [ENC_SOURCES-1:0] enc_rec_valid,
@@ -66,6 +68,7 @@ module fsl_sched_order_chk #(
   int unsigned deciding;
   int unsigned tracked;
   int unsigned enc_merged;
+  int unsigned reserved;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -74,6 +77,7 @@ module fsl_sched_order_chk #(
       deciding <= 0;
       tracked <= 0;
       enc_merged <= 0;
+      reserved <= 0;
     end else begin
       submitted <= submitted + 32'(dec_desc_valid);
       recorded <= recorded + 32'(decode_record);
@@ -81,15 +85,18 @@ module fsl_sched_order_chk #(
       tracked <= tracked + 32'($countones(track_push)) - 32'($countones(engine_rec_valid));
       enc_merged <= enc_merged + 32'($countones(enc_rec_valid)) -
           32'(dec_rec_valid && encode_record);
+      reserved <= reserved + 32'(reserve_push) - 32'(reserve_leave);
     end
   end
 
-  // jobs held by the scheduler's own stores and stages
+  // jobs held by the scheduler's own stores and stages. a reservation of a job
+  // refused LATE sits in the load-start queue after the job's record has left
   wire [7:0] queued = (queue_tail - queue_head) & QUEUE_MASK;
   // the merge and its output register hold enc_merged encode records, as the
   // count drops on the cycle after a record leaves
   wire [31:0] held = 32'(desc_valid_reg) + 32'(queued) + deciding + 32'(launch_count) + tracked +
-      32'($countones(track_push)) + 32'(merge_held) + 32'(dec_rec_valid) - enc_merged;
+      32'($countones(track_push)) + 32'(merge_held) + 32'(dec_rec_valid) - enc_merged -
+      reserved;
 
   a_open_held :
   assert property (@(posedge clk) disable iff (rst) held == submitted - recorded)
@@ -232,6 +239,8 @@ bind fsl_sched fsl_sched_order_chk #(
     .eng_load_start(eng_load_start),
     .refusal(src_valid[0]),
     .launch_count(8'(u_launch.count_unused)),
+    .reserve_push(commit_reserve),
+    .reserve_leave(u_launch.fire && u_launch.job_reserve),
     .track_push(track_push),
     .engine_rec_valid(src_valid[ENGINES:1]),
     .enc_rec_valid(enc_rec_valid),
