@@ -541,33 +541,38 @@ than on an idle machine:
 | fsl_regs | 4,558 | 438 | 0 | 889 | | `make synth-job` |
 | fsl_dma, with the encode ring | 13,406 | 3,015 | 7 | 970 | 1 min | `make synth-job` |
 | fsl_llr_buf | 4,352 | 221 | 24 | 794 | under 1 min | `make synth-job` |
-| fsl_sched, UE (6,208 flops in the record merge), with the late reservation | 123,908 | 19,028 | 25 | 441 | 9 min | `make synth-job` |
-| fsl_sched, gNB, before the late reservation (not run since) | 115,884 | 18,695 | 25 | 564 | 50 min | `make synth-job` |
+| fsl_sched, UE (6,208 flops in the record merge), with the late reservation | 123,908 | 19,028 | 25 | 441 | 12 min | `make synth-job` (as a part of `make synth-top`) |
+| fsl_sched, gNB, with the late reservation | 122,351 | 19,225 | 25 | 495 | 12 min | `make synth-job` (as a part of `make synth-top`) |
 | fsl_ratercv, UE | 41,835 | 6,125 | 0 | 618 | 3 min | `make synth-job` |
 | fsl_ratercv, gNB, with the coded-bit deinterleaver | 29,473 | 2,746 | 34 | 537 | 4 min | `make synth-job` |
 | fsl_enc_front | 92,033 | 10,159 | 9 | 776 | | `make synth-enc` |
 | fsl_enc_back | 56,744 | 3,695 | 0 | 984 | | `make synth-enc` |
 
-The engines with the stage RAM controls registered per bank were run two at
-a time on the shared machine (load average 6 to 32 on eight cores over the
-runs). The runs were made before the second decode start cycle was removed
-(see Known issues), so they are of the RTL one change before the current
-one. Every slack is before placement, and the worst path of each run is also
-its worst flop-to-flop path:
+The full-size runs below are of the current RTL. The engines were built as
+parts of `make synth-top` (the same runs as `make synth-dec`), two at a time
+with the scheduler, rate-recovery and construction parts beside them, while
+the machine carried a load average of 15 to 30 on eight cores. Each top was
+then linked from those parts and a new scheduler part of the current RTL,
+the two tops side by side. The top runs were made before the list-size
+field of the build register in `fsl_regs` was given its width, which does
+not change its value. Every slack is before placement. The worst path of
+each top starts at the `symbol_strobe` port, whose input delay is 400 ps
+(`syn/fsl.sdc`), so the worst flop-to-flop path is given too:
 
-| run | cells | flops | macros | worst setup slack (ps) | worst hold slack (ps) | worst path | wall time | measured by |
-|---|---|---|---|---|---|---|---|---|
-| `dec_n512_l8`, fsl_dec, N 512, L = 8, downlink | 736,868 | 85,929 | 35 | 591 | 5.9 | `u_seq` stage register to a node register of `u_pe`, 30 cells | 132 min | `make synth-dec` |
-| `dec_n1024_l8_up`, fsl_dec, N 1024, L = 8, uplink | 719,155 | 71,622 | 139 | 595 | 5.9 | `u_seq` stage register to a node register of `u_pe`, 32 cells | 137 min | `make synth-dec` |
+| run | cells | flops | macros | worst setup slack (ps) | worst hold slack (ps) | worst path | worst flop-to-flop slack (ps) and path | wall time | measured by |
+|---|---|---|---|---|---|---|---|---|---|
+| `dec_n512_l8`, fsl_dec, N 512, L = 8, downlink | 725,199 | 85,839 | 35 | 585 | 5.9 | `u_seq` stage register to a bank result register of `u_pe`, 29 cells | the same | 122 min | `make synth-dec` |
+| `dec_n1024_l8_up`, fsl_dec, N 1024, L = 8, uplink | 702,720 | 72,242 | 139 | 537 | 5.9 | `u_seq` stage register to a stage LLR register of `u_pe`, 30 cells | the same | 145 min | `make synth-dec` |
+| `top_ue1`, fsl_top, two engines at N 512, L = 8, and the encoder | 1,879,664 | 228,940 | 135 | 21 | 43.6 | `symbol_strobe` to a record entry of the scheduler's merge, 34 cells | 116, an unnamed scheduler register through the scheduler's `rr_start` output into `k_reg` of rate recovery, 42 cells | 27 min for the link and sta, after its parts | `make synth-top` |
+| `top_gnb1`, fsl_top, one engine at N 1024, L = 8, uplink, and the encoder | 1,094,979 | 123,394 | 238 | 68 | 43.6 | `symbol_strobe` to a record entry of the scheduler's merge, 34 cells | 264, an unnamed scheduler register to `loading_end_reg` of its load-start queue, 38 cells | 24 min for the link and sta, after its parts | `make synth-top` |
 
 ### Gate level
 
 `make gates` checks the synthesized netlist of a reduced UE build with one
 engine, `DEC_N_MAX` 128 and list size 2. The scheduler, encoder, rate
 recovery, DMA, registers and occasion buffer are those of the shipped UE
-build. The full UE top would be about 1.6 million cells (each engine is
-736,868 cells at N = 512 and L = 8), too large to synthesize and simulate
-here. N = 128 is the smallest code of a DCI (AL1, E = 108), so no smaller
+build. The full UE top is 1.9 million cells (`make synth-top`), too large
+to simulate here. N = 128 is the smallest code of a DCI (AL1, E = 108), so no smaller
 build can run a decode with its record next to an encode with its stream.
 The top-level bench and the model both take the reduced build, and the case
 `top_gates_loopback` also runs in `make test-top` on the RTL, which builds a
@@ -729,10 +734,8 @@ only by its `path_l8`, `crc_l2` and `crc_l4` runs.
   checked at gate level (`make gates`). The netlists of the shipped UE and
   gNB builds have not been simulated, and the gate-level bench runs without
   the bound checkers, which read signals inside the RTL.
-- Verilator's lint of the top-level bench at the reduced build's parameters
-  reports `WIDTHTRUNC` on `BUILD_LIST` in `fsl_regs.v` (the 32-bit
-  `LIST_SIZE` given to an 8-bit local parameter), so `lint-tb-top` does not
-  cover that build.
+- `lint-tb-top` lints the top-level bench at the shipped builds' parameters
+  only, not at the reduced build of `top_gates_loopback` and `make gates`.
 - The encoder's interval in a long run holds only while memory answers
   record writes soon enough, a condition that Encode timing states. Trial
   runs of 60 DCI jobs at N = 256 (not committed cases) met 2I = 9 on every
@@ -743,34 +746,24 @@ only by its `path_l8`, `crc_l2` and `crc_l4` runs.
   time of L, rather than the 16 encode result credits. Memory slower than
   about 13 cycles to answer a write therefore paces a long encode run, and
   more outstanding record writes would be needed to meet 2I there.
-- The engine missed the clock in its last runs before the `fsl_pe`
-  pipeline: by 1,044 ps at N = 512 in `fsl_pe` (node load, operand load,
-  pointer-row update, stage registers and metric update), and by 3,607 ps at
-  N = 1024 on the chip enables of the 96 macros of the eight stage banks,
-  which the sequencer decoded from its stage register and drove through two
-  nets of about 100 loads (`make synth-dec`). `fsl_pe` was then pipelined
-  (registered read selects and write stage, node registers, and a second
-  decode start cycle that has since been removed), and the UE engine met the
-  clock with 550 ps of setup slack. Since then every stage bank has its own
-  chip enable, write enable and address registers, loaded from a decode of
-  the next cycle's instruction and step, so no register drives more than the
-  twelve macros of one bank and no RAM access moved, and the engine
-  registers its schedule and leaf-map writes, which removes its -2.2 ps hold
-  path from an input port into a RAM macro (architecture, Scheduler and
-  timing, and Memories). Both engines now meet the clock (591 ps at
-  N = 512, 595 ps at N = 1024, hold 5.9 ps, see the synthesis table). At
-  N = 1024 the stage banks' chip enables start at their own registers and
-  have 1,717 ps of setup slack, and their addresses 1,834 ps (a separate sta
-  query on the run's netlist, not a make target). Both engine runs were made
-  on the RTL before the second decode start cycle was removed, which deleted
-  the node registers' channel load and changed the sequencer's next-cycle
-  decode for the first instruction; they have not been repeated since.
-  Neither top has a finished run of `make synth`. Runs `top_ue1` and
-  `top_gnb1` were started but stopped unfinished, the UE top after its parts
-  and the gNB top during its rate-recovery part.
-- The UE engine is 736,868 cells with 85,929 flops at N = 512
+- The UE top's worst flop-to-flop path has 116 ps of setup slack before
+  placement (`make synth-top`, run `top_ue1`), short of the 200 ps aimed at
+  for runs without wires. It runs from a scheduler register through the
+  load-start queue's start test (a serial-order compare of 32-bit cycles,
+  added with the reservation of jobs refused `LATE`) and the scheduler's
+  `rr_start` output into `k_reg` of rate recovery, 42 cells. The same
+  path had 425 ps in the top run made before that change. Registering
+  `rr_start`, or computing the start test a cycle ahead, would restore the
+  margin and has not been done. Both tops' worst paths start at the
+  `symbol_strobe` port (21 ps and 68 ps with its 400 ps input delay).
+- The engines met the clock only after the `fsl_pe` pipeline and the
+  per-bank stage RAM control registers (at N = 1024 the chip enables of the
+  96 macros of the eight stage banks missed by 3,607 ps when they were
+  decoded from the sequencer's stage register). With them both engines have
+  over 500 ps of setup slack before placement (`make synth-dec`).
+- The UE engine is 725,199 cells with 85,839 flops at N = 512
   (`make synth-dec`), far past the flow's size for a whole-unit layout, and
-  its synthesis took 132 minutes on a loaded machine. Of the 6,700 flops
+  its synthesis took 122 minutes on a loaded machine. Of the 6,700 flops
   left in `fsl_crc`, 2,624 are the double-buffered inverse table and 1,912
   the decision store, which stay registers because of their access patterns
   (architecture, Memories).
@@ -820,12 +813,16 @@ only by its `path_l8`, `crc_l2` and `crc_l4` runs.
   about 750 s. The whole-scheduler k-induction (`fsl_sched-prove`) failed
   on unreachable states of the load-start queue and the free-time stamps in
   its last run (on the 64-entry queue, not repeated on the committed
-  harness), and no invariant reads the decision unit, whose admission rule
-  (schedule spacing and the reservation for a job refused `LATE`) is being
-  changed. Neither whole-scheduler cover (`cover`, `cover_two`) has
-  completed. The launch-and-tracker proof runs at an 8-bit cycle counter
-  and a two-entry load-start queue built as registers, so the shipped RAM
-  form of that queue is not in it; its run at four entries
+  harness), and no invariant reads the decision unit. The bounded and
+  contract runs of the whole scheduler were last made before the schedule
+  spacing C_SCH and the reservation for a job refused `LATE` were merged,
+  except `fsl_sched-bmc.d12`, which passed on the merged RTL. Neither
+  whole-scheduler cover (`cover`, `cover_two`) has completed. The
+  launch-and-tracker proof runs at an 8-bit cycle counter and a two-entry
+  load-start queue built as registers, so the shipped RAM form of that
+  queue is not in it, and it pushes admissions only, so the reservations
+  that enter the load-start queue are not in it either (the concurrent
+  twin in `fsl_sched_order_chk` counts them); its run at four entries
   (`fsl_sched_issue-prove_four`) was not finished.
 - The encode completion ring is not checked in CI through two encode
   records. `fsl_ring_cpl-bmc` runs the decode-only completion harness, and
