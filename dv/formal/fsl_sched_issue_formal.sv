@@ -504,6 +504,20 @@ module fsl_sched_issue_formal #(
 
   a_queue : assert property (@(posedge clk) !INVARIANTS || !checking || queue_ok);
 
+  // the harness pushes no reservation, so no queued entry carries the reservation mark
+  logic reserve_ok;
+
+  always_comb begin
+    reserve_ok = PTR_W'(u_launch.write_ptr_reg - u_launch.read_ptr_reg) == PTR_W'(queue_count);
+    for (int i = 0; i < DEPTH; i++) begin
+      if (32'(i) < 32'(queue_count)) begin
+        reserve_ok &= !u_launch.reserve_reg[PTR_W'(u_launch.read_ptr_reg + PTR_W'(i))];
+      end
+    end
+  end
+
+  a_reserve : assert property (@(posedge clk) !INVARIANTS || !checking || reserve_ok);
+
   // the push register holds the job fired on the cycle before
   wire pushing = track_push != '0;
 

@@ -410,7 +410,7 @@ of them stopped by hand.
 | `fsl_ring_cpl-bmc` | the completion side under the fetch contract: two records written | PASS | bmc, abc bmc3: bounded to depth 16, steps 0 to 15 | 46 | 26 |
 | `fsl_ring_cpl-cover` | covers of the completion side (second record written at step 15) | PASS | cover, btor btormc: 5 covers reached, deepest at step 20 (bound 24) | 136 | 75 |
 | `fsl_sched-bmc.d12` | the whole scheduler: record checks and the decision's contract, bounded | PASS | bmc, smtbmc yices: bounded to depth 12, steps 0 to 11 | 192 | 103 |
-| `fsl_sched_issue-prove` | load-start queue and trackers under the decision's contract: the tracked job's record on its committed cycle, once, in engine order | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 1 | 131 | 149 |
+| `fsl_sched_issue-prove` | load-start queue and trackers under the decision's contract: the tracked job's record on its committed cycle, once, in engine order | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 1 | 40 | 80 |
 | `fsl_sched_issue-cover` | one and two records of each engine under the contract | PASS | cover, btor btormc: 3 covers reached, deepest at step 20 (bound 24) | 77 | 64 |
 | `fsl_sched_issue-prove_four` (outside CI) | the launch-and-tracker properties at a load-start queue of four entries | not finished: stopped in its induction after 555 s, with bitwuzla alone | k-induction, smtbmc bitwuzla, depth 3 | over 555 | |
 | `fsl_sched-contract` (outside CI) | the decision's contract with four jobs since reset and no record path, bounded | not finished: steps 0 to 16 passed in 235 s, stopped in step 17 after about 750 s | bmc, abc bmc3, depth 24 | over 750 | |
@@ -508,7 +508,12 @@ earliest), so it checks the decision's contract on the first commit at most
 and no engine record.
 `fsl_sched_issue-cover` shows a cancelled record at step 11, one record of
 each engine at step 13 and two of each at step 20 under the contract, and
-`fsl_sched_issue-prove` covers every step by k-induction.
+`fsl_sched_issue-prove` covers every step by k-induction. After the
+reservation of jobs refused `LATE` was merged, the launch harness ties the
+load-start queue's reservation input low and asserts that no queued entry
+carries the reservation mark (`a_reserve`), without which the induction
+failed. Its row gives that run alone, and the covers were run again on the
+merged RTL (3 reached, deepest at step 20, 79 s).
 
 Each property has a concurrent twin in `dv/sva/`, run in every top-level
 case: `fsl_top_ring_chk`, `fsl_dma_fetch_chk`, `fsl_dma_record_state_chk` and
