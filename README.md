@@ -681,7 +681,7 @@ flow on extracted parasitics:
 
 | run | cells | macros | area (um2) | utilisation | WC setup | WC hold | BC setup | BC hold | DRC | unrouted nets | wall time | measured by |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `regs` | 5,709 | 0 | 661 | 45 % | 725.9 | 11.9 | 1,086.7 | 11.3 | 0 | 0 | 52 min | `make pnr` |
+| `regs` | 5,709 | 0 | 661 | 45 % | 725.9 | 11.9 | 1,086.7 | 11.3 | 0 | 0 | 31 min | `make pnr` |
 | `enc_crc` | 9,495 | 0 | 1,150 | 44 % | 415.7 | 18.8 | 1,118.8 | 13.7 | 0 | 0 | 106 min | `make pnr` |
 
 Cells are the placed standard cells with tap cells, buffers and hold buffers,
@@ -690,18 +690,23 @@ to the decode ring's producer index (WC setup), from the `cycle` input to
 `s_axil_rdata` (WC hold) and from `enc_cons_advance` to the encode ring's
 consumer index (BC hold), so none of its worst paths is internal to the
 unit. The worst WC setup path of `enc_crc` runs from its job's payload length
-register to the parity register, and its hold paths start at input ports. The `regs` run was started with the flow command that `make pnr`
-issues, from the same configuration, before the target existed, and its wall
-time is that command's. `enc_crc` was run by `make pnr`, and its wall time runs
-from the start to the end of its flow.
+register to the parity register, and its hold paths start at input ports.
+Both rows come from `make pnr`, whose wall time runs from the start to the end
+of each run's flow. The `regs` run was made twice, first by hand with the
+flow command that `make pnr` issues and then by `make pnr` itself (one-minute
+load average 12 at its start and 7 at its end), with the same figures; the
+row gives the second run's wall time.
 
 The other runs of `PNR_RUNS` did not run to the end. `llr_buf` stopped in
 detailed placement with a 2 um macro halo, because the macro placer had left
 channels of 4 to 5 um between its 24 macros and 47 cells that had been placed
-or buffered into them could not be legalized. The halo is now 5 um and the
-unit's utilisation 25 %, and that setting has not been taken through layout
-yet. The other runs were not started, so `make pnr` fails until every run of
-its list has a clean row.
+or buffered into them could not be legalized. With the halo at 5 um and the
+unit's utilisation at 25 % (the committed setting), the second run placed the
+design and stopped in clock tree synthesis with `RSZ-0060` (the resizer's
+buffer limit reached). The unit writes `s_axis_llr_tdata` from its input port
+straight into its 24 macros (see Known issues), which is the likely cause and
+has not been confirmed. The other runs were not started, so `make pnr` fails
+until every run of its list has a clean row.
 
 Some parts of the block have no run yet, because they are past 40,000 cells
 at the sizes tried and are not split into smaller modules.
@@ -796,9 +801,9 @@ only by its `path_l8`, `crc_l2` and `crc_l4` runs.
   register-file macros at an address decoded in its own cycle. All three
   meet the clock in their unit runs.
 - `make pnr` has not yet run its list to the end. Of its 15 runs only
-  `regs` and `enc_crc` have a clean row, `llr_buf` has not been run with the wider macro
-  halo that should fix its placement failure, and the rest have not run to
-  the end (see Place and route). The engine's `fsl_pe` and `fsl_psum`, the
+  `regs` and `enc_crc` have a clean row. `llr_buf` failed twice, in
+  detailed placement and, with a wider macro halo, in clock tree synthesis
+  (`RSZ-0060`), and the rest have not run to the end (see Place and route). The engine's `fsl_pe` and `fsl_psum`, the
   scheduler's record merge and latency unit and the encoder's cache are past
   40,000 cells at the sizes tried and are single modules, so they
   have no layout run, and neither have fsl_enc_back or the UE build's
