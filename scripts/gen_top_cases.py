@@ -1538,6 +1538,24 @@ def gates_loopback():
 CASES += [gates_loopback]
 
 
+# One record with the record count of the interrupt at four, so the interrupt can only come
+# from the strobe time-out, and the bench's consume waits for it.
+def irq_timer():
+    case = TopCase("top_irq_timer", 64)
+    desc = dci(40, 1, 2, 8, start=10, budget=20000, occasion=1, tag=0x0164, last=True)
+    one_occasion(case, desc, present=200, irq_count=4)
+    case.write(topcase.REG_IRQ_TIMEOUT, 2)
+    case.expect_reg(topcase.REG_IRQ_TIMEOUT, 2)
+    case.strobes_every(1000, 2000, 10, 7)
+    case.submit([desc], 300)
+    case.consume(1)
+    case.finish()
+    return case
+
+
+CASES += [irq_timer]
+
+
 # the encoder is the same unit in the gNB build
 def gnb_enc_dci_levels():
     return enc_dci_levels("top_gnb_enc_dci_levels", GNB)
