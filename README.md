@@ -192,48 +192,43 @@ figures are equal. Files below 100% are `fsl_sched_parse.v` (lines 74 to 89,
 the body of a constant function), `fsl_regs_ring.v` (84.8% of lines, 76.7%
 of branches), `fsl_regs.v`, `fsl_dec_seq.v` (the branch for a schedule that
 starts with `END`, which no legal construction writes), `fsl_sched_latency.v`
-and one arm in `fsl_pe.v`. In the six-core CI run below, after the cases of
-the passed-tick rule and the random resets were added, each build had 4,141
-of 4,158 lines (99.6%) and 1,955 of 1,971 branches (99.2%). Every cover point
-was hit except `c_payload_read_decode_queue_full`, which is listed with its
+and one arm in `fsl_pe.v`. In the six-core CI run below, each build (62 files)
+had 4,255 of 4,272 lines (99.6%) and 2,002 of 2,018 branches (99.2%). Every
+cover point was hit except `c_irq_by_timer` (hit since by `top_irq_timer`)
+and `c_payload_read_decode_queue_full`, which is listed with its
 reason in `dv/tests/known_failures.txt` (lines that start with `cover`).
 `make coverage` reports a listed cover point without failing, as
 `make test-top` does for a listed case (see Known issues).
 
-Two clean clones ran `bash .ci/run` at the same time, each with an empty home
-directory: one restricted to six cores (`taskset -c 2-7`, so `JOBS` = 6) and
-one to two (`taskset -c 0,1`, `JOBS` = 2). Synthesis runs, and after the six-core
-run had ended an engine frame run on its cores, shared the machine with them,
-so neither clone had its cores to itself.
-Both ran the commit before the last formal-harness change, on which the
-formal step failed: the scheduler harness still read two registers that the
-new admission rule had removed, so `fsl_sched-bmc.d16` did not elaborate.
-Every other step passed. The harness was then fixed, and the CI depths of the
-scheduler and encode-ring checks were cut to 12 and 8, because the depth-10
-encode-ring run alone took 587 CPU seconds. The two new runs were timed alone
-on the loaded machine: `fsl_sched-bmc.d12` passed in 180 s (169 CPU s) and
-`fsl_ring_enc-bmc.d8` in 246 s (244 CPU s). The steps, as `make ci` printed
-them:
+Two clean clones ran `bash .ci/run`, each with an empty home directory, on
+the shared machine while layout runs and other builds used its other cores:
+one restricted to six cores (`taskset -c 2-7`, so `JOBS` = 6) and one to two
+(`taskset -c 0,1`, `JOBS` = 2). Neither is the final commit. The two-core run
+was of a commit on which 17 top-level cases failed on a checker that did not
+yet count the reservations of refused jobs, and two scheduler proofs did not
+elaborate, so its `test-top` and formal times are somewhat short. The
+six-core run was of the commit after those fixes, on which every step passed
+except coverage, because no case then raised the interrupt on its time-out
+alone; the case `top_irq_timer` was added after it and hits that cover point
+(checked on the run's own coverage bench, not in a new CI run). The steps, as
+`make ci` printed them:
 
 | step | six cores, wall (s) | six cores, CPU (s) | two cores, wall (s) | two cores, CPU (s) |
 |---|---|---|---|---|
-| lint | 128 | 251 | 178 | 242 |
-| test | 1,265 | 4,132 | 2,338 | 4,137 |
-| of which `test-top` (50 cases) | 559 | 2,149 | 1,214 | 2,196 |
-| of which `test-dec` | 312 | 1,162 | 635 | 1,152 |
-| elab | 350 | 1,025 | 613 | 1,065 |
-| coverage | 3 | 2 | 3 | 2 |
-| formal (with the depth-10 encode-ring run) | 696 | 1,121 | 881 | 1,162 |
-| mutants (30 killed rows) | 391 | 1,789 | 1,021 | 1,805 |
-| `.ci/run` in all | 2,864 (47.7 minutes) | | 5,069 (84.5 minutes) | |
+| lint | 78 | 177 | 148 | 248 |
+| test | 996 | 3,580 | 2,543 | 4,739 |
+| of which `test-top` (68 cases, four benches) | 461 | 1,966 | 1,262 | 2,437 |
+| of which `test-dec` | 255 | 982 | 712 | 1,350 |
+| elab | 306 | 921 | 507 | 820 |
+| coverage | 2 | 2 | 2 | 2 |
+| formal | 254 | 947 | 325 | 597 |
+| mutants | 326 | 1,409 | 809 | 1,456 |
+| `.ci/run` in all | 1,986 (33.1 minutes) | | 4,368 (72.8 minutes) | |
 
-The six-core run misses the aim of 30 minutes on eight cores, and the
-two-core run meets the limit of 100 minutes. The test step is most of both,
-and most of the test step is the compilation of the instrumented benches
-(`test-top` with its three benches takes 2,149 CPU seconds, of which its 50
-cases are a few hundred). With the cut formal depths the formal step should
-need about 600 CPU seconds instead of 1,121, which was not measured as a
-whole.
+The six-core run misses the aim of 30 minutes on eight cores by about three
+minutes, and the two-core run meets the limit of 100 minutes. The test step
+is most of both, and most of the test step is the compilation of the
+instrumented benches.
 
 | target | what it does |
 |---|---|
@@ -896,11 +891,12 @@ only by its `path_l8`, `crc_l2` and `crc_l4` runs.
   load. RAW is refused at the top level, and `a_no_root_node` of
   `fsl_pe_chk` flags such a schedule in the engine bench, but the engine
   does not refuse it at its input.
-- `.ci/run` took 47.7 minutes on six cores of a shared machine, against the
-  aim of 30 minutes on eight, and 84.5 minutes on two (see Build and
-  test). Both runs were of the commit before the scheduler harness was fixed,
-  so their formal step failed. The compilation of the coverage-instrumented
-  benches is most of the test step.
+- `.ci/run` took 33.1 minutes on six cores of a shared machine, against the
+  aim of 30 minutes on eight, and 72.8 minutes on two (see Build and test).
+  Neither run was of the final commit (the two-core one had failing cases
+  and proofs, the six-core one a cover point that was not hit), and the
+  final commit has not been timed as a whole. The compilation of the
+  coverage-instrumented benches is most of the test step.
 - Testbench lint leaves Verilator's style warnings off (declaration
   initializers, blocking assignments in clocked bench processes, several
   checkers in one file, unread fields of watched buses). The RTL is linted
