@@ -81,7 +81,7 @@ test-common:
 	done; echo "test-common PASS"
 
 # house format, run by hand and not in CI
-FORMAT_FILES ?= $(wildcard rtl/*/*.v dv/sva/*.sv dv/tb/*.sv)
+FORMAT_FILES ?= $(wildcard rtl/*.v rtl/*/*.v dv/sva/*.sv dv/tb/*.sv)
 format:
 	$(VERIBLE_FORMAT) --inplace --column_limit=100 --indentation_spaces=2 $(FORMAT_FILES)
 

@@ -444,11 +444,11 @@ module fsl_top #(
   wire [8:0] rr_shift;
 
   fsl_sched #(
-      .ENGINES  (ENGINES),
+      .ENGINES(ENGINES),
       .DEC_N_MAX(DEC_N_MAX),
       .DEC_UPLINK(DEC_UPLINK),
-      .ENGINE_W (ENGINE_W),
-      .CYCLE_W  (CYCLE_W)
+      .ENGINE_W(ENGINE_W),
+      .CYCLE_W(CYCLE_W)
   ) u_sched (
       .clk(clk),
       .rst(rst),

@@ -1,12 +1,12 @@
 `include "fsl_defs.vh"
 
 module fsl_construct #(
-    parameter DEC_N_MAX = 512,
+    parameter DEC_N_MAX   = 512,
     // A legal code longer than DEC_N_MAX, up to LEGAL_N_MAX, is reported legal with its
     // figures but is refused after setup like an illegal one, with nothing written.
     parameter LEGAL_N_MAX = DEC_N_MAX,
     // the longest schedule of any legal job is 370 words (DCI, E = 353, N = 512)
-    parameter SCH_DEPTH = 384
+    parameter SCH_DEPTH   = 384
 ) (
     input  wire                           clk,
     input  wire                           rst,

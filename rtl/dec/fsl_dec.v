@@ -206,9 +206,9 @@ module fsl_dec #(
     sch_write_bank_reg <= !active_sel_reg;
     sch_write_addr_reg <= sch_wr_addr;
     sch_write_data_reg <= sch_wr_data;
-    lm_write_bank_reg <= !active_sel_reg;
-    lm_write_addr_reg <= lm_wr_addr;
-    lm_write_data_reg <= lm_wr_data;
+    lm_write_bank_reg  <= !active_sel_reg;
+    lm_write_addr_reg  <= lm_wr_addr;
+    lm_write_data_reg  <= lm_wr_data;
   end
 
   // The sequencer's read of word 1 at dec_start is served from a copy of that word, since
@@ -219,7 +219,7 @@ module fsl_dec #(
   always @(posedge clk) begin
     if (rst) begin
       second_instr_reg <= {`FSL_INSTR_W{1'b0}};
-      second_sel_reg <= 1'b0;
+      second_sel_reg   <= 1'b0;
     end else begin
       second_sel_reg <= dec_start;
       if (sch_wr_en && (sch_wr_addr == {{(SCH_AW - 1) {1'b0}}, 1'b1})) begin
