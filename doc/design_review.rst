@@ -161,8 +161,8 @@ case, or says why there is none.
      - ``make test-dec`` checks the done cycle of every engine case, N = 1024
        included (T_core + T_out is 1,676 cycles for
        ``dec_uci_a189_e1500_*``).
-       ``top_blind_search_48`` measures 28,046 cycles against 72,000. The gNB
-       rate is not measured at the top level, because UCI is refused there.
+       ``top_blind_search_48`` measures 28,046 cycles against 72,000, and
+       ``top_gnb_back_to_back`` 1,676 cycles against 3,000.
    * - A slot whose path fails an unmasked CRC bit is refilled with a copy of
        a surviving path. For BCH and UCI, where every CRC bit is unmasked,
        every path left at the end has then passed all CRC bits, so the best
@@ -511,7 +511,10 @@ case, or says why there is none.
        deadline compare wrap.
      - low
      - Not changed. The shipped counter is 32 bits, where the chain would
-       need 2^29 decisions. Listed in the known issues.
+       need 2^29 decisions (2^26 since the schedule spacing C_SCH of 32
+       cycles, about 1,000 at 16 bits). The limit is stated under
+       ``CYCLE_W`` in the interface specification and listed in the known
+       issues.
      - None.
    * - Review of the late reservation. The architecture decided a job on
        the first cycle after the previous decision stamp d_(k-1) + C_ADM,

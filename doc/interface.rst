@@ -64,6 +64,13 @@ that many bits, so that a test can reach idle gaps of 2^(CYCLE_W - 1) cycles.
 zero-extended to 32 bits, budgets must stay below 2^(CYCLE_W - 2), and
 ``slot_time`` compares keep 32 bits.
 
+The deadline compare takes done minus tick in serial order on ``CYCLE_W``
+bits, so it holds while that difference stays below 2^(CYCLE_W - 1). Jobs
+decided C_SCH cycles apart on one tick with no strobe between them reach
+that after about 2^(CYCLE_W - 6) decisions (1,024 at ``CYCLE_W`` = 16,
+2^26 in the shipped block), and the outcome of a job decided past that point
+is not specified.
+
 
 Ports
 =====
