@@ -605,3 +605,25 @@ case, or says why there is none.
        run for these corrections.
      - ``make test-dec`` with ``fsl_pe_chk`` (``a_no_root_node``) and
        ``fsl_dec_chk`` (``a_no_write_on_start``), as already in the suite.
+   * - Review of a proposal to keep encode ``BUS_ERROR`` records in issue
+       order by dropping a failed payload slot only once every earlier
+       started job has streamed its last beat. With the stream as the
+       bottleneck (DCI, N = 512, E = 1,728, eight jobs in flight), the
+       failed slot stays taken for about 8 x 27 cycles, and a job of another
+       user waiting at the head with ``LATEST_START`` = 100 is refused
+       ``LATE``. A failed read also empties the front end, so the next
+       pair's first beats are 32 cycles apart at N = 512, E = 864, where
+       2I = 28. The proposal also called encode-ring order the issue order
+       while refusals still pass, and worded the credit return as the
+       record write rather than its answer.
+     - medium
+     - Not built. The specification keeps the order it states: the
+       encoder's ``DONE`` records keep issue order and a ``BUS_ERROR``
+       record can pass an earlier ``DONE``. The reviewer's alternative
+       (the failed job's tag and times enter the ``DONE`` record queue as
+       a flagged entry that skips the front and back ends) needs a
+       ``BUS_ERROR`` and a later one-beat job's ``DONE`` to leave the queue
+       on one cycle after two failed reads in a row, and was not designed.
+       Listed in the known issues.
+     - None, since the behaviour is unchanged (``top_enc_order_behind_stall``
+       and ``top_enc_bad_and_bus_error`` cover the stated order).
