@@ -173,7 +173,7 @@ behind them.
 - The sequencer's F and G strobes are decoded in their own cycle and each drives the enables of thousands of flops in `fsl_pe`. Both engines meet the clock before placement, but the strobes do not follow the per-slot register rule of the stage RAM controls.
 - The occasion buffer writes `s_axis_llr_tdata` from the port straight into its 24 macros, with enable and address decoded from the handshake, and is the likely cause of the `llr_buf` layout failure. The deinterleaver's read side and the CRC row table also decode their macro controls in their own cycle; all three meet the clock in their unit runs.
 - Memory slower than about 13 cycles to answer a record write paces a long encode run below 2I, because the record writer keeps four writes outstanding.
-- An encode `BUS_ERROR` record can pass the `DONE` record of an earlier started encode job, which the specification states. The encoder's other results and every engine's keep issue order.
+- An encode `BUS_ERROR` record can pass the `DONE` record of an earlier started encode job, as the specification states, because holding the failed job until the jobs ahead have streamed would leave its payload slot taken and refuse later jobs `LATE` (design review). The encoder's `DONE` records and every decoder engine's results keep issue order.
 - The FER target names py3gpp's floating-point list decoder, which py3gpp 0.6.0 does not have, so the project's floating-point CA-SCL decoder stands in (`make fer` measures against it only).
 - Four mutants that change a reset value (`m004`, `m006`, `m026`, `m034`) are shown equivalent by a SymbiYosys miter from reset, not by eqy or mcy, because eqy compares combinational logic between matched registers and cannot equate different reset values.
 - The cover point `c_payload_read_decode_queue_full` is never hit (listed in `dv/tests/known_failures.txt`), because no case issues an encode payload read while the decode queue cannot reserve an entry.
