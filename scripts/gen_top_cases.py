@@ -1362,6 +1362,49 @@ def enc_full_decode_queue():
     return case
 
 
+def enc_payload_read_decode_queue_full():
+    case = encode_case("top_enc_payload_read_decode_queue_full", 53, dec_size_log=7)
+    coreset = 16
+    llrs = case.noise(coreset * 108)
+    # 64 jobs of slot 7 fill the decode queue and hold every decode result credit until their
+    # tick, and eight more descriptors wait in the ring; one job in eight is admitted
+    descs = []
+    for number, a in enumerate((12, 20, 28, 36, 12)):
+        for first in range(coreset if number < 4 else 8):
+            admitted = len(descs) % 8 == 5
+            descs.append(dci(a, 0, first, coreset, start=7 if number < 4 else 8,
+                             budget=BIG_BUDGET if admitted else 0, occasion=1,
+                             tag=0x4500 + len(descs)))
+    mark_last(descs)
+    case.transmit(llrs, descs[5], rnti=UE_RNTI, es_n0_db=6.0)
+    case.occasion(1, llrs, present=100)
+    for cycle, slot in ((6000, 6), (12000, 7), (20000, 8)):
+        case.strobe(cycle, slot)
+    ahead = [(300, 5900)] * 64
+    behind = [(300, 19000)] * 8
+    case.submit(descs, 300, ready=ahead + behind)
+    case.poll(REG_CREDITS, 0, 0x00FF00FF)
+    case.expect_reg(REG_DEC_CONS, 64)
+    # the encode tick comes while the decode ring cannot reserve, and the payload read must
+    # still be presented on tick + 2, the latest start
+    case.submit_encode([plain(case, 0, 64, 432, 6, 0xE800, rnti=CS_RNTI, latest=2)], 3000,
+                       ready=(3000, 5900))
+    case.consume_encode(1)
+    case.expect_reg(REG_CREDITS, 0, 0x00FF00FF)
+    case.expect_reg(REG_DEC_CONS, 64)
+    case.consume(72)
+    case.finish_encode()
+    case.finish()
+    case.solve()
+    records = {r.index: r for r in case.records(0)}
+    assert [k for k in records if records[k].decision.admitted] == list(range(5, 72, 8))
+    assert records[5].status == job.FOUND
+    assert min(r.decision.decision for r in records.values()) == 12000
+    start = case.enc_phases[0].results[0].start
+    assert case.enc_phases[0].results[0].record.status == job.DONE and start == (6000, 6000)
+    return case
+
+
 def enc_late():
     case = encode_case("top_enc_late", 45)
     # one strobe a long way from the next, so that a refusal's slot does not hang on the encoder
@@ -1505,7 +1548,7 @@ def enc_loopback():
 
 CASES += [enc_dci_levels, enc_uci_straddle, enc_rate_32, enc_rate_n64, enc_stall_blind_search,
           enc_full_decode_queue, enc_late, enc_bad_and_bus_error, enc_reset_mid_stream,
-          enc_loopback, enc_order_behind_stall]
+          enc_loopback, enc_order_behind_stall, enc_payload_read_decode_queue_full]
 
 
 # The reduced UE build of the gate-level run (one engine, N up to 128, L = 2) with one encode
