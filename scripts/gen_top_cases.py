@@ -1182,6 +1182,204 @@ def ready_boundary_miss(name, seed, build):
     return case
 
 
+def late_occasion_hold(name="top_late_occasion_hold_ue", seed=82):
+    """A late job that is the last of its occasion reserves, and holds the occasion through
+    its reserved rate recovery as it would have loaded on schedule. Occasion 2 waits for that
+    buffer behind a held occasion that no job names, so the job behind, which loads on the
+    cycle the reserved rate recovery ends, finds it missing, as it does with every job on
+    schedule, and the next job, which loads on the reserved decode start, finds it."""
+    case = TopCase(name, seed)
+    case.program()
+
+    def one_cce(start, occasion, tag, budget=BIG_BUDGET, last=False):
+        return dci(40, 0, 0, 1, start=start, budget=budget, occasion=occasion, tag=tag, last=last)
+
+    # a refused job on an earlier strobe puts the configuration in the construction cache
+    warm = one_cce(1, 1, 0x6D00, budget=0)
+    late = one_cce(2, 1, 0x6D01, last=True)
+    behind = [one_cce(2, 2, 0x6D02), one_cce(2, 2, 0x6D03, last=True)]
+    case.occasion(10, case.noise(108), present=100)
+    for seq, probes in ((1, [late]), (2, behind)):
+        llrs = case.noise(108)
+        for probe in probes:
+            case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
+        case.occasion(seq, llrs, present=100 + 100 * seq)
+    tick = 4000
+    case.strobe(1500, 1)
+    case.strobe(tick, 2)
+    ready = tick + 5
+    case.submit([warm, late] + behind, 300,
+                ready=[(300, 1400)] + held_windows(3, 0, ready, None),
+                holds={1: ready - HELD_READY})
+    case.consume(4)
+    case.expect_reg(REG_OCC_DROPS, 0)
+    case.release(tick + 9000, 10)
+    case.poll(REG_OCC_STATUS, 0)
+    case.finish()
+    case.solve()
+    records = {r.index: r for r in case.records(0)}
+    fates = {f.seq: f for f in case.phase.fates}
+    held = records[1].decision
+    assert held.status == job.LATE and held.reserved is not None
+    end = held.reserved[2] + held.t_rr
+    assert fates[1].released == end + 1 and fates[2].first_beat == end + 1
+    assert records[2].status == job.INPUT_MISSING and records[2].decision.load_start == end
+    assert records[3].status == job.FOUND
+    assert records[3].decision.load_start == held.reserved[3]
+    # released on d_k + D_ADM + 1 instead, occasion 2 would be complete before job 2 loads
+    slowest = math.ceil(fates[2].length // job.LLRS_PER_BEAT * case.stretch[1])
+    assert held.decision + job.D_ADM + 1 + slowest < end
+    return check_late_run(case, {1})
+
+
+# late jobs with the test counter width CYCLE_W = 16
+
+W16 = job.Build(2, 512, False, 8, 16)
+W16_BUDGET = 4000
+
+
+def w16_job(start, tag, budget=W16_BUDGET, last=False):
+    return dci(40, 0, 0, 1, start=start, budget=budget, occasion=1, tag=tag, last=last)
+
+
+def late_idle_gap(name="top_late_idle_gap_ue_w16", seed=83, budgets=None):
+    """After an idle gap of half the counter range plus one cycle, and one of the whole range
+    less 100 cycles, a job ready 1 and 10 cycles after its tick is refused LATE and reserves,
+    and the job behind it on schedule fits a budget of exactly its predicted latency."""
+    bits = W16.cycle_bits
+    case = TopCase(name, seed, W16, timeout=600000)
+    case.program()
+    first = w16_job(1, 0x6E00)
+    llrs = case.noise(108)
+    case.transmit(llrs, first, rnti=UE_RNTI, es_n0_db=4.0)
+    case.occasion(1, llrs, present=100)
+    tick = 2000
+    case.strobe(tick, 1)
+    case.submit([first], 300, ready=(300, 1900))
+    case.consume(1)
+    done = tick + idle_latency(first)
+    consumed = 1
+    exact = budgets or [W16_BUDGET, W16_BUDGET]
+    for number, (gap, late_by) in enumerate((((1 << (bits - 1)) + 1, 1),
+                                             ((1 << bits) - 100, 10))):
+        tick = done + gap
+        slot = 2 + number
+        pair = [w16_job(slot, 0x6E01 + 2 * number),
+                w16_job(slot, 0x6E02 + 2 * number, budget=exact[number], last=number == 1)]
+        case.strobe(tick, slot)
+        ready = tick + late_by
+        case.submit(pair, tick - 4000, ready=held_windows(2, 0, ready, None),
+                    holds={0: ready - HELD_READY})
+        consumed += 2
+        case.consume(consumed)
+        done = tick + exact[number] if budgets else tick + 2 * idle_latency(first)
+    case.finish()
+    case.solve()
+    records = sorted(case.records(0), key=lambda r: r.index)
+    if budgets is None:
+        # the exact latency of each job on schedule, from the model
+        return late_idle_gap(name, seed, [records[2].record.predicted,
+                                          records[4].record.predicted])
+    assert [r.status for r in records[1::2]] == [job.LATE, job.LATE]
+    assert all(r.decision.reserved is not None for r in records[1::2])
+    assert [r.record.predicted for r in records[2::2]] == budgets
+    return check_late_run(case, {1, 3})
+
+
+def late_old_term(name="top_late_old_term_ue_w16", seed=84):
+    """A job ready more than 2^(W-2) cycles after the schedule term left by the job ahead
+    finds that term absent, takes the first strobe of its START since reset as its s_k, and
+    with three strobes after it reserves nothing and leaves d_k + C_SCH. The two jobs of the
+    latest strobe behind it are then on schedule and admitted, where a term kept in true
+    time would have made them LATE."""
+    bits = W16.cycle_bits
+    quarter = 1 << (bits - 2)
+    case = TopCase(name, seed, W16)
+    case.program()
+    ahead = [w16_job(2, 0x6F00), w16_job(2, 0x6F01), w16_job(2, 0x6F02)]
+    old = w16_job(2, 0x6F03)
+    behind = [w16_job(5, 0x6F04), w16_job(5, 0x6F05, last=True)]
+    llrs = case.noise(108)
+    case.transmit(llrs, behind[0], rnti=UE_RNTI, es_n0_db=4.0)
+    case.occasion(1, llrs, present=100)
+    # the third job of slot 2 is decided after the strobe of slot 3 (LATE on schedule)
+    strobes = ((2000, 2), (2050, 3), (10000, 4), (2096 + quarter - 180, 5))
+    for cycle, slot in strobes:
+        case.strobe(cycle, slot)
+    term = 2000 + 3 * job.C_SCH
+    ready = term + quarter + 100
+    case.submit(ahead + [old] + behind, 300,
+                ready=[(300, 1900)] * 3 + held_windows(3, 0, ready, None),
+                holds={3: ready - HELD_READY})
+    case.consume(6)
+    case.finish()
+    case.solve()
+    records = sorted(case.records(0), key=lambda r: r.index)
+    late = records[3].decision
+    assert records[0].decision.admitted and records[1].decision.admitted
+    assert records[2].status == job.LATE and not records[2].decision.late
+    assert late.status == job.LATE and late.scheduled == strobes[0][0] and late.strobes_lost
+    assert late.reserved is None
+    assert all(r.decision.admitted and r.decision.scheduled == late.decision + (k + 1) * job.C_SCH
+               for k, r in enumerate(records[4:]))
+    # with the term kept in true time (a 32-bit counter) both would be LATE
+    jobs = [job.JobInput(s.desc, s.ready[0]) for s in case.phase.submissions]
+    wide, _ = job.run(jobs, case.phase.strobes, case.phase.occasions,
+                      job.Build(2, 512, False, 8, 32), decode=False)
+    assert [r.status for r in sorted(wide, key=lambda r: r.index)][4:] == [job.LATE, job.LATE]
+    return case
+
+
+def late_old_tick(name="top_late_old_tick_ue_w16", seed=85, chain=24, second=2000):
+    """A job of slot 1 ready 2^(W-2) + 1 cycles after its tick reserves nothing, and after a
+    reset the same job ready 2^(W-2) cycles after it reserves. The late jobs of slot 2 behind
+    it reserve from a strobe that lies inside that reservation, so without it their chain
+    starts earlier and one more of them fits its budget, and the job of slot 3 behind them,
+    on schedule, finds engine 0 busy for longer and completes later."""
+    quarter = 1 << (W16.cycle_bits - 2)
+    budget = quarter - 384
+    case = TopCase(name, seed, W16)
+    outcomes = []
+    for phase, extra in enumerate((1, 0)):
+        if phase:
+            case.reset(5)
+        case.program()
+        coreset = 8
+        descs = [dci(136, 3, 0, coreset, start=1, budget=budget, occasion=1,
+                     tag=0x7000 + 64 * phase + k) for k in range(3)]
+        descs += [dci(136, 3, 0, coreset, start=2, budget=budget, occasion=1,
+                      tag=0x7003 + 64 * phase + k) for k in range(chain)]
+        descs.append(dci(136, 3, 0, coreset, start=3, budget=budget, occasion=1,
+                         tag=0x7003 + 64 * phase + chain, last=True))
+        llrs = case.noise(coreset * 108)
+        case.transmit(llrs, descs[0], rnti=UE_RNTI, es_n0_db=3.0)
+        case.occasion(1, llrs, present=100)
+        tick = 2000
+        ready = tick + quarter + extra
+        case.strobe(tick, 1)
+        case.strobe(tick + second, 2)
+        case.strobe(ready + 4 * (chain + 2) + 200, 3)
+        case.submit(descs, 300,
+                    ready=[(300, 1900)] * 2 + held_windows(len(descs) - 2, 0, ready, None),
+                    holds={2: ready - HELD_READY})
+        case.consume(len(descs))
+        case.expect_reg(REG_DEC_CONS, len(descs))
+    case.finish()
+    case.solve()
+    for phase in (0, 1):
+        outcomes.append(sorted(case.records(phase), key=lambda r: r.index))
+    held = [records[2].decision for records in outcomes]
+    assert [d.reserved is not None for d in held] == [False, True]
+    assert all(d.status == job.LATE and not d.strobes_lost for d in held)
+    assert held[1].reserved[4] > tick + second
+    reserved = [sum(1 for r in records[3:-1] if r.decision.reserved) for records in outcomes]
+    assert reserved[0] == reserved[1] + 1, reserved
+    last = [records[-1] for records in outcomes]
+    assert all(r.decision.admitted and not r.decision.late for r in last)
+    assert last[0].decision.done - last[0].decision.tick > last[1].decision.done - last[1].decision.tick
+    return case
+
+
 LATE_SCENARIOS = (("deadline", late_deadline), ("past", late_past), ("two", late_two),
                   ("drain_bound", late_drain_bound), ("strobes_lost", late_strobes_lost))
 
@@ -1199,6 +1397,7 @@ LATE_CASES += [lambda: ready_boundary_hit("top_ready_boundary_hit_ue", 80, job.U
                lambda: ready_boundary_miss("top_ready_boundary_miss_ue", 81, job.UE_BUILD)]
 LATE_CASES[-2].__name__ = "ready_boundary_hit_ue"
 LATE_CASES[-1].__name__ = "ready_boundary_miss_ue"
+LATE_CASES += [late_occasion_hold, late_idle_gap, late_old_term, late_old_tick]
 for _kind, _ in LATE_SCENARIOS:
     for _build in ("ue", "gnb"):
         _builder = late_scenario(_kind, _build)
