@@ -106,7 +106,10 @@ case, or says why there is none.
      - A descriptor read is issued only after a job-queue entry is reserved
        for it, and read data is never stalled. Its test fills the decode
        queue during an encode job.
-     - ``top_enc_full_decode_queue`` in ``make test-top``. ``top_64_one_tick`` fills the decode
+     - ``top_enc_payload_read_decode_queue_full`` in ``make test-top``, whose encode
+       payload read is presented on its tick + 2 while 64 decode jobs of a later slot
+       fill the queue and hold every decode result credit (cover
+       ``c_payload_read_decode_queue_full``). ``top_64_one_tick`` fills the decode
        queue under the reservation rule, without an encode job.
    * - The modulator stalls for 80 us. A UCI encode job for symbol 3 then
        starts two symbols late and reports ``DONE``, so its bits land in the

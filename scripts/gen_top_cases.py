@@ -1582,8 +1582,9 @@ def enc_payload_read_decode_queue_full():
     ahead = [(300, 5900)] * 64
     behind = [(300, 19000)] * 8
     case.submit(descs, 300, ready=ahead + behind)
+    # reads reserve at issue, so the consumer index reaches 64 once the last of them is in
     case.poll(REG_CREDITS, 0, 0x00FF00FF)
-    case.expect_reg(REG_DEC_CONS, 64)
+    case.poll(REG_DEC_CONS, 64)
     # the encode tick comes while the decode ring cannot reserve, and the payload read must
     # still be presented on tick + 2, the latest start
     case.submit_encode([plain(case, 0, 64, 432, 6, 0xE800, rnti=CS_RNTI, latest=2)], 3000,

@@ -195,10 +195,11 @@ starts with `END`, which no legal construction writes), `fsl_sched_latency.v`
 and one arm in `fsl_pe.v`. In the six-core CI run below, each build (62 files)
 had 4,255 of 4,272 lines (99.6%) and 2,002 of 2,018 branches (99.2%). Every
 cover point was hit except `c_irq_by_timer` (hit since by `top_irq_timer`)
-and `c_payload_read_decode_queue_full`, which is listed with its
-reason in `dv/tests/known_failures.txt` (lines that start with `cover`).
-`make coverage` reports a listed cover point without failing, as
-`make test-top` does for a listed case (see Known issues).
+and `c_payload_read_decode_queue_full` (hit since by
+`top_enc_payload_read_decode_queue_full`, checked on the coverage data of
+that case's own run, not in a new CI run). `make coverage` reports a cover
+point listed in `dv/tests/known_failures.txt` (a line that starts with
+`cover`) without failing, as `make test-top` does for a listed case.
 
 Two clean clones ran `bash .ci/run`, each with an empty home directory, on
 the shared machine while layout runs and other builds used its other cores:
@@ -852,11 +853,12 @@ only by its `path_l8`, `crc_l2` and `crc_l4` runs.
   size, which py3gpp 0.6.0 does not have. The project's floating-point CA-SCL
   decoder stands in for it (see Reference model), and `make fer` measures
   against it only.
-- One cover point of the test plans is never hit and is listed in
-  `dv/tests/known_failures.txt`: `c_payload_read_decode_queue_full` (no case
-  issues an encode payload read while the decode queue cannot reserve an
-  entry, although the design review cites `top_enc_full_decode_queue` for
-  it). `c_irq_by_timer` and `c_deadline_one_under` are hit once each. Three RTL branches that no case
+- `c_irq_by_timer`, `c_deadline_one_under` and
+  `c_payload_read_decode_queue_full` are hit once each, the last by
+  `top_enc_payload_read_decode_queue_full` only (`top_enc_full_decode_queue`,
+  which the design review cited for it before, reaches its encode tick after
+  the decode queue has room again). No full `make test` and `make coverage`
+  have been run since that case was added. Three RTL branches that no case
   reaches are neither excluded nor removed yet: the sequencer's schedule
   that starts with `END` (`fsl_dec_seq.v`), the `f` clamp of a magnitude of
   128 in `fsl_pe.v`, and the `default` arm of `fsl_sched_latency.v`'s state
@@ -870,9 +872,16 @@ only by its `path_l8`, `crc_l2` and `crc_l4` runs.
   exceptions. A job decided after three later strobes, more than two symbol
   periods late, reserves nothing and the jobs behind it are scheduled from
   its decision cycle (`top_late_strobes_lost_*`). A job decided more than
-  2^(CYCLE_W - 2) cycles after its tick reserves nothing, and a schedule
-  term more than 2^(CYCLE_W - 2) cycles old counts as absent (no top-level
-  case for either, model tests only).
+  2^(CYCLE_W - 2) cycles after its tick reserves nothing
+  (`top_late_old_tick_ue_w16`), and a schedule term more than
+  2^(CYCLE_W - 2) cycles old counts as absent (`top_late_old_term_ue_w16`).
+  Those two cases, and the late jobs after idle gaps of
+  `top_late_idle_gap_ue_w16`, run with the test counter width of 16 bits in
+  the UE build only, where the age limit is 16,384 cycles. At the shipped 32
+  bits it is 2^30 cycles, which no case reaches. A late job that reserves
+  holds its occasion through its reserved rate recovery, so the input status
+  of the jobs behind it is the one they have on schedule
+  (`top_late_occasion_hold_ue`).
 - With a 16-bit cycle counter, a chain of about 1,000 decisions on one tick
   without a strobe, C_SCH = 32 cycles apart, lets done minus tick pass 2^15,
   and the deadline compare wraps. The shipped 32-bit counter would need 2^26
