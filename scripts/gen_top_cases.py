@@ -1283,6 +1283,15 @@ def late_idle_gap(name="top_late_idle_gap_ue_w16", seed=83, budgets=None):
     assert [r.status for r in records[1::2]] == [job.LATE, job.LATE]
     assert all(r.decision.reserved is not None for r in records[1::2])
     assert [r.record.predicted for r in records[2::2]] == budgets
+    # with the stamps compared in plain serial order both pairs would end otherwise
+    jobs = []
+    for submission in case.phase.submissions:
+        status, code = job.check_decode(submission.desc, W16)
+        timing = job.job_timing(code, submission.desc) if status is None else job.Timing()
+        jobs.append((submission.desc, status, timing, submission.ready[0]))
+    plain_serial = job.decide_all(jobs, job.Timer(case.phase.strobes), W16.engines, bits,
+                                  flagged=False)
+    assert all(d.status == job.DEADLINE for d in plain_serial[1:])
     return check_late_run(case, {1, 3})
 
 
