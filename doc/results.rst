@@ -101,10 +101,11 @@ starts with ``END``, which no legal construction writes), ``fsl_sched_latency.v`
 and one arm in ``fsl_pe.v``. In the six-core CI run below, each build (62 files)
 had 4,255 of 4,272 lines (99.6%) and 2,002 of 2,018 branches (99.2%). Every
 cover point was hit except ``c_irq_by_timer`` (hit since by ``top_irq_timer``)
-and ``c_payload_read_decode_queue_full``, which is listed with its
-reason in ``dv/tests/known_failures.txt`` (lines that start with ``cover``).
-``make coverage`` reports a listed cover point without failing, as
-``make test-top`` does for a listed case (see the known issues of the README).
+and ``c_payload_read_decode_queue_full`` (hit since by
+``top_enc_payload_read_decode_queue_full``, checked on the coverage data of
+that case's own run). ``make coverage`` reports a cover point listed in
+``dv/tests/known_failures.txt`` (a line that starts with ``cover``) without
+failing, as ``make test-top`` does for a listed case.
 
 CI run time
 -----------

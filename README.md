@@ -176,10 +176,9 @@ behind them.
 - An encode `BUS_ERROR` record can pass the `DONE` record of an earlier started encode job, as the specification states, because holding the failed job until the jobs ahead have streamed would leave its payload slot taken and refuse later jobs `LATE` (design review). The encoder's `DONE` records and every decoder engine's results keep issue order.
 - The FER target names py3gpp's floating-point list decoder, which py3gpp 0.6.0 does not have, so the project's floating-point CA-SCL decoder stands in (`make fer` measures against it only).
 - Four mutants that change a reset value (`m004`, `m006`, `m026`, `m034`) are shown equivalent by a SymbiYosys miter from reset, not by eqy or mcy, because eqy compares combinational logic between matched registers and cannot equate different reset values.
-- The cover point `c_payload_read_decode_queue_full` is never hit (listed in `dv/tests/known_failures.txt`), because no case issues an encode payload read while the decode queue cannot reserve an entry.
 - Three RTL branches that no case reaches are neither excluded nor removed: the sequencer's schedule that starts with `END`, the `f` clamp of a magnitude of 128 in `fsl_pe.v`, and the `default` arm of the state machine of `fsl_sched_latency.v`.
 - `make coverage` merges whatever data the test runs left, so after an RTL change it must follow a full `make test`.
-- A job refused `LATE` reserves its time except in three cases the specification states (three later strobes, a tick or a schedule term more than 2^(CYCLE_W - 2) cycles old). The old tick and old term have model tests only, because no top-level bench runs that long at a 32-bit counter.
+- The late-job exceptions of an old tick or schedule term (more than 2^(CYCLE_W - 2) cycles) and late jobs after idle gaps are run at the 16-bit test counter in the UE build only (`top_late_*_w16`), because the shipped counter's limit of 2^30 cycles is out of reach of simulation.
 - With a 16-bit cycle counter, about 1,000 decisions C_SCH apart on one tick without a strobe make the deadline compare wrap (2^26 decisions with the shipped 32-bit counter).
 - The top-level bench keeps armed read-error injections across a reset, and its ring checker matches records to jobs by `TAG`, so cases must not read one payload address again after a reset or reuse an open decode `TAG`. Every committed case follows both rules.
 - A RAW code at N <= 64 whose root is a node cannot be decoded. RAW is refused at the top level, and the engine bench's `a_no_root_node` flags such a schedule, but the engine does not refuse it at its input.
