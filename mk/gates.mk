@@ -38,30 +38,49 @@ GATES_IV_CELLS  = $(GATES_COMB) $(GATES_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.
 GATES_MACROS   := dv/gates/fsl_macro_models.v
 
 # The top-level bench is built without its bound checkers, which look inside the RTL, at
-# zero delay with the specify blocks ignored. Each part is verilated as a block of its own
-# (dv/gates/gates.vlt), JOBS at a time, because one flat verilation of the whole netlist
-# ran for over 35 CPU minutes without finishing. Verilator's DFG pass is off, which took a
-# fifth off the verilation of the scheduler's netlist, and the C++ is built at -O0 because
-# the case is short.
+# zero delay with the specify blocks ignored. Each mapped part is verilated alone from its
+# own netlist into a library (--lib-create), and the top run takes the libraries' wrappers.
+# Verilator's own --hierarchical mode parses every netlist in every block run, which took
+# 3 to 4 GB a block, and one flat run did not finish in 37 CPU minutes. Verilator's DFG
+# pass is off, which took a fifth off the verilation of the scheduler's netlist, and the
+# C++ is built at -O0 because the case is short.
 GATES_CXX_OPT ?= -O0
-GATES_VFLAGS := --cc --exe --main --timing --build --hierarchical -j $(JOBS) -fno-dfg \
-                --x-assign unique --x-initial unique \
+GATES_LIB_DIR := $(GATES_DIR)/lib
+GATES_MODULES := $(foreach part,$(SYNTH_PARTS_$(GATES_RUN)),$(firstword $(subst :, ,$(part))))
+GATES_LIBS     = $(foreach module,$(GATES_MODULES),$(GATES_LIB_DIR)/$(module)/lib$(module).a)
+GATES_WRAPPERS = $(foreach module,$(GATES_MODULES),$(GATES_LIB_DIR)/$(module)/$(module).sv)
+GATES_VFLAGS := --cc --build -fno-dfg --x-assign unique --x-initial unique \
                 -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-PINNOTFOUND \
-                --top-module tb_top +define+TB_GATES $(addprefix -G,$(GATES_PARAMS)) \
                 -MAKEFLAGS "OPT_FAST=$(GATES_CXX_OPT) OPT_GLOBAL=$(GATES_CXX_OPT)"
 
 .PHONY: gates gates-top gates-x
 
 gates: gates-top gates-x
 
-$(GATES_DIR)/top/Vtb_top: $(GATES_NETLISTS) $(GATES_MACROS) dv/gates/fsl_asap7_dff_models.v \
-  dv/gates/gates.vlt dv/tb/tb_top.sv
+# one library per part: module, then its synthesis run
+define gates_lib
+$(GATES_LIB_DIR)/$1/lib$1.a: $(GATES_SYNTH)/$2/netlist.v $(GATES_MACROS) dv/gates/fsl_asap7_dff_models.v
+	@test -n "$$(FLOW_HOME)" || { echo "FAIL gates-top: FLOW_HOME is not set"; exit 1; }
+	@rm -rf $$(@D) && mkdir -p $$(@D)
+	@echo "verilate $1 from the $2 netlist"
+	@begin=$$$$(date +%s); \
+	$$(VERILATOR) $$(GATES_VFLAGS) -j $$(JOBS) --lib-create $1 --top-module $1 -Mdir $$(@D) \
+	  $$< $$(GATES_VL_CELLS) $$(GATES_MACROS) </dev/null >$$(@D)/build.log 2>&1 \
+	  || { tail -n 40 $$(@D)/build.log; rm -f $$@; exit 1; }; \
+	echo "gates-top: $1 built in $$$$(($$$$(date +%s) - begin)) s"
+$(GATES_LIB_DIR)/$1/$1.sv: $(GATES_LIB_DIR)/$1/lib$1.a
+endef
+$(foreach part,$(SYNTH_PARTS_$(GATES_RUN)),$(eval $(call gates_lib,$(firstword $(subst :, ,$(part))),$(lastword $(subst :, ,$(part))))))
+
+$(GATES_DIR)/top/Vtb_top: $(GATES_SYNTH)/$(GATES_RUN)/netlist.v $(GATES_LIBS) $(GATES_MACROS) \
+  dv/gates/fsl_asap7_dff_models.v dv/tb/tb_top.sv
 	@test -n "$(FLOW_HOME)" || { echo "FAIL gates-top: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(@D)
-	@rm -f $@
+	@rm -rf $(@D) && mkdir -p $(@D)
 	@echo "verilate tb_top on the $(GATES_RUN) netlist"
 	@begin=$$(date +%s); \
-	$(VERILATOR) $(GATES_VFLAGS) -Mdir $(@D) -o Vtb_top dv/gates/gates.vlt $(GATES_NETLISTS) \
+	$(VERILATOR) $(GATES_VFLAGS) -j $(JOBS) --exe --main --timing --top-module tb_top \
+	  +define+TB_GATES $(addprefix -G,$(GATES_PARAMS)) -Mdir $(@D) -o Vtb_top \
+	  $(GATES_SYNTH)/$(GATES_RUN)/netlist.v $(GATES_WRAPPERS) $(abspath $(GATES_LIBS)) \
 	  $(GATES_VL_CELLS) $(GATES_MACROS) dv/tb/tb_top.sv </dev/null >$(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }; \
 	echo "gates-top: bench built in $$(($$(date +%s) - begin)) s"

@@ -582,37 +582,55 @@ fourth bench for it.
 `make synth` builds a top. Five parts are mapped flat by their own runs (the
 scheduler, the encoder, the engine, rate recovery and the construction unit
 of the engine), and a top run maps the rest with the parts as black boxes.
-The fakeram macros stay black boxes in the netlist. At simulation they bind
-to the project's own models in `dv/gates/fsl_macro_models.v`, which lose the
-read word on a cycle without a chip enable, as the macros do. The platform's
-`verilog` folder has fakeram models too, but their write ORs the new word
-into the old one, and its register-file models have the single-port pins, so
-they are not used. The cell models are the platform's own, read where they
-lie: the combinational cells in both simulators, the flow's UDP-free flop
-models with one added flop (`DFFHQx4`, in `dv/gates/fsl_asap7_dff_models.v`)
-in Verilator, and the PDK's UDP flops, which start at X, in Icarus. Both
-simulations run at zero delay with the timing checks off.
+The encoder, engine, rate recovery and construction netlists were made
+before the scheduler's schedule spacing and late reservation were merged.
+That change touched only the scheduler, the DMA and the register unit, and
+no file of those four parts, so only the scheduler and the top run were
+synthesized again. The fakeram macros stay black boxes in the netlist. At
+simulation they bind to the project's own models in
+`dv/gates/fsl_macro_models.v`, which lose the read word on a cycle without a
+chip enable, as the macros do. The platform's `verilog` folder has fakeram
+models too, but their write ORs the new word into the old one, and its
+register-file models have the single-port pins, so they are not used. The
+cell models are the platform's own, read where they lie: the combinational
+cells in both simulators, the flow's UDP-free flop models with one added
+flop (`DFFHQx4`, in `dv/gates/fsl_asap7_dff_models.v`) in Verilator, and the
+PDK's UDP flops, which start at X, in Icarus. Both simulations run at zero
+delay with the timing checks off.
+
+Verilator builds each mapped part from its own netlist into a library
+(`--lib-create`), and the bench's top run takes the libraries' wrappers with
+the top netlist. Verilator's `--hierarchical` mode parses every netlist in
+every block run, and one flat run of the whole netlist did not finish in 37
+CPU minutes. A part's library is built again only when its netlist changes.
 
 | netlist part | cells | flops | macros | yosys wall time (s) |
 |---|---|---|---|---|
-| `fsl_sched`, one engine, `DEC_N_MAX` 128 | 101,602 | 16,217 | 25 | 1,083 |
+| `fsl_sched`, one engine, `DEC_N_MAX` 128 | 107,814 | 16,781 | 25 | 771 |
 | `fsl_enc` | 179,912 | 19,714 | 9 | 2,907 |
 | `fsl_dec`, N 128, L = 2 | 143,136 | 19,160 | 27 | 3,088 |
 | `fsl_ratercv`, one engine, `DEC_N_MAX` 128 | 25,809 | 3,040 | 0 | 551 |
 | `fsl_construct`, `DEC_N_MAX` 128 | 25,164 | 3,262 | 0 | 407 |
-| `fsl_top` with the parts as black boxes | 22,194 | 3,674 | 31 | 67 |
-| whole netlist | 497,817 | 65,067 | 92 | 70 minutes for `make synth-gates` |
+| `fsl_top` with the parts as black boxes | 21,979 | 3,674 | 31 | 91 |
+| whole netlist | 503,814 | 65,631 | 92 | 70 minutes for the first `make synth-gates` |
 
-The runs went two at a time on the shared machine at a load average of 20 to
-28 on eight cores, so the times are longer than on an idle machine. The
-macros of this build are `fakeram7_256x32`, `fakeram_64x20`,
-`fakeregfile_32x46`, `fakeregfile_64x64` and `fakeregfile_128x64`, so only
-those five of the eighteen macro models were simulated.
+The first runs went two at a time on the shared machine at a load average of
+20 to 28 on eight cores, so the times are longer than on an idle machine.
+The scheduler and top runs were made again one at a time. The macros of this
+build are `fakeram7_256x32`, `fakeram_64x20`, `fakeregfile_32x46`,
+`fakeregfile_64x64` and `fakeregfile_128x64`, so only those five of the
+eighteen macro models were simulated.
 
-| check | what was run | result | wall time |
-|---|---|---|---|
-| `make gates-top` | `tb_top` with `+define+TB_GATES` in Verilator on the netlist, case `top_gates_loopback` (one DCI encode with its stream and record, one decode with its record, expected values from the model) | no result yet (see Known issues) | |
-| `make gates-x` | `dv/gates/tb_gates_x.v` in Icarus (`iverilog -g2012`): every input driven, every flop and macro word at X, reset held 16 cycles, then 600 cycles with symbol strobes and one `ID` read; `s_axil` ready and valid, `m_axi` valid and ready, `m_axis_enc_tvalid`, `s_axis_llr_tready` and `irq` must be 0 or 1 on every cycle after reset, and the read must return 0x4653_0100 | pass | 637 s for the compile and both runs |
+| check | what was run | result | wall time | peak memory |
+|---|---|---|---|---|
+| `make gates-top` | `tb_top` with `+define+TB_GATES` in Verilator on the netlist, case `top_gates_loopback` (one DCI encode with its stream and record, one decode with its record, expected values from the model), 7,993 cycles as on the RTL | pass | 1,955 s for the five part libraries one at a time at `JOBS=2` (`fsl_enc` 758 s, `fsl_dec` 715 s, `fsl_sched` 303 s), 91 s for the top build, 48 to 57 s for the case | 3.1 GB (`fsl_enc` library), 0.45 GB for the top build, 44 MB for the case |
+| `make gates-x` | `dv/gates/tb_gates_x.v` in Icarus (`iverilog -g2012`): every input driven, every flop and macro word at X, reset held 16 cycles, then 600 cycles with symbol strobes and one `ID` read; `s_axil` ready and valid, `m_axi` valid and ready, `m_axis_enc_tvalid`, `s_axis_llr_tready` and `irq` must be 0 or 1 on every cycle after reset, and the read must return 0x4653_0100 | pass | about 80 s for the compile and 313 s for both runs | 4.9 GB for the largest process of `make gates`, 1.8 GB for a run |
+
+Both rows are of the netlist described above, and `make gates` ran the two in
+446 s with the bench and part libraries already built. The case compares the
+decode record and the encoded stream, and it fails on the netlist when either
+expected value has one bit changed (a copy of the case, run by hand and not
+committed: record word 8 and stream beat 0 each reported as one error).
 
 `gates-x` also runs the harness a second time with `+inject_x`, which drives
 `s_axil_arvalid` to X for one cycle after reset, and fails unless that run
@@ -723,18 +741,11 @@ only by its `path_l8`, `crc_l2` and `crc_l4` runs.
 
 ## Known issues
 
-- `make gates-top` has not yet given a result. The first build verilated
-  the whole netlist with the bench in one run, which was stopped after about
-  37 CPU minutes (50 minutes wall) without finishing, so the bench is now
-  built with each mapped part as a Verilator block of its own. Two blocks at a
-  time took all the free memory of the shared machine (each block run held 3
-  to 4 GB next to the top run's 4.6 GB) and were stopped. In the run with
-  one block at a time the construction block took about 3 CPU minutes, and
-  the top run was then ended by the kernel's out-of-memory killer while a
-  block run left over from the stopped build still held memory. The engine
-  block run went on alone and was stopped after 14 CPU minutes unfinished.
-  Each block run reads every netlist, which is what makes it large. The
-  build still has to be run on a machine with about 10 GB free.
+- `make gates-top` runs one case on the netlist, in a two-state simulator
+  that starts every flop and macro word at a random value, so an unknown
+  left by reset is seen only by `make gates-x`, which runs 600 cycles
+  without traffic. Building the bench takes about 35 minutes, most of it
+  the encoder and engine libraries.
 - Only the reduced UE build (one engine, `DEC_N_MAX` 128, L = 2) has been
   checked at gate level (`make gates`). The netlists of the shipped UE and
   gNB builds have not been simulated, and the gate-level bench runs without
