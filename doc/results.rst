@@ -1051,16 +1051,27 @@ fourth bench for it.
 ``make synth`` builds a top. Five parts are mapped flat by their own runs (the
 scheduler, the encoder, the engine, rate recovery and the construction unit
 of the engine), and a top run maps the rest with the parts as black boxes.
-The fakeram macros stay black boxes in the netlist. At simulation they bind
-to the project's own models in ``dv/gates/fsl_macro_models.v``, which lose the
-read word on a cycle without a chip enable, as the macros do. The platform's
-``verilog`` folder has fakeram models too, but their write ORs the new word
-into the old one, and its register-file models have the single-port pins, so
-they are not used. The cell models are the platform's own, read where they
-lie: the combinational cells in both simulators, the flow's UDP-free flop
-models with one added flop (``DFFHQx4``, in ``dv/gates/fsl_asap7_dff_models.v``)
-in Verilator, and the PDK's UDP flops, which start at X, in Icarus. Both
-simulations run at zero delay with the timing checks off.
+The encoder, engine, rate recovery and construction netlists were made
+before the scheduler's schedule spacing and late reservation were merged.
+That change touched only the scheduler, the DMA and the register unit, and
+no file of those four parts, so only the scheduler and the top run were
+synthesized again. The fakeram macros stay black boxes in the netlist. At
+simulation they bind to the project's own models in
+``dv/gates/fsl_macro_models.v``, which lose the read word on a cycle without a
+chip enable, as the macros do. The platform's ``verilog`` folder has fakeram
+models too, but their write ORs the new word into the old one, and its
+register-file models have the single-port pins, so they are not used. The
+cell models are the platform's own, read where they lie: the combinational
+cells in both simulators, the flow's UDP-free flop models with one added
+flop (``DFFHQx4``, in ``dv/gates/fsl_asap7_dff_models.v``) in Verilator, and the
+PDK's UDP flops, which start at X, in Icarus. Both simulations run at zero
+delay with the timing checks off.
+
+Verilator builds each mapped part from its own netlist into a library
+(``--lib-create``), and the bench's top run takes the libraries' wrappers with
+the top netlist. Verilator's ``--hierarchical`` mode parses every netlist in
+every block run, and one flat run of the whole netlist did not finish in 37
+CPU minutes. A part's library is built again only when its netlist changes.
 
 .. list-table::
    :header-rows: 1
@@ -1071,10 +1082,10 @@ simulations run at zero delay with the timing checks off.
      - macros
      - yosys wall time (s)
    * - ``fsl_sched``, one engine, ``DEC_N_MAX`` 128
-     - 101,602
-     - 16,217
+     - 107,814
+     - 16,781
      - 25
-     - 1,083
+     - 771
    * - ``fsl_enc``
      - 179,912
      - 19,714
@@ -1096,21 +1107,22 @@ simulations run at zero delay with the timing checks off.
      - 0
      - 407
    * - ``fsl_top`` with the parts as black boxes
-     - 22,194
+     - 21,979
      - 3,674
      - 31
-     - 67
+     - 91
    * - whole netlist
-     - 497,817
-     - 65,067
+     - 503,814
+     - 65,631
      - 92
-     - 70 minutes for ``make synth-gates``
+     - 70 minutes for the first ``make synth-gates``
 
-The runs went two at a time on the shared machine at a load average of 20 to
-28 on eight cores, so the times are longer than on an idle machine. The
-macros of this build are ``fakeram7_256x32``, ``fakeram_64x20``,
-``fakeregfile_32x46``, ``fakeregfile_64x64`` and ``fakeregfile_128x64``, so only
-those five of the eighteen macro models were simulated.
+The first runs went two at a time on the shared machine at a load average of
+20 to 28 on eight cores, so the times are longer than on an idle machine.
+The scheduler and top runs were made again one at a time. The macros of this
+build are ``fakeram7_256x32``, ``fakeram_64x20``, ``fakeregfile_32x46``,
+``fakeregfile_64x64`` and ``fakeregfile_128x64``, so only those five of the
+eighteen macro models were simulated.
 
 .. list-table::
    :header-rows: 1
@@ -1119,14 +1131,23 @@ those five of the eighteen macro models were simulated.
      - what was run
      - result
      - wall time
+     - peak memory
    * - ``make gates-top``
-     - ``tb_top`` with ``+define+TB_GATES`` in Verilator on the netlist, case ``top_gates_loopback`` (one DCI encode with its stream and record, one decode with its record, expected values from the model)
-     - no result yet (see the known issues of the README)
-     - 
+     - ``tb_top`` with ``+define+TB_GATES`` in Verilator on the netlist, case ``top_gates_loopback`` (one DCI encode with its stream and record, one decode with its record, expected values from the model), 7,993 cycles as on the RTL
+     - pass
+     - 1,955 s for the five part libraries one at a time at ``JOBS=2`` (``fsl_enc`` 758 s, ``fsl_dec`` 715 s, ``fsl_sched`` 303 s), 91 s for the top build, 48 to 57 s for the case
+     - 3.1 GB (``fsl_enc`` library), 0.45 GB for the top build, 44 MB for the case
    * - ``make gates-x``
      - ``dv/gates/tb_gates_x.v`` in Icarus (``iverilog -g2012``): every input driven, every flop and macro word at X, reset held 16 cycles, then 600 cycles with symbol strobes and one ``ID`` read; ``s_axil`` ready and valid, ``m_axi`` valid and ready, ``m_axis_enc_tvalid``, ``s_axis_llr_tready`` and ``irq`` must be 0 or 1 on every cycle after reset, and the read must return 0x4653_0100
      - pass
-     - 637 s for the compile and both runs
+     - about 80 s for the compile and 313 s for both runs
+     - 4.9 GB for the largest process of ``make gates``, 1.8 GB for a run
+
+Both rows are of the netlist described above, and ``make gates`` ran the two in
+446 s with the bench and part libraries already built. The case compares the
+decode record and the encoded stream, and it fails on the netlist when either
+expected value has one bit changed (a copy of the case, run by hand and not
+committed: record word 8 and stream beat 0 each reported as one error).
 
 ``gates-x`` also runs the harness a second time with ``+inject_x``, which drives
 ``s_axil_arvalid`` to X for one cycle after reset, and fails unless that run

@@ -154,6 +154,7 @@ checks and the layout runs are in `doc/results.rst`.
 | formal runs in CI | 21 of 21 passed | all pass | `make formal-ci` |
 | worst setup slack before placement at 480 MHz, UE and gNB engines | +585 ps, +537 ps | 0 | `make synth-dec` |
 | worst setup slack before placement at 480 MHz, UE and gNB tops | +21 ps, +68 ps | 0 | `make synth-top` |
+| reduced UE netlist (one engine, N 128, L = 2): loopback case with a decode record and an encode stream | pass | pass | `make gates-top` |
 | reduced UE netlist from X, every control output known after reset | pass | pass | `make gates-x` |
 | layout runs with every net routed, no DRC and no negative slack at both corners | `regs`, `enc_crc` | every run of `PNR_RUNS` | `make pnr` |
 
@@ -164,7 +165,7 @@ behind them.
 
 - `make pnr` has clean rows for `regs` and `enc_crc` only. `llr_buf` failed twice (detailed placement, then clock tree synthesis with `RSZ-0060`), and the other runs of `PNR_RUNS` have not run to the end.
 - `fsl_pe`, `fsl_psum`, the scheduler's record merge and latency unit, `fsl_enc_cache`, `fsl_enc_back` and the UE build's `fsl_ratercv` have no layout run, because each is a single module past 40,000 cells at the sizes tried (`fsl_pe` is 70,595 cells at N = 32, L = 2).
-- `make gates-top` has no result. The Verilator build of the reduced netlist did not finish within the memory available.
+- `make gates-top` runs one case on the netlist in a two-state simulator that starts every flop and macro word at a random value, so an unknown left by reset is seen only by `make gates-x`, which runs 600 cycles without traffic.
 - Only the reduced UE build (one engine, `DEC_N_MAX` 128, L = 2) is checked at gate level. The shipped netlists (1.1 and 1.9 million cells) are too large to simulate here, and the gate-level bench runs without the bound checkers, which read RTL signals.
 - The scheduler's "predicted completion equals the actual one" is proved unbounded for the load-start queue and trackers under the decision's contract, but the contract itself is checked from reset only to depth 12 in CI (the first commit), because the decision harness did not reach two commits per engine within its bound.
 - The encode completion ring is not checked in CI through two encode records, because its harness's cover did not reach them within about 1,000 s. The ring proofs are bounded (depth 16 and 17, two descriptors and two decode records), because their inductions did not finish.
