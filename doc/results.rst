@@ -1055,7 +1055,8 @@ The encoder, engine, rate recovery and construction netlists were made
 before the scheduler's schedule spacing and late reservation were merged.
 That change touched only the scheduler, the DMA and the register unit, and
 no file of those four parts, so only the scheduler and the top run were
-synthesized again. The fakeram macros stay black boxes in the netlist. At
+synthesized again. The Verible formatting of ``fsl_construct.v``,
+``fsl_dec.v`` and ``fsl_top.v`` that came after changed white space only. The fakeram macros stay black boxes in the netlist. At
 simulation they bind to the project's own models in
 ``dv/gates/fsl_macro_models.v``, which lose the read word on a cycle without a
 chip enable, as the macros do. The platform's ``verilog`` folder has fakeram
