@@ -57,11 +57,27 @@ lint-tb-ratercv:
 	    -GDEC_UPLINK=$$5 +incdir+rtl $(filter %.v,$(RATERCV_RTL)) $(RATERCV_TB)); \
 	done
 
-# the top-level bench of each build, and the UE build with the short cycle counter
-lint-tb-top:
+# The top-level bench of each build, the UE build with the short cycle counter, and the
+# reduced UE build of make gates and of its case in make test-top. Each is a target of its
+# own, so that the lint step runs them side by side.
+LINT_TB_TOP := lint-tb-top-ue lint-tb-top-gnb lint-tb-top-ue-w16 lint-tb-top-reduced
+
+.PHONY: $(LINT_TB_TOP)
+
+lint-tb-top: $(LINT_TB_TOP)
+
+lint-tb-top-ue:
 	@$(call lint_tb,tb_top ue,--top-module tb_top -f rtl/fsl_ue.f $(TOP_SVA) $(TOP_TB))
+
+lint-tb-top-gnb:
 	@$(call lint_tb,tb_top gnb,--top-module tb_top +define+TB_GNB -f rtl/fsl_gnb.f $(TOP_SVA) $(TOP_TB))
+
+lint-tb-top-ue-w16:
 	@$(call lint_tb,tb_top ue TB_CYCLE_W=16,--top-module tb_top +define+TB_CYCLE_W=16 -f rtl/fsl_ue.f \
 	  $(TOP_SVA) $(TOP_TB))
+
+lint-tb-top-reduced:
+	@$(call lint_tb,tb_top ue $(GATES_PARAMS),--top-module tb_top $(addprefix -G,$(GATES_PARAMS)) \
+	  -f rtl/fsl_ue.f $(TOP_SVA) $(TOP_TB))
 
 LINT_TARGETS += $(LINT_TB)

@@ -739,8 +739,6 @@ only by its `path_l8`, `crc_l2` and `crc_l4` runs.
   checked at gate level (`make gates`). The netlists of the shipped UE and
   gNB builds have not been simulated, and the gate-level bench runs without
   the bound checkers, which read signals inside the RTL.
-- `lint-tb-top` lints the top-level bench at the shipped builds' parameters
-  only, not at the reduced build of `top_gates_loopback` and `make gates`.
 - The encoder's interval in a long run holds only while memory answers
   record writes soon enough, a condition that Encode timing states. Trial
   runs of 60 DCI jobs at N = 256 (not committed cases) met 2I = 9 on every
