@@ -11,6 +11,7 @@ module fsl_dec_chk (
     input logic res_check_error,
     input logic readout_start,
     input logic ch_wr_en,
+    input logic [`FSL_CH_BEAT_LLRS*`FSL_LLR_W-1:0] ch_wr_data,
     input logic sch_wr_en,
     input logic lm_wr_en,
     input logic active_sel,
@@ -55,6 +56,18 @@ module fsl_dec_chk (
   a_start_when_free :
   assert property (@(posedge clk) disable iff (rst) dec_start |-> (!busy || done))
   else $error("dec_start while the engine runs");
+
+  // engine input contract: channel LLRs are saturated to [-127, +127]
+  function automatic bit channel_min(logic [`FSL_CH_BEAT_LLRS*`FSL_LLR_W-1:0] data);
+    for (int e = 0; e < `FSL_CH_BEAT_LLRS; e++) begin
+      if (data[e*`FSL_LLR_W+:`FSL_LLR_W] == {1'b1, {(`FSL_LLR_W - 1) {1'b0}}}) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  a_channel_range :
+  assert property (@(posedge clk) disable iff (rst) ch_wr_en |-> !channel_min(ch_wr_data))
+  else $error("channel write of -128: %h", ch_wr_data);
 
   a_no_write_on_start :
   assert property (@(posedge clk) disable iff (rst) dec_start |-> !(ch_wr_en || sch_wr_en || lm_wr_en))
@@ -195,6 +208,12 @@ module fsl_dec_seq_chk #(
         )
     );
 
+  // every schedule starts with F(n) or a node, since the root emits at least one
+  // instruction ahead of END, so the sequencer's branch for a leading END is never taken
+  a_first_not_end :
+  assert property (@(posedge clk) disable iff (rst) dec_start |-> first_instr[3:0] != `FSL_OP_END)
+  else $error("schedule starts with END");
+
   a_readout_cycle :
   assert property (@(posedge clk) disable iff (rst) readout_start |-> (cycle == expected_readout))
   else $error("readout_start at %0d, expected dec_start + T_core = %0d", cycle, expected_readout);
@@ -291,6 +310,7 @@ bind fsl_dec fsl_dec_chk u_fsl_dec_chk (
     .res_check_error(res_check_error),
     .readout_start(readout_start),
     .ch_wr_en(ch_wr_en),
+    .ch_wr_data(ch_wr_data),
     .sch_wr_en(sch_wr_en),
     .lm_wr_en(lm_wr_en),
     .active_sel(active_sel_reg),

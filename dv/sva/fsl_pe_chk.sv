@@ -25,7 +25,12 @@ module fsl_pe_chk #(
     input logic [`FSL_NODE_LOG_MAX-1:0] read_stage[LIST_SIZE],
     input logic [LIST_SIZE*127*`FSL_LLR_W-1:0] stage_llr,
     input logic [`FSL_PE_COUNT*`FSL_LLR_W-1:0] node_llr[LIST_SIZE],
-    input logic [`FSL_PE_COUNT-1:0] node_valid
+    input logic [`FSL_PE_COUNT-1:0] node_valid,
+    input logic fg_use_chan,
+    input logic [`FSL_PE_COUNT*`FSL_LLR_W-1:0] ch_upper,
+    input logic [`FSL_PE_COUNT*`FSL_LLR_W-1:0] ch_lower,
+    input logic [`FSL_PE_COUNT*`FSL_LLR_W-1:0] operand_upper[LIST_SIZE],
+    input logic [`FSL_PE_COUNT*`FSL_LLR_W-1:0] operand_lower[LIST_SIZE]
 );
 
   localparam int SLOT_W = $clog2(LIST_SIZE);
@@ -135,6 +140,29 @@ module fsl_pe_chk #(
       );
   end
 
+  // F(s) and G(s) use the first 2^(s-1) lanes, all 64 from stage 7 on. Their operands
+  // there are channel, f and g LLRs, all in [-127, +127], so the clamp of f_op for a
+  // magnitude of 128 is never taken.
+  localparam logic [LLR_W-1:0] LLR_MIN = {1'b1, {(LLR_W - 1) {1'b0}}};
+  wire [`FSL_PE_COUNT-1:0] fg_lanes = (stage >= 4'd7) ? '1 : ~('1 << (7'd1 << (stage - 4'd1)));
+
+  function automatic int operand_min_lane(int slot);
+    for (int e = 0; e < `FSL_PE_COUNT; e++) begin
+      logic [LLR_W-1:0] upper = fg_use_chan ? ch_upper[e*LLR_W+:LLR_W] :
+          operand_upper[slot][e*LLR_W+:LLR_W];
+      logic [LLR_W-1:0] lower = fg_use_chan ? ch_lower[e*LLR_W+:LLR_W] :
+          operand_lower[slot][e*LLR_W+:LLR_W];
+      if (fg_lanes[e] && (upper == LLR_MIN || lower == LLR_MIN)) return e;
+    end
+    return -1;
+  endfunction
+
+  for (genvar l = 0; l < LIST_SIZE; l++) begin : g_operand
+    a_operand_range :
+    assert property (@(posedge clk) disable iff (rst) fg_compute |-> operand_min_lane(l) < 0)
+    else $error("slot %0d lane %0d operand is -128 at stage %0d", l, operand_min_lane(l), stage);
+  end
+
   // node registers hold only f and g results, so the root is always split by F
   a_no_root_node :
   assert property (@(posedge clk) disable iff (rst) node_load |-> stage != n_log)
@@ -171,7 +199,12 @@ bind fsl_pe fsl_pe_chk #(
     .read_stage(read_stage_reg),
     .stage_llr(stage_llr),
     .node_llr(node_llr),
-    .node_valid(node_valid_reg)
+    .node_valid(node_valid_reg),
+    .fg_use_chan(fg_use_chan),
+    .ch_upper(ch_upper),
+    .ch_lower(ch_lower),
+    .operand_upper(operand_upper),
+    .operand_lower(operand_lower)
 );
 
 // ownership shadow: every f or g writes stage s - 1 of each slot's own bank and every

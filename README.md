@@ -200,6 +200,22 @@ reason in `dv/tests/known_failures.txt` (lines that start with `cover`).
 `make coverage` reports a listed cover point without failing, as
 `make test-top` does for a listed case (see Known issues).
 
+Three branches that no case reaches were excluded after that run, each with
+its reason in `dv/coverage_waivers.txt`. The sequencer's branch for a
+schedule that starts with `END` and the clamp of `f` for a magnitude of 128
+in `fsl_pe.v` cannot be reached by any code, because the root always emits
+an instruction ahead of `END` and every engine LLR lies in [-127, +127].
+The bound checkers assert both in every engine and top-level case
+(`a_first_not_end`, `a_operand_range` and `a_channel_range`). The two
+branches stay in the RTL, so that a corrupted first schedule word still
+ends in read-out and done and an upset LLR of -128 still gives a legal
+`f`. The third is the `default` arm of the state register of
+`fsl_sched_latency.v`, which returns to idle. Merged with a new `make
+test-dec` run on the same RTL (not a new `make test`), the six-core run's
+data gives each build 4,254 of 4,267 lines (99.7%) and 2,000 of 2,013
+branches (99.4%) with the exclusions, and every file of the engine,
+`fsl_sched_latency.v` included, at 100%.
+
 Two clean clones ran `bash .ci/run`, each with an empty home directory, on
 the shared machine while layout runs and other builds used its other cores:
 one restricted to six cores (`taskset -c 2-7`, so `JOBS` = 6) and one to two
@@ -854,11 +870,8 @@ only by its `path_l8`, `crc_l2` and `crc_l4` runs.
   `dv/tests/known_failures.txt`: `c_payload_read_decode_queue_full` (no case
   issues an encode payload read while the decode queue cannot reserve an
   entry, although the design review cites `top_enc_full_decode_queue` for
-  it). `c_irq_by_timer` and `c_deadline_one_under` are hit once each. Three RTL branches that no case
-  reaches are neither excluded nor removed yet: the sequencer's schedule
-  that starts with `END` (`fsl_dec_seq.v`), the `f` clamp of a magnitude of
-  128 in `fsl_pe.v`, and the `default` arm of `fsl_sched_latency.v`'s state
-  machine. `make coverage` merges whatever data the test runs left, so after
+  it). `c_irq_by_timer` and `c_deadline_one_under` are hit once each.
+  `make coverage` merges whatever data the test runs left, so after
   an RTL change it must follow a full `make test`.
 - A job refused `LATE` because it came after its scheduled cycle reserves
   the time it would have had there, so the completion of a job on schedule
