@@ -210,11 +210,13 @@ The bound checkers assert both in every engine and top-level case
 branches stay in the RTL, so that a corrupted first schedule word still
 ends in read-out and done and an upset LLR of -128 still gives a legal
 `f`. The third is the `default` arm of the state register of
-`fsl_sched_latency.v`, which returns to idle. Merged with a new `make
-test-dec` run on the same RTL (not a new `make test`), the six-core run's
-data gives each build 4,254 of 4,267 lines (99.7%) and 2,000 of 2,013
-branches (99.4%) with the exclusions, and every file of the engine,
-`fsl_sched_latency.v` included, at 100%.
+`fsl_sched_latency.v`, which returns to idle. New `make test-dec` and
+`make test-top` runs with those assertions passed every case on the same
+RTL as the six-core run. Their data merged with that run's (the unit benches
+were not run again) gives each build 4,254 of 4,267 lines (99.7%) and 2,000
+of 2,013 branches (99.4%) with the exclusions, with all three files at 100%
+and every cover point but the listed one hit, so the check of
+`make coverage` passes on it.
 
 Two clean clones ran `bash .ci/run`, each with an empty home directory, on
 the shared machine while layout runs and other builds used its other cores:
