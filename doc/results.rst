@@ -107,6 +107,22 @@ that case's own run). ``make coverage`` reports a cover point listed in
 ``dv/tests/known_failures.txt`` (a line that starts with ``cover``) without
 failing, as ``make test-top`` does for a listed case.
 
+Three branches that no case reaches were excluded after that run, each with
+its reason in ``dv/coverage_waivers.txt``. The sequencer's branch for a
+schedule that starts with ``END`` and the clamp of ``f`` for a magnitude of 128
+in ``fsl_pe.v`` cannot be reached by any code, because the root always emits
+an instruction ahead of ``END`` and every engine LLR lies in [-127, +127].
+The bound checkers assert both in every engine and top-level case
+(``a_first_not_end``, ``a_operand_range`` and ``a_channel_range``). The two
+branches stay in the RTL, so that a corrupted first schedule word still
+ends in read-out and done and an upset LLR of -128 still gives a legal
+``f``. The third is the ``default`` arm of the state register of
+``fsl_sched_latency.v``, which returns to idle. New ``make test-dec`` and
+``make test-top`` runs with those assertions passed every case on the same
+RTL as the six-core run. Their data merged with that run's (the unit benches
+were not run again) gives each build 4,254 of 4,267 lines (99.7%) and 2,000
+of 2,013 branches (99.4%) with the exclusions, with all three files at 100%.
+
 CI run time
 -----------
 
