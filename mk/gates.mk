@@ -44,6 +44,11 @@ GATES_MACROS   := dv/gates/fsl_macro_models.v
 # 3 to 4 GB a block, and one flat run did not finish in 37 CPU minutes. Verilator's DFG
 # pass is off, which took a fifth off the verilation of the scheduler's netlist, and the
 # C++ is built at -O0 because the case is short.
+# Warnings are reported but do not stop the build: the cell models' specify blocks are
+# ignored at zero delay, and the netlists' lint and style warnings (unused cell outputs,
+# mapped names, timescales of the cell files) belong to synthesis output, which make lint
+# does not cover. PINNOTFOUND is off because the bench sets the parameters of fsl_top,
+# which the netlist's fsl_top no longer has.
 GATES_CXX_OPT ?= -O0
 GATES_LIB_DIR := $(GATES_DIR)/lib
 GATES_MODULES := $(foreach part,$(SYNTH_PARTS_$(GATES_RUN)),$(firstword $(subst :, ,$(part))))
