@@ -5,7 +5,8 @@ module fsl_ring_formal #(
     parameter int SIZE_MAX = 2,
     parameter bit ENCODER = 0,
     parameter int COVERS = 1,
-    parameter bit INVARIANTS = 1
+    parameter bit INVARIANTS = 1,
+    parameter bit ENC_RULE = 1
 ) (
     input logic clk,
     input logic rst,
@@ -48,7 +49,6 @@ module fsl_ring_formal #(
   localparam int SOURCES = DEC_SOURCES + ENC_SOURCES;
   localparam int MERGE_BANKS = (SOURCES <= 4) ? 4 : 8;
   localparam int READS = 8;
-  localparam int WINDOW = 8;
   localparam int SLOTS = 4;
 
   logic started = 1'b0;
@@ -289,103 +289,6 @@ module fsl_ring_formal #(
       .pay_beat_data(pay_beat_data)
   );
 
-  // records: each carries its production number as its tag, in source order
-  // within a cycle. an encoder record carries its class in STATUS and its job's
-  // number in TICK_SLOT. every record's kind, job and class are kept by
-  // production number
-  localparam logic [3:0] CLASS_STATUS[3] = '{`FSL_STATUS_LATE, `FSL_STATUS_BUS_ERROR, `FSL_STATUS_DONE};
-
-  logic [15:0] made_count;
-  logic [15:0] dec_made_count;
-  logic [15:0] enc_made_count;
-  logic [SOURCES-1:0] all_valid;
-  logic [SOURCES*`FSL_STATUS_W-1:0] all_status;
-  logic [SOURCES*16-1:0] src_tag;
-  logic [SOURCES*2-1:0] src_engine;
-  logic [SOURCES*32-1:0] src_tick_slot;
-  logic [4:0] made_now;
-  logic [4:0] dec_made_now;
-  logic [1:0] pick[3];
-  logic [SLOTS-1:0] slot_valid;
-  logic [15:0] slot_job[SLOTS];
-  logic [1:0] slot_class[SLOTS];
-
-  always_comb begin
-    made_now = '0;
-    for (int s = 0; s < SOURCES; s++) begin
-      all_valid[s] = (s < DEC_SOURCES) ? src_valid[s] : enc_src_valid[s-DEC_SOURCES];
-      src_tag[16*s+:16] = made_count + 16'(made_now);
-      src_engine[2*s+:2] = (s == 0 || s >= DEC_SOURCES) ? 2'd0 : 2'(s - 1);
-      all_status[4*s+:4] = (s < DEC_SOURCES) ? 4'd0 : CLASS_STATUS[s-DEC_SOURCES];
-      src_tick_slot[32*s+:32] = (s < DEC_SOURCES) ? 32'd0 : 32'(slot_job[pick[s-DEC_SOURCES]]);
-      made_now = made_now + 5'(all_valid[s]);
-    end
-    dec_made_now = '0;
-    for (int s = 0; s < DEC_SOURCES; s++) dec_made_now = dec_made_now + 5'(src_valid[s]);
-    for (int t = 0; t < 3; t++) pick[t] = enc_pick[2*t+:2];
-  end
-
-  fsl_sched_record #(
-      .ENGINES(ENGINES),
-      .ENC_SOURCES(ENC_SOURCES)
-  ) u_record (
-      .clk(clk),
-      .rst(rst),
-      .src_valid(all_valid),
-      .src_status(all_status),
-      .src_crc_ok('0),
-      .src_rnti_index('0),
-      .src_engine(src_engine),
-      .src_tag(src_tag),
-      .src_metric('0),
-      .src_tick_slot(src_tick_slot),
-      .src_predicted('0),
-      .src_observed('0),
-      .src_done_slot('0),
-      .src_start_offset('0),
-      .src_payload('0),
-      .rec_valid(rec_valid),
-      .rec_data(rec_data)
-  );
-
-  logic shadow_kind[WINDOW];
-  logic [15:0] shadow_job[WINDOW];
-  logic [1:0] shadow_class[WINDOW];
-
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < SOURCES; s++) begin
-      if (all_valid[s]) begin
-        shadow_kind[3'(src_tag[16*s+:16])] <= s >= DEC_SOURCES;
-        shadow_job[3'(src_tag[16*s+:16])] <= src_tick_slot[32*s+:16];
-        shadow_class[3'(src_tag[16*s+:16])] <= 2'(s - DEC_SOURCES);
-      end
-    end
-  end
-
-  // register master: the write channel holds its request until taken, ring
-  // sizes stay small. every other ring register is free to firmware at any
-  // time, and the block decides which writes it takes
-  always_ff @(posedge clk) begin
-    if (started && !$past(rst)) begin
-      if ($past(s_axil_awvalid && !s_axil_awready)) begin
-        assume (s_axil_awvalid && s_axil_awaddr == $past(s_axil_awaddr));
-      end
-      if ($past(s_axil_wvalid && !s_axil_wready)) begin
-        assume (s_axil_wvalid && s_axil_wdata == $past(s_axil_wdata) &&
-                s_axil_wstrb == $past(s_axil_wstrb));
-      end
-    end
-  end
-
-  wire [9:0] write_word = s_axil_awaddr[11:2];
-
-  always_comb begin
-    if (!started) assume (rst);
-    if (s_axil_wvalid && (write_word == 10'h012 || write_word == 10'h01a || write_word == 10'h022)) begin
-      assume (s_axil_wdata[3:0] <= 4'(SIZE_MAX));
-    end
-  end
-
   // memory: reads answered in order, four beats a decode descriptor and two an
   // encode descriptor or payload, any response on any beat. beat 0 returns the
   // read address. a read's kind is the one given when it entered the address
@@ -448,130 +351,37 @@ module fsl_ring_formal #(
     if (m_axi_rvalid) assume (reads_out != 4'd0);
   end
 
-  // write bursts: the response comes after the address and all four beats
-  logic [3:0] aw_count;
-  logic [3:0] w_done_count;
-  logic [1:0] write_beat;
+  // reads in flight per ring
+  wire [3:0] dec_issued = u_dma.u_fetch.issued_reg[0];
+  wire [3:0] enc_issued = u_dma.u_fetch.issued_reg[1];
 
-  wire aw_take = m_axi_awvalid && m_axi_awready;
-  wire w_take = m_axi_wvalid && m_axi_wready;
-  wire b_take = m_axi_bvalid && m_axi_bready;
+  `define FSL_RING_WRITER u_dma.u_record
+  `include "fsl_ring_records.svh"
+  `undef FSL_RING_WRITER
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      aw_count <= '0;
-      w_done_count <= '0;
-      write_beat <= '0;
-    end else begin
-      aw_count <= aw_count + 4'(aw_take) - 4'(b_take);
-      w_done_count <= w_done_count + 4'(w_take && write_beat == 2'd3) - 4'(b_take);
-      if (w_take) write_beat <= write_beat + 2'd1;
-    end
-  end
-
-  always_comb begin
-    if (m_axi_bvalid) assume (aw_count != 4'd0 && w_done_count != 4'd0);
-  end
-
-  // decode job layer: a pop takes a delivered descriptor from the queue, and
-  // every record finishes a popped job
-  logic [15:0] delivered_count;
-  logic [15:0] popped_count;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      delivered_count <= '0;
-      popped_count <= '0;
-      made_count <= '0;
-      dec_made_count <= '0;
-    end else begin
-      delivered_count <= delivered_count + 16'(dec_desc_valid);
-      popped_count <= popped_count + 16'(dec_queue_pop);
-      made_count <= made_count + 16'(made_now);
-      dec_made_count <= dec_made_count + 16'(dec_made_now);
-    end
-  end
-
-  always_comb begin
-    if (dec_queue_pop) assume (popped_count != delivered_count);
-    assume (16'(dec_made_now) <= popped_count - dec_made_count);
-  end
-
-  // encoder stand-in: a pop takes a delivered encode descriptor and gives the
-  // job a class and a free slot. job numbers are 16 bits, so no job waits for
-  // its record while 32,767 later jobs are popped. a popped job may ask for one payload read.
-  // the record of a job leaves its slot in any order that the specification
-  // allows: a record of class c may pass the record of an earlier job only if
-  // that job's class is later than c (refusal, then BUS_ERROR, then DONE)
-  logic [15:0] enc_delivered_count;
-  logic [15:0] enc_popped_count;
+  // payload reads of the encoder stand-in: a popped job may ask for one
   logic [15:0] pay_issued_count;
   logic [15:0] pay_done_count;
   logic pay_second;
-  logic [1:0] free_slot;
-  logic enc_pick_legal;
 
   assign pay_address = {1'b1, 42'd0, pay_issued_count};
 
-  // serial order of 16-bit job numbers
-  function automatic logic earlier(input logic [15:0] first, input logic [15:0] second);
-    return first != second && !(16'(second - first) >= 16'h8000);
-  endfunction
-
-  always_comb begin
-    free_slot = '0;
-    for (int u = SLOTS - 1; u >= 0; u--) if (!slot_valid[u]) free_slot = 2'(u);
-    enc_pick_legal = 1'b1;
-    for (int t = 0; t < 3; t++) begin
-      if (enc_src_valid[t]) begin
-        enc_pick_legal &= slot_valid[pick[t]] && slot_class[pick[t]] == 2'(t);
-        for (int u = 0; u < SLOTS; u++) begin
-          if (slot_valid[u] && 2'(u) != pick[t] && earlier(slot_job[u], slot_job[pick[t]])) begin
-            enc_pick_legal &= slot_class[u] > 2'(t) ||
-                (enc_src_valid[slot_class[u]] && pick[slot_class[u]] == 2'(u));
-          end
-        end
-      end
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (rst) begin
-      enc_delivered_count <= '0;
-      enc_popped_count <= '0;
-      enc_made_count <= '0;
       pay_issued_count <= '0;
       pay_done_count <= '0;
       pay_second <= 1'b0;
-      slot_valid <= '0;
     end else begin
-      enc_delivered_count <= enc_delivered_count + 16'(enc_desc_valid);
-      enc_popped_count <= enc_popped_count + 16'(enc_queue_pop);
-      enc_made_count <= enc_made_count + 16'(made_now - dec_made_now);
       pay_issued_count <= pay_issued_count + 16'(pay_issue);
       if (pay_beat) begin
         pay_second <= !pay_second;
         if (pay_second) pay_done_count <= pay_done_count + 16'd1;
       end
-      for (int t = 0; t < 3; t++) if (enc_src_valid[t]) slot_valid[pick[t]] <= 1'b0;
-      if (enc_queue_pop) begin
-        slot_valid[free_slot] <= 1'b1;
-        slot_job[free_slot] <= enc_popped_count;
-        slot_class[free_slot] <= enc_pop_class;
-      end
     end
   end
 
   always_comb begin
-    if (!ENCODER) assume (!enc_queue_pop && enc_src_valid == 3'd0 && !pay_valid);
-    if (enc_queue_pop) begin
-      assume (enc_popped_count != enc_delivered_count && enc_pop_class <= 2'd2 &&
-              !slot_valid[free_slot]);
-      for (int u = 0; u < SLOTS; u++) begin
-        if (slot_valid[u]) assume (16'(enc_popped_count - slot_job[u]) < 16'h7fff);
-      end
-    end
-    assume (enc_pick_legal);
+    if (!ENCODER) assume (!pay_valid);
     if (pay_valid) assume (pay_issued_count != enc_popped_count);
   end
 
@@ -581,7 +391,6 @@ module fsl_ring_formal #(
   // order
   wire [57:0] dec_mask = (58'd1 << dec_size) - 58'd1;
   wire [57:0] enc_mask = (58'd1 << enc_size) - 58'd1;
-  wire [57:0] cpl_mask = (58'd1 << cpl_size) - 58'd1;
 
   function automatic logic [63:0] ring_address(input logic ring, input logic [15:0] index);
     return ring ? {enc_base + (58'(index) & enc_mask), 6'd0} : {dec_base + (58'(index) & dec_mask), 6'd0};
@@ -608,103 +417,6 @@ module fsl_ring_formal #(
   a_pay_beat_error : assert property (@(posedge clk)
       !checking || !pay_beat || pay_beat_error == beat_error);
 
-  // checks on the completion side: records reach memory in production order,
-  // each once, at consecutive slots from the producer index, never over a
-  // record that firmware has not consumed, and each write response returns the
-  // result credit of its record's ring
-  logic [15:0] written_count;
-  logic [15:0] answered_count;
-
-  wire w_first = w_take && write_beat == 2'd0;
-  wire w_encode = m_axi_wdata[`FSL_STATUS_W];
-  wire [15:0] slot_index = cpl_prod + 16'(aw_count);
-  wire [15:0] slot_ahead = slot_index - cpl_cons;
-  wire [63:0] slot_address = {cpl_base + (58'(slot_index) & cpl_mask), 6'd0};
-  wire answered_kind = shadow_kind[3'(answered_count)];
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      written_count <= '0;
-      answered_count <= '0;
-    end else begin
-      if (w_first) written_count <= written_count + 16'd1;
-      answered_count <= answered_count + 16'(b_take);
-    end
-  end
-
-  a_record_order : assert property (@(posedge clk)
-      !checking || !w_first || m_axi_wdata[31:16] == written_count);
-  a_record_made : assert property (@(posedge clk)
-      !checking || !w_first || written_count != made_count);
-  a_record_slot : assert property (@(posedge clk)
-      !checking || !aw_take || m_axi_awaddr == slot_address);
-  a_record_room : assert property (@(posedge clk)
-      !checking || !aw_take || 17'(slot_ahead) < (17'd1 << cpl_size));
-  a_credit_return : assert property (@(posedge clk)
-      !checking || (enc_result_return == (b_take && answered_kind) &&
-                    dec_result_return == (b_take && !answered_kind)));
-
-  // encode records follow the rule on the job picked by enc_mark at its pop: no
-  // later job's record of the same or a later class is written before it, and
-  // its record carries its own class. as the mark is free, this covers every
-  // pair of encode jobs. the mark is released when its record is written
-  logic [1:0] marked_state;
-  logic [15:0] marked_job;
-  logic [1:0] marked_class;
-  logic marked_made;
-  logic [15:0] marked_index;
-
-  localparam logic [1:0] MARK_NONE = 2'd0;
-  localparam logic [1:0] MARK_OPEN = 2'd1;
-
-  wire [15:0] write_job = m_axi_wdata[79:64];
-  wire [3:0] write_status = m_axi_wdata[3:0];
-  wire [1:0] write_class = (write_status == `FSL_STATUS_DONE) ? 2'd2 :
-      (write_status == `FSL_STATUS_BUS_ERROR) ? 2'd1 : 2'd0;
-  wire write_marked = w_first && w_encode && write_job == marked_job && marked_state != MARK_NONE;
-  logic marked_made_now;
-  logic [15:0] marked_index_now;
-
-  always_comb begin
-    marked_made_now = 1'b0;
-    marked_index_now = marked_index;
-    for (int t = 0; t < 3; t++) begin
-      if (ENCODER && enc_src_valid[t] && slot_job[pick[t]] == marked_job) begin
-        marked_made_now = 1'b1;
-        marked_index_now = src_tag[16*(DEC_SOURCES+t)+:16];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      marked_state <= MARK_NONE;
-      marked_made <= 1'b0;
-    end else begin
-      if (marked_state == MARK_NONE && enc_queue_pop && enc_mark) begin
-        marked_state <= MARK_OPEN;
-        marked_job <= enc_popped_count;
-        marked_class <= enc_pop_class;
-      end
-      if (marked_state == MARK_OPEN && !marked_made && marked_made_now) begin
-        marked_made <= 1'b1;
-        marked_index <= marked_index_now;
-      end
-      if (write_marked) begin
-        marked_state <= MARK_NONE;
-        marked_made <= 1'b0;
-      end
-    end
-  end
-
-  a_enc_rule : assert property (@(posedge clk)
-      !checking || !(w_first && w_encode && marked_state == MARK_OPEN && earlier(marked_job, write_job) &&
-                     write_class >= marked_class));
-  a_enc_once : assert property (@(posedge clk)
-      !checking || !write_marked || (marked_state == MARK_OPEN && write_class == marked_class));
-  a_enc_popped : assert property (@(posedge clk)
-      !checking || !(w_first && w_encode) || earlier(write_job, enc_popped_count));
-
   // CPL_BUSY, read from STATUS, is set while a descriptor read is outstanding
   // or a delivered job's record write is unanswered
   logic status_read_reg;
@@ -719,7 +431,6 @@ module fsl_ring_formal #(
     for (int i = 0; i < READS; i++) descriptor_reads |= 4'(i) < reads_out && !read_payload[i];
   end
 
-  wire [15:0] delivered_all = delivered_count + enc_delivered_count;
   wire jobs_open = descriptor_reads || delivered_all != answered_count;
 
   always_ff @(posedge clk) begin
@@ -739,8 +450,6 @@ module fsl_ring_formal #(
   // queue holds the reads that memory has not finished, in the memory's
   // order, with the read in the address register last. the reads of a ring
   // that are not doomed are for its slots from the consumer index on
-  wire [3:0] dec_issued = u_dma.u_fetch.issued_reg[0];
-  wire [3:0] enc_issued = u_dma.u_fetch.issued_reg[1];
   wire [3:0] dec_doomed = u_dma.u_fetch.doomed_reg[0];
   wire [3:0] enc_doomed = u_dma.u_fetch.doomed_reg[1];
   wire [3:0] payload_count = u_dma.u_fetch.payload_reg;
@@ -871,212 +580,6 @@ module fsl_ring_formal #(
                     (reads_out == 4'd0 || read_beat == 2'd0 || read_payload[0] ||
                      first_beat == read_addr[0])));
 
-  // every stage of the record path holds its records at their production
-  // numbers, oldest first: the writer's data and address stages, the result
-  // queue (output buffer, RAM read in flight, RAM), the staging register, the
-  // merge's output register and its buffer
-  wire data_staged = u_dma.u_record.data_staged_reg;
-  wire address_staged = u_dma.u_record.address_staged_reg;
-  wire address_done = u_dma.u_record.address_done_reg;
-  wire record_address_valid = u_dma.u_record.address_valid_reg;
-  wire [2:0] writer_pending = u_dma.u_record.pending_reg;
-  wire [1:0] kind_head = u_dma.u_record.kind_head_reg;
-  wire [3:0] writer_kinds = u_dma.u_record.kind_reg;
-  wire staged_valid = u_dma.u_record.staged_valid_reg;
-  wire [4:0] queue_count = u_dma.u_record.u_queue.count_reg;
-  wire [1:0] buffer_count = u_dma.u_record.u_queue.g_ram.buffer_count_reg;
-  wire buffer_read = u_dma.u_record.u_queue.g_ram.buffer_read_ptr_reg;
-  wire in_flight = u_dma.u_record.u_queue.g_ram.in_flight_reg;
-  wire [4:0] ram_count = u_dma.u_record.u_queue.g_ram.ram_count_reg;
-  wire [3:0] ram_read = u_dma.u_record.u_queue.g_ram.ram_read_ptr_reg;
-  wire [4:0] merge_held = u_record.write_ptr_reg - u_record.read_ptr_reg;
-  wire [3:0] merge_read = u_record.read_ptr_reg[3:0];
-  wire [415:0] buffer_words[2];
-  wire [415:0] ram_words[16];
-  wire [389:0] merge_entries[16];
-
-  assign buffer_words[0] = u_dma.u_record.u_queue.g_ram.buffer_reg[0];
-  assign buffer_words[1] = u_dma.u_record.u_queue.g_ram.buffer_reg[1];
-
-  for (genvar i = 0; i < 16; i++) begin : g_words
-    assign ram_words[i] = u_dma.u_record.u_queue.g_ram.u_ram.g_flops.memory[i];
-    if (MERGE_BANKS == 4) begin : g_four
-      assign merge_entries[i] = u_record.g_bank[i%4].entry_reg[i/4];
-    end else begin : g_eight
-      assign merge_entries[i] = u_record.g_bank[i%8].entry_reg[i/8];
-    end
-  end
-
-  wire [15:0] first_index = written_count - 16'(data_staged && write_beat != 2'd0);
-  wire [15:0] address_index = written_count + 16'(data_staged && write_beat == 2'd0);
-  wire [15:0] queue_index = address_index + 16'(address_staged);
-  wire [15:0] staged_index = queue_index + 16'(queue_count);
-  wire [15:0] output_index = staged_index + 16'(staged_valid);
-  wire [15:0] merge_index = output_index + 16'(rec_valid);
-
-  // a record as the writer stores it and as the merge stores it, against the
-  // kind, job and class kept for its production number
-  function automatic logic record_ok(input logic [15:0] tag, input logic kind, input logic [15:0] job,
-                                     input logic [3:0] status, input logic [15:0] index);
-    return tag == index && kind == shadow_kind[3'(index)] &&
-        (!kind || (job == shadow_job[3'(index)] && status == CLASS_STATUS[shadow_class[3'(index)]]));
-  endfunction
-
-  function automatic logic stored_ok(input logic [415:0] data, input logic [15:0] index);
-    return record_ok(data[31:16], data[4], data[79:64], data[3:0], index);
-  endfunction
-
-  function automatic logic fields_ok(input logic [389:0] data, input logic [15:0] index);
-    return record_ok(data[379:364], data[385], data[335:320], data[389:386], index);
-  endfunction
-
-  a_writer_stages : assert property (@(posedge clk)
-      !INVARIANTS || !checking || (u_dma.u_record.beat_reg == write_beat && (data_staged || write_beat == 2'd0) &&
-                    (!address_done || address_staged) &&
-                    (!record_address_valid || (address_staged && !address_done)) &&
-                    writer_pending == 3'(aw_count) + 3'(record_address_valid) &&
-                    aw_count == w_done_count + 4'(data_staged) + 4'(address_staged && address_done) &&
-                    2'(u_dma.u_record.kind_tail_reg - kind_head) == 2'(writer_pending) &&
-                    writer_pending <= 3'd4 && aw_count <= 4'd4 && w_done_count <= aw_count &&
-                    (!record_address_valid || m_axi_awaddr == slot_address)));
-  // while the writer may start an address, its address pipeline holds the
-  // address of the next completion slot
-  wire writer_ready = address_staged && !address_done && !record_address_valid && cpl_enable &&
-      u_dma.u_record.spacing_reg == 2'b00 && writer_pending != 3'd4;
-  wire [15:0] writer_index = cpl_prod + 16'(writer_pending);
-
-  a_writer_ready : assert property (@(posedge clk)
-      !INVARIANTS || !checking || !writer_ready ||
-      {u_dma.u_record.address_reg, 6'd0} == {cpl_base + (58'(writer_index) & cpl_mask), 6'd0});
-  a_queue_counts : assert property (@(posedge clk)
-      !INVARIANTS || !checking || (queue_count == 5'(buffer_count) + 5'(in_flight) + ram_count &&
-                    queue_count <= 5'd8 && ram_count <= 5'd16 && buffer_count <= 2'd2 &&
-                    u_dma.u_record.u_queue.full_reg == queue_count[4] &&
-                    5'(buffer_count) + 5'(in_flight) <= 5'd2 &&
-                    (ram_count == '0 || 5'(buffer_count) + 5'(in_flight) == 5'd2) &&
-                    u_dma.u_record.u_queue.g_ram.buffer_write_ptr_reg == (buffer_read ^ buffer_count[0]) &&
-                    4'(u_dma.u_record.u_queue.g_ram.ram_write_ptr_reg - ram_read) == 4'(ram_count)));
-  a_record_counts : assert property (@(posedge clk)
-      !INVARIANTS || !checking || (made_count == merge_index + 16'(merge_held) && merge_held <= 5'd8 &&
-                    16'(written_count - answered_count) == 16'(w_done_count) +
-                        16'(data_staged && write_beat != 2'd0)));
-
-  logic records_ok;
-
-  always_comb begin
-    records_ok = 1'b1;
-    if (data_staged) records_ok &= stored_ok(u_dma.u_record.data_record_reg, first_index);
-    if (address_staged) records_ok &= stored_ok(u_dma.u_record.address_record_reg, address_index);
-    if (buffer_count != 2'd0) records_ok &= stored_ok(buffer_words[buffer_read], queue_index);
-    if (buffer_count == 2'd2) records_ok &= stored_ok(buffer_words[!buffer_read], queue_index + 16'd1);
-    if (in_flight) begin
-      records_ok &= stored_ok(u_dma.u_record.u_queue.g_ram.u_ram.g_flops.rdata_reg,
-                              queue_index + 16'(buffer_count));
-    end
-    for (int e = 0; e < 16; e++) begin
-      logic [3:0] ram_place;
-      logic [3:0] merge_place;
-
-      ram_place = 4'(4'(e) - ram_read);
-      merge_place = 4'(4'(e) - merge_read);
-      if (5'(ram_place) < ram_count) begin
-        records_ok &= stored_ok(ram_words[e], queue_index + 16'(buffer_count) + 16'(in_flight) +
-                                16'(ram_place));
-      end
-      if (5'(merge_place) < merge_held) begin
-        records_ok &= fields_ok(merge_entries[e], merge_index + 16'(merge_place));
-      end
-    end
-    if (staged_valid) records_ok &= stored_ok(u_dma.u_record.staged_data_reg, staged_index);
-    if (rec_valid) records_ok &= stored_ok({rec_data[447:256], rec_data[223:0]}, output_index);
-    for (int i = 0; i < 4; i++) begin
-      if (3'(i) < writer_pending) begin
-        records_ok &= writer_kinds[2'(kind_head + 2'(i))] == shadow_kind[3'(answered_count + 16'(i))];
-      end
-    end
-  end
-
-  a_records_held : assert property (@(posedge clk) !INVARIANTS || !checking || records_ok);
-
-  // completion slots: the credit unit's reserved count is every read issued
-  // and every delivered job whose record is unanswered, and these fit in the
-  // ring with the records that firmware has not consumed
-  wire [15:0] reserved = 16'(dec_issued) + 16'(enc_issued) + 16'(delivered_all - answered_count);
-  wire [15:0] unconsumed = cpl_prod - cpl_cons;
-
-  a_reserved_count : assert property (@(posedge clk)
-      !INVARIANTS || !checking || (u_regs.u_credit.cpl_pending_reg == 9'(reserved) &&
-                    made_count == dec_made_count + enc_made_count &&
-                    16'(delivered_count - popped_count) <= reserved &&
-                    16'(popped_count - dec_made_count) <= reserved &&
-                    16'(enc_delivered_count - enc_popped_count) <= reserved &&
-                    16'(enc_popped_count - enc_made_count) <= reserved &&
-                    16'(made_count - answered_count) <= reserved &&
-                    16'(made_count - written_count) <= 16'(made_count - answered_count) &&
-                    dec_size <= 4'(SIZE_MAX) && enc_size <= 4'(SIZE_MAX) && cpl_size <= 4'(SIZE_MAX) &&
-                    (reserved == '0 || 17'(unconsumed) + 17'(reserved) <= (17'd1 << cpl_size))));
-
-  // the encoder stand-in's slots hold the popped jobs without a record, and the
-  // marked job is in a slot until its record is made, then in flight at its
-  // production number until written
-  logic slots_ok;
-  logic [2:0] slots_used;
-
-  always_comb begin
-    slots_ok = 1'b1;
-    slots_used = '0;
-    for (int u = 0; u < SLOTS; u++) begin
-      if (slot_valid[u]) begin
-        slots_used = slots_used + 3'd1;
-        slots_ok &= earlier(slot_job[u], enc_popped_count) && slot_class[u] <= 2'd2 &&
-            !(marked_state != MARK_NONE && slot_job[u] == marked_job &&
-              (marked_made || slot_class[u] != marked_class));
-        for (int v = 0; v < SLOTS; v++) begin
-          if (v != u && slot_valid[v]) slots_ok &= slot_job[u] != slot_job[v];
-        end
-      end
-    end
-    slots_ok &= 16'(slots_used) == 16'(enc_popped_count - enc_made_count);
-    if (marked_state != MARK_NONE) slots_ok &= earlier(marked_job, enc_popped_count);
-    if (marked_state == MARK_NONE) slots_ok &= !marked_made;
-    if (marked_state == MARK_OPEN && !marked_made) begin
-      logic found;
-      found = 1'b0;
-      for (int u = 0; u < SLOTS; u++) found |= slot_valid[u] && slot_job[u] == marked_job;
-      slots_ok &= found;
-    end
-    if (marked_state == MARK_OPEN && marked_made) begin
-      slots_ok &= 16'(marked_index - written_count) < 16'(made_count - written_count) &&
-          shadow_kind[3'(marked_index)] && shadow_job[3'(marked_index)] == marked_job &&
-          shadow_class[3'(marked_index)] == marked_class;
-    end
-    slots_ok &= marked_state <= MARK_OPEN;
-    for (int i = 0; i < WINDOW; i++) begin
-      logic [15:0] kept;
-
-      kept = answered_count + 16'(i);
-      if (16'(i) < 16'(made_count - answered_count) && shadow_kind[3'(kept)]) begin
-        slots_ok &= ENCODER && shadow_class[3'(kept)] <= 2'd2;
-      end
-    end
-    for (int i = 0; i < WINDOW; i++) begin
-      logic [15:0] index;
-      index = written_count + 16'(i);
-      if (16'(i) < 16'(made_count - written_count) && shadow_kind[3'(index)]) begin
-        slots_ok &= earlier(shadow_job[3'(index)], enc_popped_count);
-        if (marked_state == MARK_OPEN && shadow_job[3'(index)] == marked_job) begin
-          slots_ok &= marked_made && marked_index == index;
-        end
-        if (marked_state == MARK_OPEN && earlier(marked_job, shadow_job[3'(index)]) &&
-            shadow_class[3'(index)] >= marked_class) begin
-          slots_ok &= marked_made && 16'(marked_index - written_count) < 16'(i);
-        end
-      end
-    end
-  end
-
-  a_encoder_slots : assert property (@(posedge clk) !INVARIANTS || !checking || slots_ok);
-
   always_comb begin
     if (COVERS == 1 && checking) begin
       c_idle_read : cover (status_read_reg && !s_axil_rdata[4] && answered_count == 16'd1);
@@ -1086,7 +589,7 @@ module fsl_ring_formal #(
       c_fetch_error : cover (dec_fetch_error && delivered_count != 16'd0);
       if (ENCODER) begin
         c_encode_second : cover (w_first && w_encode && written_count == 16'd1);
-        c_enc_record_written : cover (b_take && answered_kind);
+        c_enc_record_written : cover (enc_result_return);
         c_enc_fetch_error : cover (enc_fetch_error && enc_delivered_count != 16'd0);
         c_pay_error : cover (pay_beat && pay_beat_error && pay_second);
         c_two_rings_reading : cover (enc_desc_valid && reads_out != 4'd0 && !head_payload &&
