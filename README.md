@@ -377,45 +377,52 @@ result, mode, engine, depth or deepest cover step, and its wall and CPU
 seconds (user plus system of SymbiYosys and its solvers), and the target
 fails on any run that does not end in PASS or whose status cannot be read. A
 bound of D checks steps 0 to D - 1. The CI rows below are from one
-`make formal-ci` run with `JOBS` = 3 (a prove task with two engines runs them
-side by side) on the shared machine at a load average of 7 to 15 on its
-eight cores, so the wall times are longer than on an idle machine. All 21
-runs passed, and the target took 763 s wall and 1,151 CPU seconds in all.
+`make formal-ci` run with `JOBS` = 1 (a prove task with two engines runs them
+side by side) on the shared machine at a load average of 10 to 12 on its
+eight cores, so the wall times are longer than on an idle machine. All 24
+runs passed, and the target took 962 s wall and 943 CPU seconds in all. The
+longest run took 92 s.
 The rows marked outside CI are from single runs on the same machine, some
 of them stopped by hand.
 
 | run | what it shows | result | mode, engine and depth | wall (s) | CPU (s) |
 |---|---|---|---|---|---|
-| `fsl_path-l2` | the selector keeps the L smallest metrics, L = 2 | PASS | k-induction, smtbmc bitwuzla: unbounded, base case to depth 6, induction from step 2 | 13 | 8 |
-| `fsl_path-l4` | the same at L = 4 | PASS | k-induction, smtbmc bitwuzla: unbounded, base case to depth 6, induction from step 2 | 137 | 78 |
-| `fsl_path-cover_l2` | covers of the selector at L = 2 | PASS | cover, smtbmc bitwuzla: 4 covers reached, deepest at step 7 (bound 12) | 6 | 4 |
-| `fsl_path-cover_l4` | covers of the selector at L = 4 | PASS | cover, smtbmc bitwuzla: 4 covers reached, deepest at step 10 (bound 12) | 22 | 14 |
-| `fsl_lazy-l2` | no path reads a lazy-copy slot that another path has overwritten, N = 32, L = 2 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 10, induction from step 6 | 81 | 69 |
-| `fsl_lazy-l4` | the same at L = 4 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 10, induction from step 6 | 279 | 130 |
-| `fsl_lazy-cover_l2` | covers of the lazy copy at L = 2 | PASS | cover, smtbmc yices: 2 covers reached, deepest at step 19 (bound 24) | 204 | 100 |
-| `fsl_dec_seq-prove` | the engine sequencer finishes exactly T_core + T_out after its decode start, N = 8 to 32 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 8, induction from step 6 | 38 | 23 |
-| `fsl_dec_seq-prove_all_n` | the same at N = 8 to 1,024 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 8, induction from step 6 | 56 | 29 |
-| `fsl_dec_seq-cover` | covers of the sequencer | PASS | cover, smtbmc yices: 3 covers reached, deepest at step 41 (bound 60) | 48 | 21 |
-| `fsl_ring_room-prove` | completion-slot accounting of `fsl_regs` with every firmware write allowed | PASS | k-induction, smtbmc yices: unbounded, base case to depth 6, induction from step 3 | 161 | 57 |
-| `fsl_ring_room-cover` | a ring filled by written and reserved records, a resize of the idle ring | PASS | cover, btor btormc: 2 covers reached, deepest at step 8 (bound 20) | 5 | 2 |
-| `fsl_ring-bmc` | the ring path and the fetch contract, encode ring idle: two decode descriptors | PASS | bmc, abc bmc3: bounded to depth 17, steps 0 to 16 | 98 | 39 |
-| `fsl_ring-cover_fetch` | the second decode descriptor delivered | PASS | cover, btor btormc: 1 covers reached, deepest at step 16 (bound 24) | 43 | 15 |
-| `fsl_ring_enc-bmc` | the same with both submission rings and the encoder stand-in: two descriptors of each ring | PASS | bmc, abc bmc3: bounded to depth 17, steps 0 to 16 | 204 | 105 |
-| `fsl_ring_enc-cover_fetch` | the second decode and the second encode descriptor delivered | PASS | cover, btor btormc: 2 covers reached, deepest at step 16 (bound 24) | 59 | 28 |
-| `fsl_ring_cpl-bmc` | the completion side under the fetch contract: two records written | PASS | bmc, abc bmc3: bounded to depth 16, steps 0 to 15 | 46 | 26 |
-| `fsl_ring_cpl-cover` | covers of the completion side (second record written at step 15) | PASS | cover, btor btormc: 5 covers reached, deepest at step 20 (bound 24) | 136 | 75 |
-| `fsl_sched-bmc.d12` | the whole scheduler: record checks and the decision's contract, bounded | PASS | bmc, smtbmc yices: bounded to depth 12, steps 0 to 11 | 192 | 103 |
-| `fsl_sched_issue-prove` | load-start queue and trackers under the decision's contract: the tracked job's record on its committed cycle, once, in engine order | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 1 | 40 | 80 |
-| `fsl_sched_issue-cover` | one and two records of each engine under the contract | PASS | cover, btor btormc: 3 covers reached, deepest at step 20 (bound 24) | 77 | 64 |
+| `fsl_path-l2` | the selector keeps the L smallest metrics, L = 2 | PASS | k-induction, smtbmc bitwuzla: unbounded, base case to depth 6, induction from step 2 | 7 | 7 |
+| `fsl_path-l4` | the same at L = 4 | PASS | k-induction, smtbmc bitwuzla: unbounded, base case to depth 6, induction from step 2 | 61 | 60 |
+| `fsl_path-cover_l2` | covers of the selector at L = 2 | PASS | cover, smtbmc bitwuzla: 4 covers reached, deepest at step 7 (bound 12) | 3 | 2 |
+| `fsl_path-cover_l4` | covers of the selector at L = 4 | PASS | cover, smtbmc bitwuzla: 4 covers reached, deepest at step 10 (bound 12) | 13 | 12 |
+| `fsl_lazy-l2` | no path reads a lazy-copy slot that another path has overwritten, N = 32, L = 2 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 10, induction from step 6 | 47 | 47 |
+| `fsl_lazy-l4` | the same at L = 4 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 10, induction from step 6 | 92 | 91 |
+| `fsl_lazy-cover_l2` | covers of the lazy copy at L = 2 | PASS | cover, smtbmc yices: 2 covers reached, deepest at step 19 (bound 24) | 79 | 78 |
+| `fsl_dec_seq-prove` | the engine sequencer finishes exactly T_core + T_out after its decode start, N = 8 to 32 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 8, induction from step 6 | 15 | 14 |
+| `fsl_dec_seq-prove_all_n` | the same at N = 8 to 1,024 | PASS | k-induction, smtbmc yices: unbounded, base case to depth 8, induction from step 6 | 24 | 24 |
+| `fsl_dec_seq-cover` | covers of the sequencer | PASS | cover, smtbmc yices: 3 covers reached, deepest at step 41 (bound 60) | 18 | 18 |
+| `fsl_ring_room-prove` | completion-slot accounting of `fsl_regs` with every firmware write allowed | PASS | k-induction, smtbmc yices: unbounded, base case to depth 6, induction from step 3 | 44 | 43 |
+| `fsl_ring_room-cover` | a ring filled by written and reserved records, a resize of the idle ring | PASS | cover, btor btormc: 2 covers reached, deepest at step 8 (bound 20) | 2 | 1 |
+| `fsl_ring-bmc` | the ring path and the fetch contract, encode ring idle: two decode descriptors | PASS | bmc, abc bmc3: bounded to depth 17, steps 0 to 16 | 27 | 27 |
+| `fsl_ring-cover_fetch` | the second decode descriptor delivered | PASS | cover, btor btormc: 1 covers reached, deepest at step 16 (bound 24) | 11 | 11 |
+| `fsl_ring_enc-bmc` | the same with both submission rings and the encoder stand-in: two descriptors of each ring | PASS | bmc, abc bmc3: bounded to depth 17, steps 0 to 16 | 67 | 66 |
+| `fsl_ring_enc-cover_fetch` | the second decode and the second encode descriptor delivered | PASS | cover, btor btormc: 2 covers reached, deepest at step 16 (bound 24) | 22 | 22 |
+| `fsl_ring_cpl-bmc` | the completion side under the fetch contract: two records written | PASS | bmc, abc bmc3: bounded to depth 16, steps 0 to 15 | 15 | 15 |
+| `fsl_ring_cpl-cover` | covers of the completion side (second record written at step 15) | PASS | cover, btor btormc: 5 covers reached, deepest at step 20 (bound 24) | 25 | 24 |
+| `fsl_ring_cpl-prove` | the completion side under the fetch contract, decode records: order, each once with its kind, slot, room, credit return and CPL_BUSY | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 0 | 44 | 43 |
+| `fsl_ring_cpl-prove_enc` | the same with decode and encode records, encoder stand-in of one record per job (`ENC_RULE` = 0) | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 0 | 64 | 63 |
+| `fsl_ring_cpl-cover_enc` | covers of that harness: two decode and two encode records written (fourth first beat at step 27) | PASS | cover, btor btormc: 9 covers reached, deepest at step 28 (bound 30) | 50 | 49 |
+| `fsl_sched-bmc.d12` | the whole scheduler: record checks and the decision's contract, bounded | PASS | bmc, smtbmc yices: bounded to depth 12, steps 0 to 11 | 86 | 84 |
+| `fsl_sched_issue-prove` | load-start queue and trackers under the decision's contract: the tracked job's record on its committed cycle, once, in engine order | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 1 | 60 | 59 |
+| `fsl_sched_issue-cover` | one and two records of each engine under the contract | PASS | cover, btor btormc: 3 covers reached, deepest at step 20 (bound 24) | 71 | 71 |
 | `fsl_sched_issue-prove_four` (outside CI) | the launch-and-tracker properties at a load-start queue of four entries | not finished: stopped in its induction after 555 s, with bitwuzla alone | k-induction, smtbmc bitwuzla, depth 3 | over 555 | |
 | `fsl_sched-contract` (outside CI) | the decision's contract with four jobs since reset and no record path, bounded | not finished: steps 0 to 16 passed in 235 s, stopped in step 17 after about 750 s | bmc, abc bmc3, depth 24 | over 750 | |
 | `fsl_sched-contract_cover` (outside CI) | two commits to each engine | FAIL: not reached within the bound | cover, btor btormc, bound 24 | 406 | |
 | `fsl_sched-prove`, `-cover`, `-cover_two` (outside CI) | the whole scheduler, unbounded, and its record covers | not run on the committed harness; on the 64-entry queue the induction failed on unreachable states and the covers did not finish (see Known issues) | k-induction and pdr side by side; smtbmc yices covers | | |
-| `fsl_ring_cpl-prove` (outside CI) | the completion side, unbounded | not finished: yices alone stopped in its first induction step after 1,420 s, bitwuzla alone after 570 s | k-induction and pdr side by side, depth 3 | over 1,420 | |
-| `fsl_ring_cpl-cover_enc` (outside CI) | two decode and two encode records written, and the encode covers | not finished: bound 15 reached after about 1,000 s | cover, btor btormc, bound 28 | over 1,000 | |
-| `fsl_ring-prove`, `fsl_ring_enc-prove`, `-cover`, `fsl_ring_cpl-prove_enc`, `-bmc_enc`, `fsl_sched_issue-bmc` (outside CI) | the remaining ring and launch-and-tracker runs | not run on the committed harnesses | | | |
+| `fsl_ring_cpl-prove_enc_rule` (outside CI) | the encode order rule with the class stand-in (`ENC_RULE` = 1), unbounded | not finished: stopped in its first induction step after 720 s with bitwuzla beside pdr; bitwuzla alone was stopped after about 13 minutes and yices alone after 10 minutes on the same harness before the `ENC_RULE` switch was added | k-induction and pdr side by side, depth 3 | over 720 | |
+| `fsl_ring-prove`, `fsl_ring_enc-prove`, `-cover`, `fsl_ring_cpl-bmc_enc_rule`, `-cover_enc_rule`, `fsl_sched_issue-bmc` (outside CI) | the remaining ring and launch-and-tracker runs | not run on the committed harnesses | | | |
 
-The ring is checked in two harnesses that meet at the descriptor fetch.
+The ring is checked in two harnesses that meet at the descriptor fetch. Both
+include `dv/formal/fsl_ring_records.svh`, which holds what they share: the
+job-layer and encoder stand-ins, the record merge, the register master, the
+memory's write channel, and the completion-side checks with their induction
+invariants.
 `dv/formal/fsl_ring_formal.sv` keeps `fsl_regs`, the whole of `fsl_dma` and
 the scheduler's record merge, with the job layer replaced by a stand-in that
 gives each popped job one record. It checks that descriptors of each ring
@@ -428,19 +435,43 @@ in flight retires once, as a delivered descriptor or as a discard.
 `dv/formal/fsl_ring_cpl_formal.sv` keeps `fsl_regs`, the record merge and
 `fsl_dma_record`, takes that contract as its assumption in place of the
 fetch unit, and checks the completion side: records written in production
-order, each once, at consecutive slots from the producer index, never over a
-record that firmware has not consumed, the result credit of each write
-response returned to its record's ring, CPL_BUSY while a read or a record
-is open, and the encode order rule. Both harnesses cut the result queue from
-128 to 16 entries (the smallest depth built as RAM and output buffer like the
-shipped queue, through `fsl_dma`'s `RESULT_DEPTH`), the rings to four entries
-(two for the encode ring), and tie record fields other than tag, kind,
-engine, status and the encode job number to zero. Every firmware write to
-the ring registers is allowed. The encoder stand-in gives each popped job a
-class (refusal, `BUS_ERROR`, `DONE`) and lets a record pass an earlier job's
-record only where the specification's order allows. The bounded runs leave
-out the induction invariants (`INVARIANTS` = 0) and use the `abc bmc3`
-engine, which drops the record bits that no check reads.
+order, each once and with the kind and class they were made with, at
+consecutive slots from the producer index, never over a record that firmware
+has not consumed, the result credit of each write response returned to its
+record's ring, CPL_BUSY while a read or a record is open, and the encode
+order rule.
+
+Both harnesses cut the result queue from 128 to 16 entries (the smallest
+depth built as RAM and output buffer like the shipped queue, through
+`fsl_dma`'s `RESULT_DEPTH`) and the rings to four entries (two for the
+encode ring), and every firmware write to the ring registers is allowed.
+Every record field other than tag, kind, engine and status is tied to zero.
+The tag counts records modulo 16, which is enough because the completion
+ring's four slots hold at most four records between the merge and their
+write response, and the harness keeps each record's encode job number by
+its production number instead of sending it through the record. Each
+SymbiYosys script maps the memories to flip-flops and runs `opt -full`
+before the proof, which folds every stored record bit that is only ever
+written with zero into a constant. This takes the payload and cycle fields
+out of the model (the encode completion harness falls from about 16,800 to
+1,200 flip-flop bits). Yosys then takes such a bit to be zero before its
+first write as well. A record read from a stage before that stage is written
+would still fail the tag check, because the tag's low four bits are written
+with changing values and are never folded.
+
+The encoder stand-in has two forms. With `ENC_RULE` = 1 it gives each popped
+job a class (refusal, `BUS_ERROR`, `DONE`) and lets a record pass an earlier
+job's record only where the specification's order allows, and the harness
+checks the order rule on a freely marked job. With `ENC_RULE` = 0 it gives
+each popped job one record of any class at any later time, like the decode
+job layer. Every sequence of records that the class stand-in can make is
+also one that this form can make, so the encode proof of lossless and
+ordered uses it. The prove tasks run k-induction at depth 3 with bitwuzla
+beside `abc pdr`. The k-induction engine finished first in every passing
+run. With yices, the encode harness's induction did not finish within 10
+minutes in the two forms tried (the class stand-in, and the same stand-in
+held idle). The bounded runs leave out the induction invariants
+(`INVARIANTS` = 0) and use the `abc bmc3` engine.
 
 The scheduler is checked in two harnesses that meet at the commit of a job.
 `dv/formal/fsl_sched_formal.sv` keeps the whole of `fsl_sched` with the
@@ -495,12 +526,15 @@ descriptors of each ring and the record order on at most one record. In the
 completion harness the second record's first beat is written at step 15
 (`c_refusal_and_engine`) and its write response comes at step 19
 (`c_record_written`), so `fsl_ring_cpl-bmc` at depth 16 checks the order,
-slot and room of the first two records. In the encode completion harness no
-trace writes two decode and two encode records by step 15, where its cover
-stood after about 1,000 s. `fsl_sched-bmc.d12` covers the intake, queueing
-and figures of up to two jobs and the first decision (step 8 at the
-earliest), so it checks the decision's contract on the first commit at most
-and no engine record.
+slot and room of the first two records. The completion-side properties need
+no depth, because `fsl_ring_cpl-prove` and `fsl_ring_cpl-prove_enc` cover
+every step. The cover of the encode proof's harness shows two records of
+each kind written: the fourth record's first beat is written at step 27
+(`c_two_each_first`), and a write response follows at step 28 with both
+counts at two (`c_two_each_written`). `fsl_sched-bmc.d12` covers the
+intake, queueing and figures of up to two jobs and the first decision (step
+8 at the earliest), so it checks the decision's contract on the first
+commit at most and no engine record.
 `fsl_sched_issue-cover` shows a cancelled record at step 11, one record of
 each engine at step 13 and two of each at step 20 under the contract, and
 `fsl_sched_issue-prove` covers every step by k-induction. After the
@@ -829,22 +863,26 @@ only by its `path_l8`, `crc_l2` and `crc_l4` runs.
   that enter the load-start queue are not in it either (the concurrent
   twin in `fsl_sched_order_chk` counts them); its run at four entries
   (`fsl_sched_issue-prove_four`) was not finished.
-- The encode completion ring is not checked in CI through two encode
-  records. `fsl_ring_cpl-bmc` runs the decode-only completion harness, and
-  the encode completion harness (`fsl_ring_cpl-bmc_enc`,
-  `fsl_ring_cpl-cover_enc`) is in `make formal` only: its cover had not
-  reached two decode and two encode records written by step 15 after
-  about 1,000 s. On the fetch side both submission rings pass two descriptors
-  in CI.
-- The ring proofs are not unbounded. The k-induction and pdr runs of both
-  ring harnesses (`fsl_ring-prove`, `fsl_ring_enc-prove`,
-  `fsl_ring_cpl-prove`, `fsl_ring_cpl-prove_enc`) are in `make formal`
-  only and have not finished: the whole-path ring induction was stopped
-  undecided after about 22 minutes in an earlier form, and the completion
-  harness's induction was stopped unfinished after 1,420 s with yices and
-  570 s with bitwuzla. The completion-side harness rests on the fetch
-  unit's contract, which `fsl_ring-bmc` and `fsl_ring_enc-bmc` check from
-  reset to depth 17 only.
+- The encode order rule of the completion side is not proved unbounded.
+  `fsl_ring_cpl-prove_enc` proves the completion side lossless and ordered
+  for decode and encode records with an encoder stand-in that gives each
+  popped job one record at any time (`ENC_RULE` = 0), and its cover reaches
+  two records of each kind. The rule that a record may pass an earlier
+  encode job's record only by its class (`a_enc_rule`, with the class
+  stand-in, `ENC_RULE` = 1) has no finished unbounded run:
+  `fsl_ring_cpl-prove_enc_rule` was stopped undecided after 720 s with
+  bitwuzla beside pdr, and earlier after about 13 minutes with bitwuzla
+  alone and 10 minutes with yices alone. From reset it is checked only to
+  depth 17 on the whole ring path in CI (`fsl_ring_enc-bmc`, at most one
+  record written) and to depth 16 in `make formal`
+  (`fsl_ring_cpl-bmc_enc_rule`, not run on the committed harness).
+- The whole-path ring proofs (`fsl_ring-prove`, `fsl_ring_enc-prove`) are in
+  `make formal` only and have not finished (the last one was stopped
+  undecided after about 22 minutes, in an earlier form of the harness). The
+  unbounded completion-side proofs rest on the fetch unit's contract, which
+  `fsl_ring-bmc` and `fsl_ring_enc-bmc` check from reset to depth 17 only,
+  that is through two descriptors of each ring. They also rest on the
+  folding of zero-written record bits described under Formal runs.
 - The lazy-copy proof in `make formal` cuts the SRAM stage banks, which do
   not exist at N = 32. The ownership shadow in the engine bench's checkers
   covers them in simulation only.
