@@ -416,7 +416,9 @@ of them stopped by hand.
 | `fsl_sched-contract_cover` (outside CI) | two commits to each engine | FAIL: not reached within the bound | cover, btor btormc, bound 24 | 406 | |
 | `fsl_sched-prove`, `-cover`, `-cover_two` (outside CI) | the whole scheduler, unbounded, and its record covers | not run on the committed harness; on the 64-entry queue the induction failed on unreachable states and the covers did not finish (see Known issues) | k-induction and pdr side by side; smtbmc yices covers | | |
 | `fsl_ring_cpl-prove_enc_rule` (outside CI) | the encode order rule with the class stand-in (`ENC_RULE` = 1), unbounded | not finished: stopped in its first induction step after 720 s with bitwuzla beside pdr; bitwuzla alone was stopped after about 13 minutes and yices alone after 10 minutes on the same harness before the `ENC_RULE` switch was added | k-induction and pdr side by side, depth 3 | over 720 | |
-| `fsl_ring-prove`, `fsl_ring_enc-prove`, `-cover`, `fsl_ring_cpl-bmc_enc_rule`, `-cover_enc_rule`, `fsl_sched_issue-bmc` (outside CI) | the remaining ring and launch-and-tracker runs | not run on the committed harnesses | | | |
+| `fsl_ring_cpl-bmc_enc_rule` (outside CI) | the completion side with the class stand-in, bounded (an encode record written second, `c_encode_second`, is reached at step 19) | PASS | bmc, abc bmc3: bounded to depth 16, steps 0 to 15 | 30 | 22 |
+| `fsl_ring_cpl-cover_enc_rule` (outside CI) | covers with the class stand-in: a later job's record passing the marked job's at step 17, two decode and two encode records written at step 27 | PASS | cover, btor btormc: 10 covers reached, deepest at step 28 (bound 30) | 192 | 169 |
+| `fsl_ring-prove`, `fsl_ring_enc-prove`, `-cover`, `fsl_sched_issue-bmc` (outside CI) | the remaining ring and launch-and-tracker runs | not run on the committed harnesses | | | |
 
 The ring is checked in two harnesses that meet at the descriptor fetch. Both
 include `dv/formal/fsl_ring_records.svh`, which holds what they share: the
@@ -869,13 +871,15 @@ only by its `path_l8`, `crc_l2` and `crc_l4` runs.
   popped job one record at any time (`ENC_RULE` = 0), and its cover reaches
   two records of each kind. The rule that a record may pass an earlier
   encode job's record only by its class (`a_enc_rule`, with the class
-  stand-in, `ENC_RULE` = 1) has no finished unbounded run:
-  `fsl_ring_cpl-prove_enc_rule` was stopped undecided after 720 s with
+  stand-in, `ENC_RULE` = 1) has no finished unbounded run
+  (`fsl_ring_cpl-prove_enc_rule` was stopped undecided after 720 s with
   bitwuzla beside pdr, and earlier after about 13 minutes with bitwuzla
-  alone and 10 minutes with yices alone. From reset it is checked only to
-  depth 17 on the whole ring path in CI (`fsl_ring_enc-bmc`, at most one
-  record written) and to depth 16 in `make formal`
-  (`fsl_ring_cpl-bmc_enc_rule`, not run on the committed harness).
+  alone and 10 minutes with yices alone). From reset it is checked to depth
+  17 on the whole ring path in CI (`fsl_ring_enc-bmc`) and to depth 16 on
+  the completion side in `make formal` (`fsl_ring_cpl-bmc_enc_rule`), both
+  short of two encode records written. Because the record path keeps production
+  order, the rule adds to the proven properties only the order in which the
+  stand-in makes its records.
 - The whole-path ring proofs (`fsl_ring-prove`, `fsl_ring_enc-prove`) are in
   `make formal` only and have not finished (the last one was stopped
   undecided after about 22 minutes, in an earlier form of the harness). The
