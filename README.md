@@ -459,7 +459,11 @@ out of the model (the encode completion harness falls from about 16,800 to
 1,200 flip-flop bits). Yosys then takes such a bit to be zero before its
 first write as well. A record read from a stage before that stage is written
 would still fail the tag check, because the tag's low four bits are written
-with changing values and are never folded.
+with changing values and are never folded. As a check on the folding, two
+faults were planted in copies of the RTL and run once in the encode proof's
+harness: records of one cycle sharing one merge place fail `a_record_order`
+at step 18 of a bounded run (and the induction fails), and a decode result
+credit returned for an encode record fails `a_credit_return`.
 
 The encoder stand-in has two forms. With `ENC_RULE` = 1 it gives each popped
 job a class (refusal, `BUS_ERROR`, `DONE`) and lets a record pass an earlier
