@@ -285,8 +285,7 @@ module fsl_ring_cpl_formal #(
                                               (dec_written == 2'd1 && enc_written == 2'd2)));
         c_two_each_written : cover (b_take && dec_written == 2'd2 && enc_written == 2'd2);
         if (ENC_RULE) begin
-          c_enc_overtake : cover (w_first && w_encode && marked_state == MARK_OPEN &&
-                                  earlier(marked_job, write_job));
+          c_enc_overtake : cover (w_first && w_encode && marked_state == MARK_OPEN && write_after);
         end
       end else begin
         c_refusal_and_engine : cover (w_first && written_count == 16'd1 && m_axi_wdata[9:8] == 2'd1);

@@ -594,8 +594,7 @@ module fsl_ring_formal #(
         c_pay_error : cover (pay_beat && pay_beat_error && pay_second);
         c_two_rings_reading : cover (enc_desc_valid && reads_out != 4'd0 && !head_payload &&
                                      !read_short[0]);
-        c_enc_overtake : cover (w_first && w_encode && marked_state == MARK_OPEN &&
-                                earlier(marked_job, write_job));
+        c_enc_overtake : cover (w_first && w_encode && marked_state == MARK_OPEN && write_after);
       end else begin
         c_refusal_and_engine : cover (w_first && written_count == 16'd1 && m_axi_wdata[9:8] == 2'd1);
       end

@@ -1,7 +1,8 @@
   // records: each carries its production number as its tag, in source order
   // within a cycle, and an encoder record carries its class in STATUS. every
-  // record's kind, class and encode job are kept by production number, and
-  // the other record fields are tied to zero. tags count modulo 16: the
+  // record's kind and class, and whether it is the marked encode job's or a
+  // later job's, are kept by production number, and the other record fields
+  // are tied to zero. tags count modulo 16: the
   // completion ring has at most four slots, so at most four records are
   // between the merge and their write response (a_reserved_count), and a
   // lost, repeated or reordered record still carries a wrong tag
@@ -17,12 +18,27 @@
   logic [SOURCES*16-1:0] src_number;
   logic [SOURCES*16-1:0] src_tag;
   logic [SOURCES*2-1:0] src_engine;
-  logic [SOURCES*16-1:0] src_job;
   logic [4:0] made_now;
   logic [4:0] dec_made_now;
   logic [1:0] pick[3];
   logic [SLOTS-1:0] slot_valid;
-  logic [15:0] slot_job[SLOTS];
+
+  // encode job picked by enc_mark at its pop, and its record once made
+  logic [1:0] marked_state;
+  logic [1:0] marked_class;
+  logic marked_made;
+  logic [15:0] marked_index;
+
+  localparam logic [1:0] MARK_NONE = 2'd0;
+  localparam logic [1:0] MARK_OPEN = 2'd1;
+
+  wire mark_opening = ENC_RULE && marked_state == MARK_NONE && enc_queue_pop && enc_mark;
+
+  // encoder stand-in slots: class, the slots of earlier jobs, a job popped
+  // after the marked one, the marked job
+  logic [SLOTS-1:0] slot_older[SLOTS];
+  logic [SLOTS-1:0] slot_after;
+  logic [SLOTS-1:0] slot_marked;
   logic [1:0] slot_class[SLOTS];
 
   always_comb begin
@@ -33,7 +49,6 @@
       src_tag[16*s+:16] = 16'(src_number[16*s+:TAG_W]);
       src_engine[2*s+:2] = (s == 0 || s >= DEC_SOURCES) ? 2'd0 : 2'(s - 1);
       all_status[4*s+:4] = (s < DEC_SOURCES) ? 4'd0 : CLASS_STATUS[s-DEC_SOURCES];
-      src_job[16*s+:16] = (s < DEC_SOURCES || !ENC_RULE) ? 16'd0 : slot_job[pick[s-DEC_SOURCES]];
       made_now = made_now + 5'(all_valid[s]);
     end
     dec_made_now = '0;
@@ -65,15 +80,22 @@
   );
 
   logic shadow_kind[WINDOW];
-  logic [15:0] shadow_job[WINDOW];
+  logic shadow_after[WINDOW];
+  logic shadow_marked[WINDOW];
   logic [1:0] shadow_class[WINDOW];
 
   always_ff @(posedge clk) begin
+    if (mark_opening) begin
+      for (int i = 0; i < WINDOW; i++) shadow_after[i] <= 1'b0;
+    end
     for (int s = 0; s < SOURCES; s++) begin
       if (all_valid[s]) begin
         shadow_kind[3'(src_number[16*s+:16])] <= s >= DEC_SOURCES;
-        shadow_job[3'(src_number[16*s+:16])] <= src_job[16*s+:16];
         shadow_class[3'(src_number[16*s+:16])] <= 2'(s - DEC_SOURCES);
+        shadow_after[3'(src_number[16*s+:16])] <= s >= DEC_SOURCES && ENC_RULE && marked_state == MARK_OPEN &&
+            slot_after[pick[s-DEC_SOURCES]];
+        shadow_marked[3'(src_number[16*s+:16])] <= s >= DEC_SOURCES && ENC_RULE && marked_state == MARK_OPEN &&
+            slot_marked[pick[s-DEC_SOURCES]];
       end
     end
   end
@@ -175,9 +197,8 @@
   end
 
   // encoder stand-in: a pop takes a delivered encode descriptor and gives the
-  // job a class and a free slot. job numbers are 16 bits, so no job waits for
-  // its record, or for the write of its record, while 32,767 later jobs are
-  // popped. the record of a job leaves its slot in any order that the
+  // job a class and a free slot, and each slot knows which slots hold earlier
+  // jobs. the record of a job leaves its slot in any order that the
   // specification allows: a record of class c may pass the record of an
   // earlier job only if that job's class is later than c (refusal, then
   // BUS_ERROR, then DONE)
@@ -186,10 +207,6 @@
   logic [1:0] free_slot;
   logic enc_pick_legal;
 
-  // serial order of 16-bit job numbers
-  function automatic logic earlier(input logic [15:0] first, input logic [15:0] second);
-    return first != second && !(16'(second - first) >= 16'h8000);
-  endfunction
 
   always_comb begin
     free_slot = '0;
@@ -199,7 +216,7 @@
       if (enc_src_valid[t]) begin
         enc_pick_legal &= slot_valid[pick[t]] && slot_class[pick[t]] == 2'(t);
         for (int u = 0; u < SLOTS; u++) begin
-          if (slot_valid[u] && 2'(u) != pick[t] && earlier(slot_job[u], slot_job[pick[t]])) begin
+          if (slot_valid[u] && 2'(u) != pick[t] && slot_older[u][pick[t]]) begin
             enc_pick_legal &= slot_class[u] > 2'(t) ||
                 (enc_src_valid[slot_class[u]] && pick[slot_class[u]] == 2'(u));
           end
@@ -219,10 +236,19 @@
       enc_popped_count <= enc_popped_count + 16'(enc_queue_pop);
       enc_made_count <= enc_made_count + 16'(made_now - dec_made_now);
       for (int t = 0; t < 3; t++) if (enc_src_valid[t]) slot_valid[pick[t]] <= 1'b0;
+      if (mark_opening) begin
+        slot_after <= '0;
+        slot_marked <= '0;
+      end
       if (ENC_RULE && enc_queue_pop) begin
         slot_valid[free_slot] <= 1'b1;
-        slot_job[free_slot] <= enc_popped_count;
         slot_class[free_slot] <= enc_pop_class;
+        slot_after[free_slot] <= marked_state == MARK_OPEN;
+        slot_marked[free_slot] <= mark_opening;
+        for (int u = 0; u < SLOTS; u++) begin
+          slot_older[u][free_slot] <= slot_valid[u] && 2'(u) != free_slot;
+          slot_older[free_slot][u] <= 1'b0;
+        end
       end
     end
   end
@@ -237,14 +263,6 @@
     end else if (enc_queue_pop) begin
       assume (enc_popped_count != enc_delivered_count && enc_pop_class <= 2'd2 &&
               !slot_valid[free_slot]);
-      for (int u = 0; u < SLOTS; u++) begin
-        if (slot_valid[u]) assume (16'(enc_popped_count - slot_job[u]) < 16'h7fff);
-      end
-      for (int i = 0; i < WINDOW; i++) begin
-        if (16'(i) < 16'(made_count - written_count) && shadow_kind[3'(written_count + 16'(i))]) begin
-          assume (16'(enc_popped_count - shadow_job[3'(written_count + 16'(i))]) < 16'h7fff);
-        end
-      end
     end
     if (ENC_RULE) assume (enc_pick_legal);
   end
@@ -273,18 +291,10 @@
   // later job's record of the same or a later class is written before it, and
   // its record carries its own class. as the mark is free, this covers every
   // pair of encode jobs. the mark is released when its record is written
-  logic [1:0] marked_state;
-  logic [15:0] marked_job;
-  logic [1:0] marked_class;
-  logic marked_made;
-  logic [15:0] marked_index;
-
-  localparam logic [1:0] MARK_NONE = 2'd0;
-  localparam logic [1:0] MARK_OPEN = 2'd1;
-
-  wire [15:0] write_job = shadow_job[3'(written_count)];
+  wire write_after = shadow_after[3'(written_count)];
+  wire write_marked_record = shadow_marked[3'(written_count)];
   wire [1:0] write_class = shadow_class[3'(written_count)];
-  wire write_marked = w_first && w_encode && write_job == marked_job && marked_state != MARK_NONE;
+  wire write_marked = w_first && marked_state == MARK_OPEN && marked_made && written_count == marked_index;
   logic marked_made_now;
   logic [15:0] marked_index_now;
 
@@ -292,7 +302,7 @@
     marked_made_now = 1'b0;
     marked_index_now = marked_index;
     for (int t = 0; t < 3; t++) begin
-      if (ENCODER && enc_src_valid[t] && slot_job[pick[t]] == marked_job) begin
+      if (ENCODER && enc_src_valid[t] && slot_marked[pick[t]]) begin
         marked_made_now = 1'b1;
         marked_index_now = src_number[16*(DEC_SOURCES+t)+:16];
       end
@@ -304,9 +314,8 @@
       marked_state <= MARK_NONE;
       marked_made <= 1'b0;
     end else begin
-      if (marked_state == MARK_NONE && enc_queue_pop && enc_mark) begin
+      if (mark_opening) begin
         marked_state <= MARK_OPEN;
-        marked_job <= enc_popped_count;
         marked_class <= enc_pop_class;
       end
       if (marked_state == MARK_OPEN && !marked_made && marked_made_now) begin
@@ -321,12 +330,11 @@
   end
 
   a_enc_rule : assert property (@(posedge clk)
-      !checking || !(w_first && w_encode && marked_state == MARK_OPEN && earlier(marked_job, write_job) &&
+      !checking || !(w_first && w_encode && marked_state == MARK_OPEN && write_after &&
                      write_class >= marked_class));
   a_enc_once : assert property (@(posedge clk)
-      !checking || !write_marked || (marked_state == MARK_OPEN && write_class == marked_class));
-  a_enc_popped : assert property (@(posedge clk)
-      !ENC_RULE || !checking || !(w_first && w_encode) || earlier(write_job, enc_popped_count));
+      !checking || !(w_first && w_encode && marked_state == MARK_OPEN && write_marked_record) ||
+      (write_marked && write_class == marked_class));
 
   // every stage of the record path holds its records at their production
   // numbers, oldest first: the writer's data and address stages, the result
@@ -474,9 +482,10 @@
                     dec_size <= 4'(SIZE_MAX) && enc_size <= 4'(SIZE_MAX) && cpl_size <= 4'(SIZE_MAX) &&
                     (reserved == '0 || 17'(unconsumed) + 17'(reserved) <= (17'd1 << cpl_size))));
 
-  // the encoder stand-in's slots hold the popped jobs without a record, and the
-  // marked job is in a slot until its record is made, then in flight at its
-  // production number until written
+  // the encoder stand-in's slots hold the popped jobs without a record in a
+  // strict age order, and the marked job is in a slot until its record is
+  // made, then in flight at its production number until written. while it
+  // waits in its slot, exactly the younger slots are marked as later
   logic slots_ok;
   logic [2:0] slots_used;
 
@@ -486,26 +495,41 @@
     for (int u = 0; u < SLOTS; u++) begin
       if (slot_valid[u]) begin
         slots_used = slots_used + 3'd1;
-        slots_ok &= earlier(slot_job[u], enc_popped_count) && slot_class[u] <= 2'd2 &&
-            !(marked_state != MARK_NONE && slot_job[u] == marked_job &&
-              (marked_made || slot_class[u] != marked_class));
+        slots_ok &= slot_class[u] <= 2'd2;
         for (int v = 0; v < SLOTS; v++) begin
-          if (v != u && slot_valid[v]) slots_ok &= slot_job[u] != slot_job[v];
+          if (v != u && slot_valid[v]) begin
+            slots_ok &= slot_older[u][v] != slot_older[v][u];
+            for (int w = 0; w < SLOTS; w++) begin
+              if (w != u && w != v && slot_valid[w] && slot_older[u][v] && slot_older[v][w]) begin
+                slots_ok &= slot_older[u][w];
+              end
+            end
+          end
         end
       end
     end
     if (ENC_RULE) slots_ok &= 16'(slots_used) == 16'(enc_popped_count - enc_made_count);
-    if (marked_state != MARK_NONE) slots_ok &= earlier(marked_job, enc_popped_count);
     if (marked_state == MARK_NONE) slots_ok &= !marked_made;
+    if (marked_state == MARK_NONE || marked_made) begin
+      for (int u = 0; u < SLOTS; u++) slots_ok &= !(slot_valid[u] && slot_marked[u]);
+    end
     if (marked_state == MARK_OPEN && !marked_made) begin
-      logic found;
-      found = 1'b0;
-      for (int u = 0; u < SLOTS; u++) found |= slot_valid[u] && slot_job[u] == marked_job;
-      slots_ok &= found;
+      logic [2:0] found;
+      found = '0;
+      for (int u = 0; u < SLOTS; u++) begin
+        if (slot_valid[u] && slot_marked[u]) begin
+          found = found + 3'd1;
+          slots_ok &= slot_class[u] == marked_class && !slot_after[u];
+          for (int v = 0; v < SLOTS; v++) begin
+            if (v != u && slot_valid[v]) slots_ok &= slot_after[v] == slot_older[u][v];
+          end
+        end
+      end
+      slots_ok &= found == 3'd1;
     end
     if (marked_state == MARK_OPEN && marked_made) begin
       slots_ok &= 16'(marked_index - written_count) < 16'(made_count - written_count) &&
-          shadow_kind[3'(marked_index)] && shadow_job[3'(marked_index)] == marked_job &&
+          shadow_kind[3'(marked_index)] && shadow_marked[3'(marked_index)] && !shadow_after[3'(marked_index)] &&
           shadow_class[3'(marked_index)] == marked_class;
     end
     slots_ok &= marked_state <= MARK_OPEN;
@@ -521,12 +545,11 @@
       logic [15:0] index;
       index = written_count + 16'(i);
       if (ENC_RULE && 16'(i) < 16'(made_count - written_count) && shadow_kind[3'(index)]) begin
-        slots_ok &= earlier(shadow_job[3'(index)], enc_popped_count);
-        if (marked_state == MARK_OPEN && shadow_job[3'(index)] == marked_job) begin
+        if (marked_state != MARK_OPEN) slots_ok &= !shadow_marked[3'(index)];
+        if (marked_state == MARK_OPEN && shadow_marked[3'(index)]) begin
           slots_ok &= marked_made && marked_index == index;
         end
-        if (marked_state == MARK_OPEN && earlier(marked_job, shadow_job[3'(index)]) &&
-            shadow_class[3'(index)] >= marked_class) begin
+        if (marked_state == MARK_OPEN && shadow_after[3'(index)] && shadow_class[3'(index)] >= marked_class) begin
           slots_ok &= marked_made && 16'(marked_index - written_count) < 16'(i);
         end
       end

@@ -380,8 +380,11 @@ bound of D checks steps 0 to D - 1. The CI rows below are from one
 `make formal-ci` run with `JOBS` = 1 (a prove task with two engines runs them
 side by side) on the shared machine at a load average of 10 to 12 on its
 eight cores, so the wall times are longer than on an idle machine. All 24
-runs passed, and the target took 962 s wall and 943 CPU seconds in all. The
-longest run took 92 s.
+runs then in the list passed, in 962 s wall and 943 CPU seconds. After the
+class stand-in of the encode completion harness was reworked, the ring rows
+(`fsl_ring*`) were run again one after another at the same load, together
+with the two encode-rule runs that then joined the list. The 26 CI runs add
+up to 1,241 s wall and 1,199 CPU seconds, and the longest takes 130 s.
 The rows marked outside CI are from single runs on the same machine, some
 of them stopped by hand.
 
@@ -399,15 +402,17 @@ of them stopped by hand.
 | `fsl_dec_seq-cover` | covers of the sequencer | PASS | cover, smtbmc yices: 3 covers reached, deepest at step 41 (bound 60) | 18 | 18 |
 | `fsl_ring_room-prove` | completion-slot accounting of `fsl_regs` with every firmware write allowed | PASS | k-induction, smtbmc yices: unbounded, base case to depth 6, induction from step 3 | 44 | 43 |
 | `fsl_ring_room-cover` | a ring filled by written and reserved records, a resize of the idle ring | PASS | cover, btor btormc: 2 covers reached, deepest at step 8 (bound 20) | 2 | 1 |
-| `fsl_ring-bmc` | the ring path and the fetch contract, encode ring idle: two decode descriptors | PASS | bmc, abc bmc3: bounded to depth 17, steps 0 to 16 | 27 | 27 |
-| `fsl_ring-cover_fetch` | the second decode descriptor delivered | PASS | cover, btor btormc: 1 covers reached, deepest at step 16 (bound 24) | 11 | 11 |
-| `fsl_ring_enc-bmc` | the same with both submission rings and the encoder stand-in: two descriptors of each ring | PASS | bmc, abc bmc3: bounded to depth 17, steps 0 to 16 | 67 | 66 |
-| `fsl_ring_enc-cover_fetch` | the second decode and the second encode descriptor delivered | PASS | cover, btor btormc: 2 covers reached, deepest at step 16 (bound 24) | 22 | 22 |
-| `fsl_ring_cpl-bmc` | the completion side under the fetch contract: two records written | PASS | bmc, abc bmc3: bounded to depth 16, steps 0 to 15 | 15 | 15 |
-| `fsl_ring_cpl-cover` | covers of the completion side (second record written at step 15) | PASS | cover, btor btormc: 5 covers reached, deepest at step 20 (bound 24) | 25 | 24 |
-| `fsl_ring_cpl-prove` | the completion side under the fetch contract, decode records: order, each once with its kind, slot, room, credit return and CPL_BUSY | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 0 | 44 | 43 |
-| `fsl_ring_cpl-prove_enc` | the same with decode and encode records, encoder stand-in of one record per job (`ENC_RULE` = 0) | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 0 | 64 | 63 |
-| `fsl_ring_cpl-cover_enc` | covers of that harness: two decode and two encode records written (fourth first beat at step 27) | PASS | cover, btor btormc: 9 covers reached, deepest at step 28 (bound 30) | 50 | 49 |
+| `fsl_ring-bmc` | the ring path and the fetch contract, encode ring idle: two decode descriptors | PASS | bmc, abc bmc3: bounded to depth 17, steps 0 to 16 | 27 | 26 |
+| `fsl_ring-cover_fetch` | the second decode descriptor delivered | PASS | cover, btor btormc: 1 covers reached, deepest at step 16 (bound 24) | 15 | 14 |
+| `fsl_ring_enc-bmc` | the same with both submission rings and the encoder stand-in: two descriptors of each ring | PASS | bmc, abc bmc3: bounded to depth 17, steps 0 to 16 | 67 | 62 |
+| `fsl_ring_enc-cover_fetch` | the second decode and the second encode descriptor delivered | PASS | cover, btor btormc: 2 covers reached, deepest at step 16 (bound 24) | 24 | 21 |
+| `fsl_ring_cpl-bmc` | the completion side under the fetch contract: two records written | PASS | bmc, abc bmc3: bounded to depth 16, steps 0 to 15 | 15 | 13 |
+| `fsl_ring_cpl-cover` | covers of the completion side (second record written at step 15) | PASS | cover, btor btormc: 5 covers reached, deepest at step 20 (bound 24) | 28 | 25 |
+| `fsl_ring_cpl-prove` | the completion side under the fetch contract, decode records: order, each once with its kind, slot, room, credit return and CPL_BUSY | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 0 | 53 | 48 |
+| `fsl_ring_cpl-prove_enc` | the same with decode and encode records, encoder stand-in of one record per job (`ENC_RULE` = 0) | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 0 | 73 | 71 |
+| `fsl_ring_cpl-cover_enc` | covers of that harness: two decode and two encode records written (fourth first beat at step 27) | PASS | cover, btor btormc: 9 covers reached, deepest at step 28 (bound 30) | 65 | 63 |
+| `fsl_ring_cpl-prove_enc_rule` | the encode order rule with the class stand-in (`ENC_RULE` = 1), with the checks of `fsl_ring_cpl-prove_enc` | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 0 | 122 | 117 |
+| `fsl_ring_cpl-cover_enc_rule` | covers with the class stand-in: a later job's record passing the marked job's at step 17, two decode and two encode records written at step 27 | PASS | cover, btor btormc: 10 covers reached, deepest at step 28 (bound 30) | 130 | 128 |
 | `fsl_sched-bmc.d12` | the whole scheduler: record checks and the decision's contract, bounded | PASS | bmc, smtbmc yices: bounded to depth 12, steps 0 to 11 | 86 | 84 |
 | `fsl_sched_issue-prove` | load-start queue and trackers under the decision's contract: the tracked job's record on its committed cycle, once, in engine order | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 1 | 60 | 59 |
 | `fsl_sched_issue-cover` | one and two records of each engine under the contract | PASS | cover, btor btormc: 3 covers reached, deepest at step 20 (bound 24) | 71 | 71 |
@@ -415,9 +420,7 @@ of them stopped by hand.
 | `fsl_sched-contract` (outside CI) | the decision's contract with four jobs since reset and no record path, bounded | not finished: steps 0 to 16 passed in 235 s, stopped in step 17 after about 750 s | bmc, abc bmc3, depth 24 | over 750 | |
 | `fsl_sched-contract_cover` (outside CI) | two commits to each engine | FAIL: not reached within the bound | cover, btor btormc, bound 24 | 406 | |
 | `fsl_sched-prove`, `-cover`, `-cover_two` (outside CI) | the whole scheduler, unbounded, and its record covers | not run on the committed harness; on the 64-entry queue the induction failed on unreachable states and the covers did not finish (see Known issues) | k-induction and pdr side by side; smtbmc yices covers | | |
-| `fsl_ring_cpl-prove_enc_rule` (outside CI) | the encode order rule with the class stand-in (`ENC_RULE` = 1), unbounded | not finished: stopped in its first induction step after 720 s with bitwuzla beside pdr; bitwuzla alone was stopped after about 13 minutes and yices alone after 10 minutes on the same harness before the `ENC_RULE` switch was added | k-induction and pdr side by side, depth 3 | over 720 | |
-| `fsl_ring_cpl-bmc_enc_rule` (outside CI) | the completion side with the class stand-in, bounded (an encode record written second, `c_encode_second`, is reached at step 19) | PASS | bmc, abc bmc3: bounded to depth 16, steps 0 to 15 | 30 | 22 |
-| `fsl_ring_cpl-cover_enc_rule` (outside CI) | covers with the class stand-in: a later job's record passing the marked job's at step 17, two decode and two encode records written at step 27 | PASS | cover, btor btormc: 10 covers reached, deepest at step 28 (bound 30) | 192 | 169 |
+| `fsl_ring_cpl-bmc_enc_rule` (outside CI) | the completion side with the class stand-in, bounded (an encode record written second, `c_encode_second`, is reached at step 19) | PASS | bmc, abc bmc3: bounded to depth 16, steps 0 to 15 | 20 | 19 |
 | `fsl_ring-prove`, `fsl_ring_enc-prove`, `-cover`, `fsl_sched_issue-bmc` (outside CI) | the remaining ring and launch-and-tracker runs | not run on the committed harnesses | | | |
 
 The ring is checked in two harnesses that meet at the descriptor fetch. Both
@@ -450,8 +453,9 @@ encode ring), and every firmware write to the ring registers is allowed.
 Every record field other than tag, kind, engine and status is tied to zero.
 The tag counts records modulo 16, which is enough because the completion
 ring's four slots hold at most four records between the merge and their
-write response, and the harness keeps each record's encode job number by
-its production number instead of sending it through the record. Each
+write response. Instead of a job number in the record, the harness keeps by
+production number whether a record is the marked encode job's or a later
+job's. Each
 SymbiYosys script maps the memories to flip-flops and runs `opt -full`
 before the proof, which folds every stored record bit that is only ever
 written with zero into a constant. This takes the payload and cycle fields
@@ -463,20 +467,27 @@ with changing values and are never folded. As a check on the folding, two
 faults were planted in copies of the RTL and run once in the encode proof's
 harness: records of one cycle sharing one merge place fail `a_record_order`
 at step 18 of a bounded run (and the induction fails), and a decode result
-credit returned for an encode record fails `a_credit_return`.
+credit returned for an encode record fails `a_credit_return`. A class
+stand-in that lets a record pass an earlier job's record of the same class
+fails `a_enc_rule` at step 18.
 
 The encoder stand-in has two forms. With `ENC_RULE` = 1 it gives each popped
-job a class (refusal, `BUS_ERROR`, `DONE`) and lets a record pass an earlier
-job's record only where the specification's order allows, and the harness
-checks the order rule on a freely marked job. With `ENC_RULE` = 0 it gives
+job a class (refusal, `BUS_ERROR`, `DONE`) and a slot of four, and lets a
+record pass an earlier job's record only where the specification's order
+allows. The harness checks the order rule on a freely marked job. The slots
+keep their age order as a matrix of bits and flag the jobs popped after the
+marked one, so no job is numbered. With `ENC_RULE` = 0 the stand-in gives
 each popped job one record of any class at any later time, like the decode
 job layer. Every sequence of records that the class stand-in can make is
-also one that this form can make, so the encode proof of lossless and
-ordered uses it. The prove tasks run k-induction at depth 3 with bitwuzla
-beside `abc pdr`. The k-induction engine finished first in every passing
-run. With yices, the encode harness's induction did not finish within 10
-minutes in the two forms tried (the class stand-in, and the same stand-in
-held idle). The bounded runs leave out the induction invariants
+also one that this form can make, so the proof of lossless and ordered
+(`fsl_ring_cpl-prove_enc`) uses it, and `fsl_ring_cpl-prove_enc_rule`
+proves the order rule with the class stand-in. The prove tasks run
+k-induction at depth 3 with bitwuzla beside `abc pdr`, and the k-induction
+engine finished first in every passing run. An earlier form of the class
+stand-in that numbered the jobs with 16-bit counters did not finish the
+induction within 10 minutes with yices or 13 minutes with bitwuzla (nor in
+5 minutes with 8-bit numbers and bitwuzla), and yices did not finish the
+encode induction with that stand-in held idle either. The bounded runs leave out the induction invariants
 (`INVARIANTS` = 0) and use the `abc bmc3` engine.
 
 The scheduler is checked in two harnesses that meet at the commit of a job.
@@ -533,11 +544,14 @@ completion harness the second record's first beat is written at step 15
 (`c_refusal_and_engine`) and its write response comes at step 19
 (`c_record_written`), so `fsl_ring_cpl-bmc` at depth 16 checks the order,
 slot and room of the first two records. The completion-side properties need
-no depth, because `fsl_ring_cpl-prove` and `fsl_ring_cpl-prove_enc` cover
-every step. The cover of the encode proof's harness shows two records of
+no depth, because `fsl_ring_cpl-prove`, `fsl_ring_cpl-prove_enc` and
+`fsl_ring_cpl-prove_enc_rule` cover every step. The cover of the encode proof's harness shows two records of
 each kind written: the fourth record's first beat is written at step 27
 (`c_two_each_first`), and a write response follows at step 28 with both
-counts at two (`c_two_each_written`). `fsl_sched-bmc.d12` covers the
+counts at two (`c_two_each_written`). With the class stand-in
+(`fsl_ring_cpl-cover_enc_rule`) a later job's record passes the marked
+job's at step 17 (`c_enc_overtake`), and the same two covers are reached at
+steps 27 and 28. `fsl_sched-bmc.d12` covers the
 intake, queueing and figures of up to two jobs and the first decision (step
 8 at the earliest), so it checks the decision's contract on the first
 commit at most and no engine record.
@@ -869,28 +883,15 @@ only by its `path_l8`, `crc_l2` and `crc_l4` runs.
   that enter the load-start queue are not in it either (the concurrent
   twin in `fsl_sched_order_chk` counts them); its run at four entries
   (`fsl_sched_issue-prove_four`) was not finished.
-- The encode order rule of the completion side is not proved unbounded.
-  `fsl_ring_cpl-prove_enc` proves the completion side lossless and ordered
-  for decode and encode records with an encoder stand-in that gives each
-  popped job one record at any time (`ENC_RULE` = 0), and its cover reaches
-  two records of each kind. The rule that a record may pass an earlier
-  encode job's record only by its class (`a_enc_rule`, with the class
-  stand-in, `ENC_RULE` = 1) has no finished unbounded run
-  (`fsl_ring_cpl-prove_enc_rule` was stopped undecided after 720 s with
-  bitwuzla beside pdr, and earlier after about 13 minutes with bitwuzla
-  alone and 10 minutes with yices alone). From reset it is checked to depth
-  17 on the whole ring path in CI (`fsl_ring_enc-bmc`) and to depth 16 on
-  the completion side in `make formal` (`fsl_ring_cpl-bmc_enc_rule`), both
-  short of two encode records written. Because the record path keeps production
-  order, the rule adds to the proven properties only the order in which the
-  stand-in makes its records.
 - The whole-path ring proofs (`fsl_ring-prove`, `fsl_ring_enc-prove`) are in
   `make formal` only and have not finished (the last one was stopped
   undecided after about 22 minutes, in an earlier form of the harness). The
   unbounded completion-side proofs rest on the fetch unit's contract, which
   `fsl_ring-bmc` and `fsl_ring_enc-bmc` check from reset to depth 17 only,
   that is through two descriptors of each ring. They also rest on the
-  folding of zero-written record bits described under Formal runs.
+  folding of zero-written record bits described under Formal runs, and the
+  encode order rule is proved against the class stand-in, not against the
+  encoder's own record order.
 - The lazy-copy proof in `make formal` cuts the SRAM stage banks, which do
   not exist at N = 32. The ownership shadow in the engine bench's checkers
   covers them in simulation only.
