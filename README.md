@@ -545,15 +545,15 @@ completion harness the second record's first beat is written at step 15
 (`c_record_written`), so `fsl_ring_cpl-bmc` at depth 16 checks the order,
 slot and room of the first two records. The completion-side properties need
 no depth, because `fsl_ring_cpl-prove`, `fsl_ring_cpl-prove_enc` and
-`fsl_ring_cpl-prove_enc_rule` cover every step. The cover of the encode proof's harness shows two records of
-each kind written: the fourth record's first beat is written at step 27
-(`c_two_each_first`), and a write response follows at step 28 with both
-counts at two (`c_two_each_written`). With the class stand-in
-(`fsl_ring_cpl-cover_enc_rule`) a later job's record passes the marked
-job's at step 17 (`c_enc_overtake`), and the same two covers are reached at
-steps 27 and 28. `fsl_sched-bmc.d12` covers the
-intake, queueing and figures of up to two jobs and the first decision (step
-8 at the earliest), so it checks the decision's contract on the first
+`fsl_ring_cpl-prove_enc_rule` cover every step. The cover of the encode
+proof's harness shows two records of each kind written: the fourth record's
+first beat is written at step 27 (`c_two_each_first`), and a write response
+follows at step 28 with both counts at two (`c_two_each_written`). With the
+class stand-in (`fsl_ring_cpl-cover_enc_rule`) a later job's record passes
+the marked job's at step 17 (`c_enc_overtake`), and the same two covers are
+reached at steps 27 and 28. `fsl_sched-bmc.d12` covers the intake, queueing
+and figures of up to two jobs and the first decision (step 8 at the
+earliest), so it checks the decision's contract on the first
 commit at most and no engine record.
 `fsl_sched_issue-cover` shows a cancelled record at step 11, one record of
 each engine at step 13 and two of each at step 20 under the contract, and
