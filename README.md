@@ -151,7 +151,7 @@ checks and the layout runs are in `doc/results.rst`.
 | fixed point at L = 8 against the floating-point CA-SCL decoder with exact f, Es/N0 gap at FER 1e-2 (DCI, UCI, short UCI) | 0.015, 0.095, 0.003 dB | 0.25 dB | `make fer` (seed 1) |
 | line and branch coverage of the RTL, per build | 99.6 % and 99.2 % | 90 % | `make coverage` |
 | mutants | 30 killed, 8 equivalent, 2 waived | 30 rows, at most 2 waived | `make mutants` |
-| formal runs in CI | 21 of 21 passed | all pass | `make formal-ci` |
+| formal runs in CI, among them the completion ring lossless and ordered for decode and encode records, unbounded | 26 of 26 passed | all pass | `make formal-ci` |
 | worst setup slack before placement at 480 MHz, UE and gNB engines | +585 ps, +537 ps | 0 | `make synth-dec` |
 | worst setup slack before placement at 480 MHz, UE and gNB tops | +21 ps, +68 ps | 0 | `make synth-top` |
 | reduced UE netlist (one engine, N 128, L = 2): loopback case with a decode record and an encode stream | pass | pass | `make gates-top` |
@@ -168,7 +168,7 @@ behind them.
 - `make gates-top` runs one case on the netlist in a two-state simulator that starts every flop and macro word at a random value, so an unknown left by reset is seen only by `make gates-x`, which runs 600 cycles without traffic.
 - Only the reduced UE build (one engine, `DEC_N_MAX` 128, L = 2) is checked at gate level. The shipped netlists (1.1 and 1.9 million cells) are too large to simulate here, and the gate-level bench runs without the bound checkers, which read RTL signals.
 - The scheduler's "predicted completion equals the actual one" is proved unbounded for the load-start queue and trackers under the decision's contract, but the contract itself is checked from reset only to depth 12 in CI (the first commit), because the decision harness did not reach two commits per engine within its bound.
-- The encode completion ring is not checked in CI through two encode records, because its harness's cover did not reach them within about 1,000 s. The ring proofs are bounded (depth 16 and 17, two descriptors and two decode records), because their inductions did not finish.
+- The whole-path ring proofs (`fsl_ring-prove`, `fsl_ring_enc-prove`) have not finished, so the fetch unit's contract, on which the unbounded completion-side proofs rest, is checked from reset to depth 17 only (two descriptors of each ring). The completion-side proofs also rest on folding record bits that are only ever written with zero, and the encode order rule is proved against a stand-in of the encoder, not the encoder's own record order.
 - The lazy-copy proof runs at N = 32, where no stage bank is held in SRAM, so the SRAM banks' ownership is checked in simulation only (the engine bench's ownership shadow).
 - The UE top's worst flop-to-flop path has +116 ps before placement against the 200 ps aimed for runs without wires, because the load-start queue's start test (a 32-bit serial-order compare) feeds `rr_start` in the same cycle. Both tops' worst paths start at `symbol_strobe` (+21 and +68 ps with a 400 ps input delay).
 - The sequencer's F and G strobes are decoded in their own cycle and each drives the enables of thousands of flops in `fsl_pe`. Both engines meet the clock before placement, but the strobes do not follow the per-slot register rule of the stage RAM controls.
