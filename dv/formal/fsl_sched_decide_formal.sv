@@ -221,7 +221,7 @@ module fsl_sched_decide_formal #(
   end
 
   // intake: a job is read only when the load-start queue will have room for
-  // it and no decision is in flight
+  // it and for the decision in flight
   wire deciding = u_admit.s1_valid || u_admit.s2_valid || u_admit.s3_valid;
 
   always_comb begin
@@ -427,7 +427,10 @@ module fsl_sched_decide_formal #(
                               (!push_seen || since_push >= 8'd3))) &&
        (!u_admit.s3_valid || (u_admit.prev_busy && u_admit.prev_stamp == now + CYCLE_W'(1) &&
                               (!push_seen || since_push >= 8'd4))) &&
+       (!push_seen || since_push != 8'd0) &&
        !(u_admit.loading_reg && u_admit.loaded_reg) &&
+       !(u_admit.loading_reg && u_admit.s1_valid) &&
+       !(u_admit.loaded_reg && (u_admit.s1_valid || u_admit.s2_valid)) &&
        32'(waiting) + 32'(in_flight) + 32'(u_admit.loading_reg || u_admit.loaded_reg) <= DEPTH));
 
 
@@ -449,8 +452,9 @@ module fsl_sched_decide_formal #(
   a_term : assert property (@(posedge clk)
       !INVARIANTS || !checking ||
       ((!u_admit.u_late.late_term_reg || (u_admit.s1_valid && (!u_admit.u_late.late_term_held_reg ||
-        CYCLE_W'(u_admit.u_late.late_term_value_reg - now + CYCLE_W'(HOLD)) <=
-        CYCLE_W'(HOLD + C_SCH - 1)))) &&
+        (CYCLE_W'(u_admit.u_late.late_term_value_reg - now + CYCLE_W'(HOLD)) >= CYCLE_W'(C_SCH - 2) &&
+         CYCLE_W'(u_admit.u_late.late_term_value_reg - now + CYCLE_W'(HOLD)) <=
+         CYCLE_W'(HOLD + C_SCH - 1))))) &&
        (!term_settled || ((!term_held || (u_admit.u_late.term_adm_reg == term_stamp + CYCLE_W'(4) &&
                                           u_admit.u_late.term_sch_reg == term_stamp + CYCLE_W'(C_SCH))) &&
                           after_ok))));
@@ -472,7 +476,8 @@ module fsl_sched_decide_formal #(
   always_comb begin
     stage_ok = (s1_run ? s1_base == now + CYCLE_W'(3) :
                 (CYCLE_W'(s1_base - u_admit.s1_tick) >= CYCLE_W'(4) &&
-                 CYCLE_W'(s1_base - u_admit.s1_tick) <= CYCLE_W'(PAST))) &&
+                 CYCLE_W'(s1_base - u_admit.s1_tick) <= CYCLE_W'(PAST) &&
+                 CYCLE_W'(s1_base - now + CYCLE_W'(PAST)) <= CYCLE_W'(PAST + 2))) &&
         CYCLE_W'(now - u_admit.s1_tick) != '0 &&
         CYCLE_W'(now - u_admit.s1_tick) <= CYCLE_W'(s1_run ? STROBE_GAP + 1 : N_STROBE * STROBE_GAP + 1) &&
         u_admit.s1_deadline == u_admit.s1_tick + CYCLE_W'(u_admit.budget_reg) &&
@@ -524,6 +529,7 @@ module fsl_sched_decide_formal #(
           (s2_run ? (CYCLE_W'(u_admit.s2_start[e] - now) >= CYCLE_W'(2) &&
                      CYCLE_W'(u_admit.s2_start[e] - now) <= CYCLE_W'(LIMIT)) :
            (CYCLE_W'(u_admit.s2_start[e] - u_admit.s2_tick) >= CYCLE_W'(4) &&
+            CYCLE_W'(u_admit.s2_start[e] - u_admit.s2_tick) <= CYCLE_W'(PAST + LIMIT) &&
             CYCLE_W'(u_admit.s2_start[e] - now + CYCLE_W'(PAST)) <= CYCLE_W'(PAST + LIMIT))) &&
           (!u_admit.rr_held || not_before(u_admit.s2_start[e], u_admit.rr_stamp)) &&
           (!u_admit.shadow_held[e] ||
@@ -543,6 +549,41 @@ module fsl_sched_decide_formal #(
   a_stage2 : assert property (@(posedge clk)
       !INVARIANTS || !checking || !u_admit.s2_valid ||
       (u_admit.s2_class != CLASS_RUN && u_admit.s2_class != CLASS_RESERVE) || stage2_ok);
+
+
+  // the third stage: every engine's candidate times, checked before the
+  // choice. The head registers may hold the next job by now
+  wire s3_run = u_admit.s3_class == CLASS_RUN;
+  logic stage3_ok;
+
+  always_comb begin
+    stage3_ok = CYCLE_W'(now - u_admit.s3_tick) >= CYCLE_W'(3) &&
+        CYCLE_W'(now - u_admit.s3_tick) <= CYCLE_W'(s3_run ? STROBE_GAP + 3 : N_STROBE * STROBE_GAP + 3) &&
+        CYCLE_W'(u_admit.s3_deadline - u_admit.s3_tick) < CYCLE_W'(LIMIT) &&
+        decided_t_exec != 16'd0 && decided_t_exec < 16'(LIMIT);
+    for (int e = 0; e < ENGINES; e++) begin
+      stage3_ok &= CYCLE_W'(u_admit.s3_rr[e] - u_admit.s3_start[e]) >= CYCLE_W'(2) &&
+          CYCLE_W'(u_admit.s3_rr[e] - u_admit.s3_start[e]) < CYCLE_W'(LIMIT) &&
+          not_before(u_admit.s3_dec[e], u_admit.s3_rr[e]) &&
+          u_admit.s3_done[e] - u_admit.s3_dec[e] == CYCLE_W'(decided_t_exec) &&
+          (s3_run ? (CYCLE_W'(u_admit.s3_start[e] - now) >= CYCLE_W'(1) &&
+                     CYCLE_W'(u_admit.s3_start[e] - now) <= CYCLE_W'(LIMIT) &&
+                     CYCLE_W'(u_admit.s3_dec[e] - now) <= CYCLE_W'(2 * LIMIT)) :
+           (CYCLE_W'(u_admit.s3_start[e] - u_admit.s3_tick) >= CYCLE_W'(4) &&
+            CYCLE_W'(u_admit.s3_start[e] - u_admit.s3_tick) <= CYCLE_W'(PAST + LIMIT) &&
+            CYCLE_W'(u_admit.s3_start[e] - now + CYCLE_W'(PAST)) <= CYCLE_W'(PAST + LIMIT) &&
+            recent(u_admit.s3_dec[e], now))) &&
+          (!u_admit.rr_held || not_before(u_admit.s3_start[e], u_admit.rr_stamp)) &&
+          (!u_admit.shadow_held[e] ||
+           not_before(u_admit.s3_start[e], u_admit.shadow_stamp[CYCLE_W*e+:CYCLE_W])) &&
+          (!u_admit.engine_held[e] ||
+           not_before(u_admit.s3_dec[e], u_admit.engine_stamp[CYCLE_W*e+:CYCLE_W]));
+    end
+  end
+
+  a_stage3 : assert property (@(posedge clk)
+      !INVARIANTS || !checking || !u_admit.s3_valid ||
+      (u_admit.s3_class != CLASS_RUN && u_admit.s3_class != CLASS_RESERVE) || stage3_ok);
 
   // the head: its figures, START against the kept strobes, and its wait
   wire [31:0] head_offset = u_admit.start_reg - slot_next;
