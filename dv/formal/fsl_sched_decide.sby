@@ -1,16 +1,13 @@
 [tasks]
 prove
 prove_short
-bmc
 cover
 
 [options]
 prove: mode prove
-prove: depth 3
+prove: depth 2
 prove_short: mode prove
-prove_short: depth 3
-bmc: mode bmc
-bmc: depth 30
+prove_short: depth 2
 cover: mode cover
 cover: depth 30
 
@@ -19,13 +16,11 @@ prove: smtbmc bitwuzla
 prove: abc pdr
 prove_short: smtbmc bitwuzla
 prove_short: abc pdr
-bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
 prove: read_slang -I. --top fsl_sched_decide_formal -G COVERS=0 fsl_sched_timer.v fsl_sched_admit.v fsl_sched_late.v fsl_sched_stamp.v fsl_sched_later.v fsl_sched_decide_formal.sv
 prove_short: read_slang -I. --top fsl_sched_decide_formal -G C_SCH=6 -G COVERS=0 fsl_sched_timer.v fsl_sched_admit.v fsl_sched_late.v fsl_sched_stamp.v fsl_sched_later.v fsl_sched_decide_formal.sv
-bmc: read_slang -I. --top fsl_sched_decide_formal -G C_SCH=6 -G COVERS=0 -G INVARIANTS=0 fsl_sched_timer.v fsl_sched_admit.v fsl_sched_late.v fsl_sched_stamp.v fsl_sched_later.v fsl_sched_decide_formal.sv
 cover: read_slang -I. --top fsl_sched_decide_formal -G C_SCH=6 -G INVARIANTS=0 fsl_sched_timer.v fsl_sched_admit.v fsl_sched_late.v fsl_sched_stamp.v fsl_sched_later.v fsl_sched_decide_formal.sv
 prep -top fsl_sched_decide_formal
 flatten

@@ -12,8 +12,9 @@ module fsl_sched_issue_formal #(
     input logic clk,
     input logic rst,
 
-    // committed jobs from the decision, under the contract below
+    // committed jobs and reservations from the decision, under the contract below
     input logic admit,
+    input logic reserve,
     input logic [ENGINE_W-1:0] admit_engine,
     input logic [CYCLE_W-1:0] admit_load_start,
     input logic [CYCLE_W-1:0] admit_rr_free,
@@ -36,6 +37,7 @@ module fsl_sched_issue_formal #(
 
   localparam int HALF = 1 << (CYCLE_W - 1);
   localparam int WINDOW = HALF / 4;
+  localparam int PAST = 72;
 
   logic started = 1'b0;
 
@@ -79,14 +81,17 @@ module fsl_sched_issue_formal #(
     return difference >= CYCLE_W'(least) && difference < CYCLE_W'(WINDOW);
   endfunction
 
-  // the decision's contract, asserted by fsl_sched_formal on every commit:
-  // load starts in commit order and at least LEAD cycles out, rate recovery
-  // for at least two cycles, decode for exactly the engine time, and on one
-  // engine, while its previous job has no record, a load only after that
-  // job's decode start and a decode only after its done cycle. Tags number
-  // the commits
+  // the decision's contract, proved by fsl_sched_decide_formal on every push:
+  // pushes at least two cycles apart, load starts in push order and an
+  // admission's at least LEAD cycles out, a reservation's at most PAST cycles
+  // back, rate recovery for at least two cycles, decode for exactly the
+  // engine time, and on one engine, while its previous job has no record, a
+  // load only after that job's decode start and a decode only after its
+  // done cycle. Tags number the pushes
+  wire push = admit || reserve;
   logic [15:0] admitted;
   logic [15:0] fired;
+  logic [7:0] since_push;
   logic [CYCLE_W-1:0] last_load_start;
   logic [ENGINES-1:0][3:0] engine_pending;
   logic [ENGINES-1:0][CYCLE_W-1:0] engine_dec_start;
@@ -99,11 +104,16 @@ module fsl_sched_issue_formal #(
     if (rst) begin
       admitted <= '0;
       fired <= '0;
+      since_push <= 8'hff;
     end else begin
-      fired <= fired + 16'(eng_load_start != '0);
-      if (admit) begin
+      fired <= fired + 16'(u_launch.fire);
+      if (since_push != 8'hff) since_push <= since_push + 8'd1;
+      if (push) begin
         admitted <= admitted + 16'd1;
         last_load_start <= admit_load_start;
+        since_push <= 8'd1;
+      end
+      if (admit) begin
         engine_dec_start[admit_engine] <= admit_dec_start;
         engine_done[admit_engine] <= admit_done;
       end
@@ -111,11 +121,18 @@ module fsl_sched_issue_formal #(
   end
 
   always_comb begin
-    if (admit) begin
+    if (push) begin
+      assume (!(admit && reserve));
+      assume (since_push >= 8'd2);
       assume (pending < 16'(DEPTH));
       assume (32'(admit_engine) < ENGINES);
-      assume (ahead(admit_load_start, now, LEAD));
       assume (pending == 16'd0 || ahead(admit_load_start, last_load_start, 1));
+    end
+    if (reserve) begin
+      assume (CYCLE_W'(admit_load_start - now + CYCLE_W'(PAST)) < CYCLE_W'(PAST + WINDOW));
+    end
+    if (admit) begin
+      assume (ahead(admit_load_start, now, LEAD));
       assume (ahead(admit_rr_free, admit_load_start, 2));
       assume (ahead(admit_dec_start, admit_rr_free, 0));
       assume (decode_time(admit_a, admit_e, admit_k) < 16'(WINDOW));
@@ -152,9 +169,7 @@ module fsl_sched_issue_formal #(
       .rst(rst),
       .cycle(now),
       .admit(admit),
-      // a reservation of a job refused LATE enters the list but starts nothing; the harness
-      // pushes admissions only
-      .reserve(1'b0),
+      .reserve(reserve),
       .admit_engine(admit_engine),
       .admit_load_start(admit_load_start),
       .admit_rr_free(admit_rr_free),
@@ -443,9 +458,11 @@ module fsl_sched_issue_formal #(
   wire [PTR_W-1:0] queue_read = u_launch.u_pending.g_flops.read_ptr_reg;
   wire [PTR_W-1:0] queue_write = u_launch.u_pending.g_flops.write_ptr_reg;
   entry_t queued[DEPTH];
+  logic [DEPTH-1:0] queued_reserve;
 
   for (genvar i = 0; i < DEPTH; i++) begin : g_queued
     assign queued[i] = u_launch.u_pending.g_flops.storage[PTR_W'(queue_read + PTR_W'(i))];
+    assign queued_reserve[i] = u_launch.reserve_reg[PTR_W'(u_launch.read_ptr_reg + PTR_W'(i))];
   end
 
   function automatic logic entry_ok(entry_t entry);
@@ -454,6 +471,15 @@ module fsl_sched_issue_formal #(
         decode_time(entry.a, entry.e, entry.k) < 16'(WINDOW) &&
         entry.done - entry.dec_start == CYCLE_W'(decode_time(entry.a, entry.e, entry.k)) &&
         ahead(entry.done, now, 0);
+  endfunction
+
+  // a reservation waits for its load start, or leaves on the cycle after its
+  // push when that has passed, which only happens with the queue empty before
+  function automatic logic reserve_entry_ok(entry_t entry, logic only);
+    return 32'(entry.engine) < ENGINES &&
+        (ahead(entry.load_start, now, 0) ||
+         (only && since_push == 8'd1 &&
+          CYCLE_W'(entry.load_start - now + CYCLE_W'(PAST + 1)) < CYCLE_W'(PAST + 1)));
   endfunction
 
 
@@ -469,8 +495,7 @@ module fsl_sched_issue_formal #(
     queue_ok = 32'(queue_count) <= DEPTH && 16'(queue_count) == pending &&
         PTR_W'(queue_write - queue_read) == PTR_W'(queue_count) &&
         u_launch.u_pending.g_flops.valid_reg == (queue_count != '0) &&
-        u_launch.u_pending.full_reg == (32'(queue_count) == DEPTH) &&
-        (queue_count == '0 || queue_last_valid != '0);
+        u_launch.u_pending.full_reg == (32'(queue_count) == DEPTH);
     queue_last_valid = '0;
     queue_last_dec_start = '0;
     queue_last_done = '0;
@@ -479,11 +504,12 @@ module fsl_sched_issue_formal #(
     queue_first_dec_start = '0;
     for (int i = 0; i < DEPTH; i++) begin
       if (32'(i) < 32'(queue_count)) begin
-        queue_ok &= entry_ok(queued[i]) && queued[i].tag == fired + 16'(i);
+        queue_ok &= (queued_reserve[i] ? reserve_entry_ok(queued[i], i == 0 && queue_count == 1) :
+                     entry_ok(queued[i])) && queued[i].tag == fired + 16'(i);
         if (i > 0) queue_ok &= ahead(queued[i].load_start, queued[i-1].load_start, 1);
         if (i == 32'(queue_count) - 1) queue_ok &= queued[i].load_start == last_load_start;
         for (int e = 0; e < ENGINES; e++) begin
-          if (32'(queued[i].engine) == e) begin
+          if (32'(queued[i].engine) == e && !queued_reserve[i]) begin
             if (queue_last_valid[e]) begin
               queue_ok &= ahead(queued[i].load_start, queue_last_dec_start[e], 0) &&
                   ahead(queued[i].dec_start, queue_last_done[e], 0);
@@ -504,16 +530,12 @@ module fsl_sched_issue_formal #(
 
   a_queue : assert property (@(posedge clk) !INVARIANTS || !checking || queue_ok);
 
-  // the harness pushes no reservation, so no queued entry carries the reservation mark
+  // the reservation marks sit beside the queue entries
   logic reserve_ok;
 
   always_comb begin
-    reserve_ok = PTR_W'(u_launch.write_ptr_reg - u_launch.read_ptr_reg) == PTR_W'(queue_count);
-    for (int i = 0; i < DEPTH; i++) begin
-      if (32'(i) < 32'(queue_count)) begin
-        reserve_ok &= !u_launch.reserve_reg[PTR_W'(u_launch.read_ptr_reg + PTR_W'(i))];
-      end
-    end
+    reserve_ok = u_launch.read_ptr_reg == queue_read && u_launch.write_ptr_reg == queue_write &&
+        since_push != 8'd0;
   end
 
   a_reserve : assert property (@(posedge clk) !INVARIANTS || !checking || reserve_ok);
@@ -589,7 +611,9 @@ module fsl_sched_issue_formal #(
     always_comb begin
       queued_here = '0;
       for (int i = 0; i < DEPTH; i++) begin
-        if (32'(i) < 32'(queue_count) && 32'(queued[i].engine) == unit) queued_here = queued_here + 4'd1;
+        if (32'(i) < 32'(queue_count) && 32'(queued[i].engine) == unit && !queued_reserve[i]) begin
+          queued_here = queued_here + 4'd1;
+        end
       end
     end
 
@@ -654,7 +678,8 @@ module fsl_sched_issue_formal #(
     for (int i = 0; i < DEPTH; i++) begin
       if (32'(i) < 32'(queue_count) && queued[i].tag == tracked_tag) begin
         found = 1'b1;
-        tracked_ok &= queued[i].engine == tracked_engine && queued[i].done == tracked_done &&
+        tracked_ok &= !queued_reserve[i] && queued[i].engine == tracked_engine &&
+            queued[i].done == tracked_done &&
             queued[i].tick == tracked_tick;
       end
     end
@@ -690,8 +715,24 @@ module fsl_sched_issue_formal #(
     end
   end
 
+  // a reservation that left the queue, and a tracked job pushed after one
+  logic reserved_before;
+  logic tracked_after_reserve;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reserved_before <= 1'b0;
+      tracked_after_reserve <= 1'b0;
+    end else begin
+      if (reserve) reserved_before <= 1'b1;
+      if (admit && mark && !tracked) tracked_after_reserve <= reserved_before;
+    end
+  end
+
   always_comb begin
     if (COVERS && checking) begin
+      c_reserve_left : cover (u_launch.fire && u_launch.job_reserve);
+      c_after_reserve : cover (tracked_finished && tracked_after_reserve);
       c_one_each : cover (engine_records[0] >= 2'd1 && engine_records[ENGINES-1] >= 2'd1);
       c_two_each : cover (engine_records[0] >= 2'd2 && engine_records[ENGINES-1] >= 2'd2 &&
                           tracked_finished);
