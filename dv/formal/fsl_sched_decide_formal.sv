@@ -8,7 +8,7 @@ module fsl_sched_decide_formal #(
     parameter int C_SCH = 32,
     parameter int DEPTH = 2,
     parameter int STROBE_GAP = 16,
-    parameter bit COVERS = 1,
+    parameter int COVERS = 1,
     parameter bit INVARIANTS = 1
 ) (
     input logic clk,
@@ -610,7 +610,7 @@ module fsl_sched_decide_formal #(
 
   a_head : assert property (@(posedge clk) !INVARIANTS || !checking || !u_admit.loaded_reg || head_ok);
 
-  // the decided job's figures stay in the head registers through the first stage
+  // the decided job's figures stay in the head registers through the first two stages
   a_decided : assert property (@(posedge clk)
       !INVARIANTS || !checking || !(u_admit.s1_valid || u_admit.s2_valid) ||
       (u_admit.t_rr_reg >= 16'd2 && u_admit.t_rr_reg < 16'(LIMIT) &&
@@ -663,10 +663,12 @@ module fsl_sched_decide_formal #(
   end
 
   always_comb begin
-    if (COVERS && checking) begin
+    if (COVERS == 1 && checking) begin
       c_two_commits_each : cover (engine_commits[0] >= 2'd2 && engine_commits[ENGINES-1] >= 2'd2);
       c_reserve : cover (commit_reserve);
       c_reserve_then_admit : cover (commit && reservations != 2'd0);
+    end
+    if (COVERS == 2 && checking) begin
       c_queue_full : cover (push && waiting == $bits(waiting)'(DEPTH - 1));
     end
   end
