@@ -14,7 +14,7 @@ FORMAL_CI_RUNS := fsl_path-l2 fsl_path-l4 fsl_path-cover_l2 fsl_path-cover_l4 \
                   fsl_ring_cpl-bmc fsl_ring_cpl-cover \
                   fsl_sched-bmc.d12 fsl_sched_issue-prove fsl_sched_issue-cover \
                   fsl_sched_decide-cover
-FORMAL_DEEP_RUNS := fsl_sched_decide-prove fsl_sched_decide-prove_short \
+FORMAL_DEEP_RUNS := fsl_sched_decide-prove fsl_sched_decide-prove_short fsl_sched_decide-cover_full \
                     fsl_sched-prove fsl_sched-cover fsl_sched-cover_two fsl_sched-bmc \
                     fsl_sched-contract fsl_sched-contract_cover \
                     fsl_sched_issue-prove_four fsl_sched_issue-bmc \

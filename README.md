@@ -381,8 +381,11 @@ bound of D checks steps 0 to D - 1. The CI rows below are from one
 side by side) on the shared machine at a load average of 7 to 15 on its
 eight cores, so the wall times are longer than on an idle machine. All 21
 runs passed, and the target took 763 s wall and 1,151 CPU seconds in all.
-The rows marked outside CI are from single runs on the same machine, some
-of them stopped by hand.
+The rows of `fsl_sched_issue` and `fsl_sched_decide` are from later single
+runs of their make targets (the recipe of `make formal`), at a load average
+of 11 to 13, and the whole `make formal-ci` with the added cover, now 22
+runs, has not been run again. The rows marked outside CI are from single
+runs on the same machine, some of them stopped by hand.
 
 | run | what it shows | result | mode, engine and depth | wall (s) | CPU (s) |
 |---|---|---|---|---|---|
@@ -405,9 +408,13 @@ of them stopped by hand.
 | `fsl_ring_cpl-bmc` | the completion side under the fetch contract: two records written | PASS | bmc, abc bmc3: bounded to depth 16, steps 0 to 15 | 46 | 26 |
 | `fsl_ring_cpl-cover` | covers of the completion side (second record written at step 15) | PASS | cover, btor btormc: 5 covers reached, deepest at step 20 (bound 24) | 136 | 75 |
 | `fsl_sched-bmc.d12` | the whole scheduler: record checks and the decision's contract, bounded | PASS | bmc, smtbmc yices: bounded to depth 12, steps 0 to 11 | 192 | 103 |
-| `fsl_sched_issue-prove` | load-start queue and trackers under the decision's contract: the tracked job's record on its committed cycle, once, in engine order | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 1 | 40 | 80 |
-| `fsl_sched_issue-cover` | one and two records of each engine under the contract | PASS | cover, btor btormc: 3 covers reached, deepest at step 20 (bound 24) | 77 | 64 |
-| `fsl_sched_issue-prove_four` (outside CI) | the launch-and-tracker properties at a load-start queue of four entries | not finished: stopped in its induction after 555 s, with bitwuzla alone | k-induction, smtbmc bitwuzla, depth 3 | over 555 | |
+| `fsl_sched_issue-prove` | load-start queue and trackers under the decision's contract, reservations included: the tracked job's record on its committed cycle, once, in engine order | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 1 | 64 | 96 |
+| `fsl_sched_issue-cover` | a reservation leaving the queue, a cancelled record, one and two records of each engine, a tracked job pushed after a reservation | PASS | cover, btor btormc: 5 covers reached, deepest at step 21 (bound 24) | 173 | 143 |
+| `fsl_sched_decide-cover` | a reservation, an admission after a reservation, two admissions of each engine, at C_SCH = 6 | PASS | cover, btor btormc: 3 covers reached, deepest at step 25 (bound 26) | 27 | 27 |
+| `fsl_sched_decide-prove` (outside CI) | the decision's commit contract on every admission and reservation, at the shipped C_SCH of 32: what `fsl_sched_issue-prove` assumes | PASS | DECIDEPROVE |
+| `fsl_sched_decide-prove_short` (outside CI) | the same at C_SCH = 6, the value of its cover | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 0 | 364 | 625 |
+| `fsl_sched_decide-cover_full` (outside CI) | a push into a load-start queue that holds a job, at C_SCH = 6 | not finished: no trace through bound 21, stopped after about 8 minutes | cover, btor btormc, bound 30 | over 480 | |
+| `fsl_sched_issue-prove_four` (outside CI) | the launch-and-tracker properties at a load-start queue of four entries | not finished: stopped in its induction after 555 s, with bitwuzla alone, before the harness pushed reservations; not run since | k-induction, smtbmc bitwuzla, depth 3 | over 555 | |
 | `fsl_sched-contract` (outside CI) | the decision's contract with four jobs since reset and no record path, bounded | not finished: steps 0 to 16 passed in 235 s, stopped in step 17 after about 750 s | bmc, abc bmc3, depth 24 | over 750 | |
 | `fsl_sched-contract_cover` (outside CI) | two commits to each engine | FAIL: not reached within the bound | cover, btor btormc, bound 24 | 406 | |
 | `fsl_sched-prove`, `-cover`, `-cover_two` (outside CI) | the whole scheduler, unbounded, and its record covers | not run on the committed harness; on the 64-entry queue the induction failed on unreachable states and the covers did not finish (see Known issues) | k-induction and pdr side by side; smtbmc yices covers | | |
@@ -470,8 +477,10 @@ decode only after its done cycle.
 
 `dv/formal/fsl_sched_issue_formal.sv` keeps the load-start queue and both
 engine trackers with the same engine stand-ins and takes commits under that
-contract as its assumption. It follows one tracked job, chosen freely at its
-commit: the job's record comes on its committed done cycle with OBSERVED
+contract as its assumption, together with the reservations of jobs refused
+`LATE`, each of which enters the load-start queue with a load start up to 72
+cycles back and leaves it without starting anything. It follows one tracked
+job, chosen freely at its commit: the job's record comes on its committed done cycle with OBSERVED
 equal to PREDICTED and to that cycle from its tick, it comes once and from
 its engine, and no record of a later job on that engine comes first. As the
 choice is free, this holds for every job. The k-induction closes with
@@ -485,6 +494,45 @@ shipped RAM form, so the RAM form of the load-start queue is covered only by
 `fsl_sched-bmc.d12` and the unit and top-level tests. The proof at a queue
 of four entries (`fsl_sched_issue-prove_four`) is in `make formal` and has
 not finished.
+
+`dv/formal/fsl_sched_decide_formal.sv` keeps the decision: `fsl_sched_admit`
+with its late unit and free-time stamps, and `fsl_sched_timer`, with a 16-bit
+cycle counter (the narrowest at which the admission unit's 16-bit durations
+fit). The head of the job queue is a free input, read whenever the harness
+allows it. On every admission and every reservation the harness proves the
+contract that `fsl_sched_issue_formal` assumes: pushes at least four cycles
+apart and into a load-start queue with room, load starts in push order while
+the previous one has not passed, an admission's load start 1 to 31 cycles
+out and a reservation's at most 72 cycles back, rate recovery for at least
+two cycles, the decode start after it, the done cycle exactly T_exec after
+the decode start, and, on an engine whose last admitted job has not reached
+its done cycle, a load start after that job's decode start and a decode
+start after its done cycle. Its k-induction closes at depth 2 with
+invariants on the timer and the kept strobes, on each free-time stamp with
+its busy and held flags, on the schedule term, on the head in the decision
+registers (decided within a bounded number of cycles of its read) and on
+each of the three decision stages. `fsl_sched_decide-prove` runs it at the
+shipped C_SCH of 32 and `fsl_sched_decide-prove_short` at C_SCH = 6, the
+value of its cover, since at 32 the fourth admission from reset needs more
+than 100 steps. The decision's inputs are restricted as follows:
+
+| restriction | what asserts it |
+|---|---|
+| T_rr of at least 2 cycles, T_load at least T_rr, T_sum equal to T_load + T_exec | no proof; `fsl_sched_latency` forms T_load as the largest of T_rr, T_crc and T_cons and T_sum as T_load + T_exec, and the whole-scheduler harness replaces it by a stand-in |
+| the engine time of the contract is the head's T_exec, which the launch harness takes as its stand-in engine's T_core + T_out | `fsl_dec_seq-prove` shows that the engine takes T_core + T_out; that the latency unit's T_exec equals it is checked only by the unit and top-level tests (`make test`) |
+| every duration and the budget below 16 cycles | none, a size restriction that keeps the contract within the launch harness's 32-cycle window (the specification's T_rr is 42 cycles at least) |
+| strobes at most 16 cycles apart with consecutive `slot_time` values, and START within five strobes of the next one | none, a restriction of the timer's input (the port requires increasing `slot_time` only) |
+| a head read only while the load-start queue has room for it and for the decision in flight | none; see Known issues |
+
+The launch harness runs with an 8-bit counter, so the two proofs meet in the
+differences of the contract's stamps, all below 32 cycles, rather than bit
+for bit, and the premises of its order assumptions (jobs of the engine
+without a record, a load start not yet fired) equal the decision harness's
+time-based ones, because in the launch harness every waiting load start is
+ahead of the counter (`a_queue`) and each record comes on its committed done
+cycle (`a_on_time`). A reservation whose load start has passed leaves on the
+cycle after its push, and the four-cycle spacing keeps the next push after
+that.
 
 What each bounded depth covers, from the covers of the same harness: the
 second decode descriptor leaves the fetch unit at step 16 at the earliest
@@ -501,14 +549,16 @@ stood after about 1,000 s. `fsl_sched-bmc.d12` covers the intake, queueing
 and figures of up to two jobs and the first decision (step 8 at the
 earliest), so it checks the decision's contract on the first commit at most
 and no engine record.
-`fsl_sched_issue-cover` shows a cancelled record at step 11, one record of
-each engine at step 13 and two of each at step 20 under the contract, and
-`fsl_sched_issue-prove` covers every step by k-induction. After the
-reservation of jobs refused `LATE` was merged, the launch harness ties the
-load-start queue's reservation input low and asserts that no queued entry
-carries the reservation mark (`a_reserve`), without which the induction
-failed. Its row gives that run alone, and the covers were run again on the
-merged RTL (3 reached, deepest at step 20, 79 s).
+`fsl_sched_issue-cover` shows a reservation leaving the load-start queue at
+step 2, a cancelled record at step 11, one record of each engine and the
+record of a tracked job pushed after a reservation at step 14, and two
+records of each engine at step 21 under the contract, and
+`fsl_sched_issue-prove` covers every step by k-induction.
+`fsl_sched_decide-cover` shows a reservation at step 6, an admission after a
+reservation at step 10 and two admissions of each engine at step 25. No
+trace of the decision harness has yet pushed a job while the load-start
+queue holds another (`fsl_sched_decide-cover_full`), so no trace shows the
+room check at its boundary.
 
 Each property has a concurrent twin in `dv/sva/`, run in every top-level
 case: `fsl_top_ring_chk`, `fsl_dma_fetch_chk`, `fsl_dma_record_state_chk` and
@@ -517,7 +567,8 @@ PREDICTED, and `fsl_sched_order_chk` for the per-engine issue order, the
 open-job accounting (every record closes an open job, every job is issued
 once, and the open decode jobs equal the jobs held in the queue, the
 decision, the load-start queue, the trackers and the merge) and the
-decision's contract on every commit.
+decision's contract on every admission. The contract's terms for
+reservations have no twin.
 
 Synthesis and static timing on ASAP7 at the slow corner (RVT), 2,083 ps
 clock, before placement and without wires, so these slacks are optimistic.
@@ -804,31 +855,41 @@ only by its `path_l8`, `crc_l2` and `crc_l4` runs.
   have no layout run, and neither have fsl_enc_back or the UE build's
   fsl_ratercv. Before `make pnr`, `fsl_path` at list size 4 had been taken
   through layout by hand.
-- The scheduler's "predicted completion equals the actual one" is not yet
-  shown from reset through two records of each engine. The launch-and-tracker
-  part is proved unbounded under the decision's contract
-  (`fsl_sched_issue-prove`, k-induction, in CI, with its cover reaching two
-  records of each engine at step 20), but the contract itself is checked
-  only from reset in the whole scheduler, to depth 12 in CI
-  (`fsl_sched-bmc.d12`, the first commit at most), and the two commits of
-  each engine that the requirement's two records need were not reached by
-  the decision harness's cover within 24 steps (`fsl_sched-contract_cover`,
-  outside CI). Its bounded run (`fsl_sched-contract`, four jobs, no record
-  path) passed steps 0 to 16 in 235 s and was stopped in step 17 after
-  about 750 s. The whole-scheduler k-induction (`fsl_sched-prove`) failed
-  on unreachable states of the load-start queue and the free-time stamps in
-  its last run (on the 64-entry queue, not repeated on the committed
-  harness), and no invariant reads the decision unit. The bounded and
-  contract runs of the whole scheduler were last made before the schedule
-  spacing C_SCH and the reservation for a job refused `LATE` were merged,
-  except `fsl_sched-bmc.d12`, which passed on the merged RTL. Neither
-  whole-scheduler cover (`cover`, `cover_two`) has completed. The
-  launch-and-tracker proof runs at an 8-bit cycle counter and a two-entry
-  load-start queue built as registers, so the shipped RAM form of that
-  queue is not in it, and it pushes admissions only, so the reservations
-  that enter the load-start queue are not in it either (the concurrent
-  twin in `fsl_sched_order_chk` counts them); its run at four entries
-  (`fsl_sched_issue-prove_four`) was not finished.
+- The scheduler's "predicted completion equals the actual one" is proved
+  unbounded in two parts that meet at the commit of a job, with the gaps
+  listed here. The decision harness proves the commit contract, for
+  admissions and for reservations of jobs refused `LATE`
+  (`fsl_sched_decide-prove` at the shipped C_SCH and `-prove_short` at
+  C_SCH = 6, k-induction), and the launch-and-tracker harness proves under
+  that contract that every admitted job's record comes on its committed done
+  cycle with OBSERVED equal to PREDICTED, once and in engine order
+  (`fsl_sched_issue-prove`). The decision proofs take SEEROW CPU seconds
+  each, so they are in `make formal` only, and CI runs the decision's cover
+  (two admissions of each engine at step 25) and the launch proof and cover.
+  Not proved: the decision's inputs are restricted (durations and budgets
+  below 16 cycles, strobes at most 16 cycles apart with consecutive
+  `slot_time`, START within five strobes, see Formal runs), and the latency
+  unit's figures are assumed, not proved. The two harnesses run at 16-bit and
+  8-bit counters and are matched in the differences of the stamps. The glue
+  of `fsl_sched` between the parts, which carries A, K and E from the queue
+  head to the load-start queue, is checked from reset only to depth 12
+  (`fsl_sched-bmc.d12`, the first commit at most) and in simulation. The
+  launch proof holds a load-start queue of two entries built as registers;
+  its run at four entries (`fsl_sched_issue-prove_four`) did not finish. The
+  concurrent twin in `fsl_sched_order_chk` checks the contract on
+  admissions only, not on reservations.
+  The launch harness assumes room at every push and the decision harness
+  reads a head only while there is room, and no trace of the decision
+  harness has pushed into a queue that holds a job
+  (`fsl_sched_decide-cover_full` was stopped at bound 21). Nothing shows that
+  the shipped queue, 64 entries whose push ignores its
+  ready, cannot fill: admissions are decided C_SCH = 32 cycles apart while
+  their load starts advance by at least T_rr of 42 cycles or by an engine's
+  decode time, so with a long enough budget more than 64 jobs could wait for
+  their load start, and a push into the full queue would be lost. No test
+  or proof has been run on that case. The whole-scheduler runs
+  (`fsl_sched-prove`, `-cover`, `-cover_two`, `-contract`,
+  `-contract_cover`) are unchanged, as listed under Formal runs.
 - The encode completion ring is not checked in CI through two encode
   records. `fsl_ring_cpl-bmc` runs the decode-only completion harness, and
   the encode completion harness (`fsl_ring_cpl-bmc_enc`,
