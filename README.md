@@ -411,7 +411,7 @@ runs on the same machine, some of them stopped by hand.
 | `fsl_sched_issue-prove` | load-start queue and trackers under the decision's contract, reservations included: the tracked job's record on its committed cycle, once, in engine order | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 1 | 64 | 96 |
 | `fsl_sched_issue-cover` | a reservation leaving the queue, a cancelled record, one and two records of each engine, a tracked job pushed after a reservation | PASS | cover, btor btormc: 5 covers reached, deepest at step 21 (bound 24) | 173 | 143 |
 | `fsl_sched_decide-cover` | a reservation, an admission after a reservation, two admissions of each engine, at C_SCH = 6 | PASS | cover, btor btormc: 3 covers reached, deepest at step 25 (bound 26) | 27 | 27 |
-| `fsl_sched_decide-prove` (outside CI) | the decision's commit contract on every admission and reservation, at the shipped C_SCH of 32: what `fsl_sched_issue-prove` assumes | PASS | DECIDEPROVE |
+| `fsl_sched_decide-prove` (outside CI) | the decision's commit contract on every admission and reservation, at the shipped C_SCH of 32: what `fsl_sched_issue-prove` assumes | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 0 | 396 | 638 |
 | `fsl_sched_decide-prove_short` (outside CI) | the same at C_SCH = 6, the value of its cover | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 0 | 364 | 625 |
 | `fsl_sched_decide-cover_full` (outside CI) | a push into a load-start queue that holds a job, at C_SCH = 6 | not finished: no trace through bound 21, stopped after about 8 minutes | cover, btor btormc, bound 30 | over 480 | |
 | `fsl_sched_issue-prove_four` (outside CI) | the launch-and-tracker properties at a load-start queue of four entries | not finished: stopped in its induction after 555 s, with bitwuzla alone, before the harness pushed reservations; not run since | k-induction, smtbmc bitwuzla, depth 3 | over 555 | |
@@ -863,7 +863,7 @@ only by its `path_l8`, `crc_l2` and `crc_l4` runs.
   C_SCH = 6, k-induction), and the launch-and-tracker harness proves under
   that contract that every admitted job's record comes on its committed done
   cycle with OBSERVED equal to PREDICTED, once and in engine order
-  (`fsl_sched_issue-prove`). The decision proofs take SEEROW CPU seconds
+  (`fsl_sched_issue-prove`). The decision proofs take about 630 CPU seconds
   each, so they are in `make formal` only, and CI runs the decision's cover
   (two admissions of each engine at step 25) and the launch proof and cover.
   Not proved: the decision's inputs are restricted (durations and budgets
