@@ -556,9 +556,12 @@ records of each engine at step 21 under the contract, and
 `fsl_sched_issue-prove` covers every step by k-induction.
 `fsl_sched_decide-cover` shows a reservation at step 6, an admission after a
 reservation at step 10 and two admissions of each engine at step 25. No
-trace of the decision harness has yet pushed a job while the load-start
-queue holds another (`fsl_sched_decide-cover_full`), so no trace shows the
-room check at its boundary.
+trace of the decision harness has pushed a job while the load-start queue
+holds another (`fsl_sched_decide-cover_full`, stopped at bound 21). The
+budget below 16 cycles probably makes that unreachable, because every stamp
+then lies at most 14 cycles after its job's decision while the next job read
+after a commit is decided at least 6 cycles after the one before, so the
+harness does not exercise the room check at its boundary.
 
 Each property has a concurrent twin in `dv/sva/`, run in every top-level
 case: `fsl_top_ring_chk`, `fsl_dma_fetch_chk`, `fsl_dma_record_state_chk` and
@@ -881,7 +884,8 @@ only by its `path_l8`, `crc_l2` and `crc_l4` runs.
   The launch harness assumes room at every push and the decision harness
   reads a head only while there is room, and no trace of the decision
   harness has pushed into a queue that holds a job
-  (`fsl_sched_decide-cover_full` was stopped at bound 21). Nothing shows that
+  (`fsl_sched_decide-cover_full` was stopped at bound 21, and with its
+  budgets below 16 cycles it is probably unreachable). Nothing shows that
   the shipped queue, 64 entries whose push ignores its
   ready, cannot fill: admissions are decided C_SCH = 32 cycles apart while
   their load starts advance by at least T_rr of 42 cycles or by an engine's
