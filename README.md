@@ -381,10 +381,12 @@ bound of D checks steps 0 to D - 1. The CI rows below are from one
 side by side) on the shared machine at a load average of 7 to 15 on its
 eight cores, so the wall times are longer than on an idle machine. All 21
 runs passed, and the target took 763 s wall and 1,151 CPU seconds in all.
-The rows of `fsl_sched_issue` and `fsl_sched_decide` are from later single
-runs of their make targets (the recipe of `make formal`), at a load average
-of 11 to 13, and the whole `make formal-ci` with the added cover, now 22
-runs, has not been run again. The rows marked outside CI are from single
+The rows of `fsl_sched_issue` and `fsl_sched_decide-cover` are from a
+later `make formal-ci` run with `JOBS` = 1, after the launch harness took
+reservations and the decision cover was added: all 22 runs passed, and the
+target took 1,121 s wall and 1,083 CPU seconds in all, at a load average of
+11 to 12. The decision proofs' rows are from single runs of their make
+targets (the recipe of `make formal`) at the same load. The rows marked outside CI are from single
 runs on the same machine, some of them stopped by hand.
 
 | run | what it shows | result | mode, engine and depth | wall (s) | CPU (s) |
@@ -408,9 +410,9 @@ runs on the same machine, some of them stopped by hand.
 | `fsl_ring_cpl-bmc` | the completion side under the fetch contract: two records written | PASS | bmc, abc bmc3: bounded to depth 16, steps 0 to 15 | 46 | 26 |
 | `fsl_ring_cpl-cover` | covers of the completion side (second record written at step 15) | PASS | cover, btor btormc: 5 covers reached, deepest at step 20 (bound 24) | 136 | 75 |
 | `fsl_sched-bmc.d12` | the whole scheduler: record checks and the decision's contract, bounded | PASS | bmc, smtbmc yices: bounded to depth 12, steps 0 to 11 | 192 | 103 |
-| `fsl_sched_issue-prove` | load-start queue and trackers under the decision's contract, reservations included: the tracked job's record on its committed cycle, once, in engine order | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 1 | 64 | 96 |
-| `fsl_sched_issue-cover` | a reservation leaving the queue, a cancelled record, one and two records of each engine, a tracked job pushed after a reservation | PASS | cover, btor btormc: 5 covers reached, deepest at step 21 (bound 24) | 173 | 143 |
-| `fsl_sched_decide-cover` | a reservation, an admission after a reservation, two admissions of each engine, at C_SCH = 6 | PASS | cover, btor btormc: 3 covers reached, deepest at step 25 (bound 26) | 27 | 27 |
+| `fsl_sched_issue-prove` | load-start queue and trackers under the decision's contract, reservations included: the tracked job's record on its committed cycle, once, in engine order | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 1 | 46 | 46 |
+| `fsl_sched_issue-cover` | a reservation leaving the queue, a cancelled record, one and two records of each engine, a tracked job pushed after a reservation | PASS | cover, btor btormc: 5 covers reached, deepest at step 21 (bound 24) | 150 | 149 |
+| `fsl_sched_decide-cover` | a reservation, an admission after a reservation, two admissions of each engine, at C_SCH = 6 | PASS | cover, btor btormc: 3 covers reached, deepest at step 25 (bound 26) | 29 | 29 |
 | `fsl_sched_decide-prove` (outside CI) | the decision's commit contract on every admission and reservation, at the shipped C_SCH of 32: what `fsl_sched_issue-prove` assumes | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 0 | 396 | 638 |
 | `fsl_sched_decide-prove_short` (outside CI) | the same at C_SCH = 6, the value of its cover | PASS | k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 0 | 364 | 625 |
 | `fsl_sched_decide-cover_full` (outside CI) | a push into a load-start queue that holds a job, at C_SCH = 6 | not finished: no trace through bound 21, stopped after about 8 minutes | cover, btor btormc, bound 30 | over 480 | |
