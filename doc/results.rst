@@ -572,10 +572,14 @@ result, mode, engine, depth or deepest cover step, and its wall and CPU
 seconds (user plus system of SymbiYosys and its solvers), and the target
 fails on any run that does not end in PASS or whose status cannot be read. A
 bound of D checks steps 0 to D - 1. The CI rows below are from one
-``make formal-ci`` run with ``JOBS`` = 3 (a prove task with two engines runs them
-side by side) on the shared machine at a load average of 7 to 15 on its
-eight cores, so the wall times are longer than on an idle machine. All 21
-runs passed, and the target took 763 s wall and 1,151 CPU seconds in all.
+``make formal-ci`` run with ``JOBS`` = 1 (a prove task with two engines runs them
+side by side) on the shared machine at a load average of 10 to 12 on its
+eight cores, so the wall times are longer than on an idle machine. All 24
+runs then in the list passed, in 962 s wall and 943 CPU seconds. After the
+class stand-in of the encode completion harness was reworked, the ring rows
+(``fsl_ring*``) were run again one after another at the same load, together
+with the two encode-rule runs that then joined the list. The 26 CI runs add
+up to 1,241 s wall and 1,199 CPU seconds, and the longest takes 130 s.
 The rows marked outside CI are from single runs on the same machine, some
 of them stopped by hand.
 
@@ -592,110 +596,140 @@ of them stopped by hand.
      - the selector keeps the L smallest metrics, L = 2
      - PASS
      - k-induction, smtbmc bitwuzla: unbounded, base case to depth 6, induction from step 2
-     - 13
-     - 8
+     - 7
+     - 7
    * - ``fsl_path-l4``
      - the same at L = 4
      - PASS
      - k-induction, smtbmc bitwuzla: unbounded, base case to depth 6, induction from step 2
-     - 137
-     - 78
+     - 61
+     - 60
    * - ``fsl_path-cover_l2``
      - covers of the selector at L = 2
      - PASS
      - cover, smtbmc bitwuzla: 4 covers reached, deepest at step 7 (bound 12)
-     - 6
-     - 4
+     - 3
+     - 2
    * - ``fsl_path-cover_l4``
      - covers of the selector at L = 4
      - PASS
      - cover, smtbmc bitwuzla: 4 covers reached, deepest at step 10 (bound 12)
-     - 22
-     - 14
+     - 13
+     - 12
    * - ``fsl_lazy-l2``
      - no path reads a lazy-copy slot that another path has overwritten, N = 32, L = 2
      - PASS
      - k-induction, smtbmc yices: unbounded, base case to depth 10, induction from step 6
-     - 81
-     - 69
+     - 47
+     - 47
    * - ``fsl_lazy-l4``
      - the same at L = 4
      - PASS
      - k-induction, smtbmc yices: unbounded, base case to depth 10, induction from step 6
-     - 279
-     - 130
+     - 92
+     - 91
    * - ``fsl_lazy-cover_l2``
      - covers of the lazy copy at L = 2
      - PASS
      - cover, smtbmc yices: 2 covers reached, deepest at step 19 (bound 24)
-     - 204
-     - 100
+     - 79
+     - 78
    * - ``fsl_dec_seq-prove``
      - the engine sequencer finishes exactly T_core + T_out after its decode start, N = 8 to 32
      - PASS
      - k-induction, smtbmc yices: unbounded, base case to depth 8, induction from step 6
-     - 38
-     - 23
+     - 15
+     - 14
    * - ``fsl_dec_seq-prove_all_n``
      - the same at N = 8 to 1,024
      - PASS
      - k-induction, smtbmc yices: unbounded, base case to depth 8, induction from step 6
-     - 56
-     - 29
+     - 24
+     - 24
    * - ``fsl_dec_seq-cover``
      - covers of the sequencer
      - PASS
      - cover, smtbmc yices: 3 covers reached, deepest at step 41 (bound 60)
-     - 48
-     - 21
+     - 18
+     - 18
    * - ``fsl_ring_room-prove``
      - completion-slot accounting of ``fsl_regs`` with every firmware write allowed
      - PASS
      - k-induction, smtbmc yices: unbounded, base case to depth 6, induction from step 3
-     - 161
-     - 57
+     - 44
+     - 43
    * - ``fsl_ring_room-cover``
      - a ring filled by written and reserved records, a resize of the idle ring
      - PASS
      - cover, btor btormc: 2 covers reached, deepest at step 8 (bound 20)
-     - 5
      - 2
+     - 1
    * - ``fsl_ring-bmc``
      - the ring path and the fetch contract, encode ring idle: two decode descriptors
      - PASS
      - bmc, abc bmc3: bounded to depth 17, steps 0 to 16
-     - 98
-     - 39
+     - 27
+     - 26
    * - ``fsl_ring-cover_fetch``
      - the second decode descriptor delivered
      - PASS
      - cover, btor btormc: 1 covers reached, deepest at step 16 (bound 24)
-     - 43
      - 15
+     - 14
    * - ``fsl_ring_enc-bmc``
      - the same with both submission rings and the encoder stand-in: two descriptors of each ring
      - PASS
      - bmc, abc bmc3: bounded to depth 17, steps 0 to 16
-     - 204
-     - 105
+     - 67
+     - 62
    * - ``fsl_ring_enc-cover_fetch``
      - the second decode and the second encode descriptor delivered
      - PASS
      - cover, btor btormc: 2 covers reached, deepest at step 16 (bound 24)
-     - 59
-     - 28
+     - 24
+     - 21
    * - ``fsl_ring_cpl-bmc``
      - the completion side under the fetch contract: two records written
      - PASS
      - bmc, abc bmc3: bounded to depth 16, steps 0 to 15
-     - 46
-     - 26
+     - 15
+     - 13
    * - ``fsl_ring_cpl-cover``
      - covers of the completion side (second record written at step 15)
      - PASS
      - cover, btor btormc: 5 covers reached, deepest at step 20 (bound 24)
-     - 136
-     - 75
+     - 28
+     - 25
+   * - ``fsl_ring_cpl-prove``
+     - the completion side under the fetch contract, decode records: order, each once with its kind, slot, room, credit return and CPL_BUSY
+     - PASS
+     - k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 0
+     - 53
+     - 48
+   * - ``fsl_ring_cpl-prove_enc``
+     - the same with decode and encode records, encoder stand-in of one record per job (``ENC_RULE`` = 0)
+     - PASS
+     - k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 0
+     - 73
+     - 71
+   * - ``fsl_ring_cpl-cover_enc``
+     - covers of that harness: two decode and two encode records written (fourth first beat at step 27)
+     - PASS
+     - cover, btor btormc: 9 covers reached, deepest at step 28 (bound 30)
+     - 65
+     - 63
+   * - ``fsl_ring_cpl-prove_enc_rule``
+     - the encode order rule with the class stand-in (``ENC_RULE`` = 1), with the checks of ``fsl_ring_cpl-prove_enc``
+     - PASS
+     - k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 0
+     - 122
+     - 117
+   * - ``fsl_ring_cpl-cover_enc_rule``
+     - covers with the class stand-in: a later job's record passing the marked job's at step 17, two decode and two encode records written at step 27
+     - PASS
+     - cover, btor btormc: 10 covers reached, deepest at step 28 (bound 30)
+     - 130
+     - 128
    * - ``fsl_sched-bmc.d12``
      - the whole scheduler: record checks and the decision's contract, bounded
      - PASS
@@ -703,20 +737,44 @@ of them stopped by hand.
      - 192
      - 103
    * - ``fsl_sched_issue-prove``
-     - load-start queue and trackers under the decision's contract: the tracked job's record on its committed cycle, once, in engine order
+     - load-start queue and trackers under the decision's contract, reservations included: the tracked job's record on its committed cycle, once, in engine order
      - PASS
      - k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 1
-     - 40
-     - 80
+     - 46
+     - 46
    * - ``fsl_sched_issue-cover``
-     - one and two records of each engine under the contract
+     - a reservation leaving the queue, a cancelled record, one and two records of each engine, a tracked job pushed after a reservation
      - PASS
-     - cover, btor btormc: 3 covers reached, deepest at step 20 (bound 24)
-     - 77
-     - 64
+     - cover, btor btormc: 5 covers reached, deepest at step 21 (bound 24)
+     - 150
+     - 149
+   * - ``fsl_sched_decide-cover``
+     - a reservation, an admission after a reservation, two admissions of each engine, at C_SCH = 6
+     - PASS
+     - cover, btor btormc: 3 covers reached, deepest at step 25 (bound 26)
+     - 29
+     - 29
+   * - ``fsl_sched_decide-prove`` (outside CI)
+     - the decision's commit contract on every admission and reservation, at the shipped C_SCH of 32: what ``fsl_sched_issue-prove`` assumes
+     - PASS
+     - k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 0
+     - 396
+     - 638
+   * - ``fsl_sched_decide-prove_short`` (outside CI)
+     - the same at C_SCH = 6, the value of its cover
+     - PASS
+     - k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 0
+     - 364
+     - 625
+   * - ``fsl_sched_decide-cover_full`` (outside CI)
+     - a push into a load-start queue that holds a job, at C_SCH = 6
+     - not finished: no trace through bound 21, stopped after about 8 minutes
+     - cover, btor btormc, bound 30
+     - over 480
+     - 
    * - ``fsl_sched_issue-prove_four`` (outside CI)
      - the launch-and-tracker properties at a load-start queue of four entries
-     - not finished: stopped in its induction after 555 s, with bitwuzla alone
+     - not finished: stopped in its induction after 555 s, with bitwuzla alone, before the harness pushed reservations; not run since
      - k-induction, smtbmc bitwuzla, depth 3
      - over 555
      - 
@@ -738,26 +796,24 @@ of them stopped by hand.
      - k-induction and pdr side by side; smtbmc yices covers
      - 
      - 
-   * - ``fsl_ring_cpl-prove`` (outside CI)
-     - the completion side, unbounded
-     - not finished: yices alone stopped in its first induction step after 1,420 s, bitwuzla alone after 570 s
-     - k-induction and pdr side by side, depth 3
-     - over 1,420
-     - 
-   * - ``fsl_ring_cpl-cover_enc`` (outside CI)
-     - two decode and two encode records written, and the encode covers
-     - not finished: bound 15 reached after about 1,000 s
-     - cover, btor btormc, bound 28
-     - over 1,000
-     - 
-   * - ``fsl_ring-prove``, ``fsl_ring_enc-prove``, ``-cover``, ``fsl_ring_cpl-prove_enc``, ``-bmc_enc``, ``fsl_sched_issue-bmc`` (outside CI)
+   * - ``fsl_ring_cpl-bmc_enc_rule`` (outside CI)
+     - the completion side with the class stand-in, bounded (an encode record written second, ``c_encode_second``, is reached at step 19)
+     - PASS
+     - bmc, abc bmc3: bounded to depth 16, steps 0 to 15
+     - 20
+     - 19
+   * - ``fsl_ring-prove``, ``fsl_ring_enc-prove``, ``-cover``, ``fsl_sched_issue-bmc`` (outside CI)
      - the remaining ring and launch-and-tracker runs
      - not run on the committed harnesses
      - 
      - 
      - 
 
-The ring is checked in two harnesses that meet at the descriptor fetch.
+The ring is checked in two harnesses that meet at the descriptor fetch. Both
+include ``dv/formal/fsl_ring_records.svh``, which holds what they share: the
+job-layer and encoder stand-ins, the record merge, the register master, the
+memory's write channel, and the completion-side checks with their induction
+invariants.
 ``dv/formal/fsl_ring_formal.sv`` keeps ``fsl_regs``, the whole of ``fsl_dma`` and
 the scheduler's record merge, with the job layer replaced by a stand-in that
 gives each popped job one record. It checks that descriptors of each ring
@@ -770,19 +826,55 @@ in flight retires once, as a delivered descriptor or as a discard.
 ``dv/formal/fsl_ring_cpl_formal.sv`` keeps ``fsl_regs``, the record merge and
 ``fsl_dma_record``, takes that contract as its assumption in place of the
 fetch unit, and checks the completion side: records written in production
-order, each once, at consecutive slots from the producer index, never over a
-record that firmware has not consumed, the result credit of each write
-response returned to its record's ring, CPL_BUSY while a read or a record
-is open, and the encode order rule. Both harnesses cut the result queue from
-128 to 16 entries (the smallest depth built as RAM and output buffer like the
-shipped queue, through ``fsl_dma``'s ``RESULT_DEPTH``), the rings to four entries
-(two for the encode ring), and tie record fields other than tag, kind,
-engine, status and the encode job number to zero. Every firmware write to
-the ring registers is allowed. The encoder stand-in gives each popped job a
-class (refusal, ``BUS_ERROR``, ``DONE``) and lets a record pass an earlier job's
-record only where the specification's order allows. The bounded runs leave
-out the induction invariants (``INVARIANTS`` = 0) and use the ``abc bmc3``
-engine, which drops the record bits that no check reads.
+order, each once and with the kind and class they were made with, at
+consecutive slots from the producer index, never over a record that firmware
+has not consumed, the result credit of each write response returned to its
+record's ring, CPL_BUSY while a read or a record is open, and the encode
+order rule.
+
+Both harnesses cut the result queue from 128 to 16 entries (the smallest
+depth built as RAM and output buffer like the shipped queue, through
+``fsl_dma``'s ``RESULT_DEPTH``) and the rings to four entries (two for the
+encode ring), and every firmware write to the ring registers is allowed.
+Every record field other than tag, kind, engine and status is tied to zero.
+The tag counts records modulo 16, which is enough because the completion
+ring's four slots hold at most four records between the merge and their
+write response. Instead of a job number in the record, the harness keeps by
+production number whether a record is the marked encode job's or a later
+job's. Each
+SymbiYosys script maps the memories to flip-flops and runs ``opt -full``
+before the proof, which folds every stored record bit that is only ever
+written with zero into a constant. This takes the payload and cycle fields
+out of the model (the encode completion harness falls from about 16,800 to
+1,200 flip-flop bits). Yosys then takes such a bit to be zero before its
+first write as well. A record read from a stage before that stage is written
+would still fail the tag check, because the tag's low four bits are written
+with changing values and are never folded. As a check on the folding, two
+faults were planted in copies of the RTL and run once in the encode proof's
+harness: records of one cycle sharing one merge place fail ``a_record_order``
+at step 18 of a bounded run (and the induction fails), and a decode result
+credit returned for an encode record fails ``a_credit_return``. A class
+stand-in that lets a record pass an earlier job's record of the same class
+fails ``a_enc_rule`` at step 18.
+
+The encoder stand-in has two forms. With ``ENC_RULE`` = 1 it gives each popped
+job a class (refusal, ``BUS_ERROR``, ``DONE``) and a slot of four, and lets a
+record pass an earlier job's record only where the specification's order
+allows. The harness checks the order rule on a freely marked job. The slots
+keep their age order as a matrix of bits and flag the jobs popped after the
+marked one, so no job is numbered. With ``ENC_RULE`` = 0 the stand-in gives
+each popped job one record of any class at any later time, like the decode
+job layer. Every sequence of records that the class stand-in can make is
+also one that this form can make, so the proof of lossless and ordered
+(``fsl_ring_cpl-prove_enc``) uses it, and ``fsl_ring_cpl-prove_enc_rule``
+proves the order rule with the class stand-in. The prove tasks run
+k-induction at depth 3 with bitwuzla beside ``abc pdr``, and the k-induction
+engine finished first in every passing run. An earlier form of the class
+stand-in that numbered the jobs with 16-bit counters did not finish the
+induction within 10 minutes with yices or 13 minutes with bitwuzla (nor in
+5 minutes with 8-bit numbers and bitwuzla), and yices did not finish the
+encode induction with that stand-in held idle either. The bounded runs leave out the induction invariants
+(``INVARIANTS`` = 0) and use the ``abc bmc3`` engine.
 
 The scheduler is checked in two harnesses that meet at the commit of a job.
 ``dv/formal/fsl_sched_formal.sv`` keeps the whole of ``fsl_sched`` with the
@@ -812,8 +904,10 @@ decode only after its done cycle.
 
 ``dv/formal/fsl_sched_issue_formal.sv`` keeps the load-start queue and both
 engine trackers with the same engine stand-ins and takes commits under that
-contract as its assumption. It follows one tracked job, chosen freely at its
-commit: the job's record comes on its committed done cycle with OBSERVED
+contract as its assumption, together with the reservations of jobs refused
+``LATE``, each of which enters the load-start queue with a load start up to 72
+cycles back and leaves it without starting anything. It follows one tracked
+job, chosen freely at its commit: the job's record comes on its committed done cycle with OBSERVED
 equal to PREDICTED and to that cycle from its tick, it comes once and from
 its engine, and no record of a later job on that engine comes first. As the
 choice is free, this holds for every job. The k-induction closes with
@@ -828,6 +922,53 @@ shipped RAM form, so the RAM form of the load-start queue is covered only by
 of four entries (``fsl_sched_issue-prove_four``) is in ``make formal`` and has
 not finished.
 
+``dv/formal/fsl_sched_decide_formal.sv`` keeps the decision: ``fsl_sched_admit``
+with its late unit and free-time stamps, and ``fsl_sched_timer``, with a 16-bit
+cycle counter (the narrowest at which the admission unit's 16-bit durations
+fit). The head of the job queue is a free input, read whenever the harness
+allows it. On every admission and every reservation the harness proves the
+contract that ``fsl_sched_issue_formal`` assumes: pushes at least four cycles
+apart and into a load-start queue with room, load starts in push order while
+the previous one has not passed, an admission's load start 1 to 31 cycles
+out and a reservation's at most 72 cycles back, rate recovery for at least
+two cycles, the decode start after it, the done cycle exactly T_exec after
+the decode start, and, on an engine whose last admitted job has not reached
+its done cycle, a load start after that job's decode start and a decode
+start after its done cycle. Its k-induction closes at depth 2 with
+invariants on the timer and the kept strobes, on each free-time stamp with
+its busy and held flags, on the schedule term, on the head in the decision
+registers (decided within a bounded number of cycles of its read) and on
+each of the three decision stages. ``fsl_sched_decide-prove`` runs it at the
+shipped C_SCH of 32 and ``fsl_sched_decide-prove_short`` at C_SCH = 6, the
+value of its cover, since at 32 the fourth admission from reset needs more
+than 100 steps. The decision's inputs are restricted as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - restriction
+     - what asserts it
+   * - T_rr of at least 2 cycles, T_load at least T_rr, T_sum equal to T_load + T_exec
+     - no proof; ``fsl_sched_latency`` forms T_load as the largest of T_rr, T_crc and T_cons and T_sum as T_load + T_exec, and the whole-scheduler harness replaces it by a stand-in
+   * - the engine time of the contract is the head's T_exec, which the launch harness takes as its stand-in engine's T_core + T_out
+     - ``fsl_dec_seq-prove`` shows that the engine takes T_core + T_out; that the latency unit's T_exec equals it is checked only by the unit and top-level tests (``make test``)
+   * - every duration and the budget below 16 cycles
+     - none, a size restriction that keeps the contract within the launch harness's 32-cycle window (the specification's T_rr is 42 cycles at least)
+   * - strobes at most 16 cycles apart with consecutive ``slot_time`` values, and START within five strobes of the next one
+     - none, a restriction of the timer's input (the port requires increasing ``slot_time`` only)
+   * - a head read only while the load-start queue has room for it and for the decision in flight
+     - none; see the known issues of the README
+
+The launch harness runs with an 8-bit counter, so the two proofs meet in the
+differences of the contract's stamps, all below 32 cycles, rather than bit
+for bit, and the premises of its order assumptions (jobs of the engine
+without a record, a load start not yet fired) equal the decision harness's
+time-based ones, because in the launch harness every waiting load start is
+ahead of the counter (``a_queue``) and each record comes on its committed done
+cycle (``a_on_time``). A reservation whose load start has passed leaves on the
+cycle after its push, and the four-cycle spacing keeps the next push after
+that.
+
 What each bounded depth covers, from the covers of the same harness: the
 second decode descriptor leaves the fetch unit at step 16 at the earliest
 (``c_two_delivered``), and in the encode harness the second decode descriptor
@@ -837,20 +978,31 @@ descriptors of each ring and the record order on at most one record. In the
 completion harness the second record's first beat is written at step 15
 (``c_refusal_and_engine``) and its write response comes at step 19
 (``c_record_written``), so ``fsl_ring_cpl-bmc`` at depth 16 checks the order,
-slot and room of the first two records. In the encode completion harness no
-trace writes two decode and two encode records by step 15, where its cover
-stood after about 1,000 s. ``fsl_sched-bmc.d12`` covers the intake, queueing
+slot and room of the first two records. The completion-side properties need
+no depth, because ``fsl_ring_cpl-prove``, ``fsl_ring_cpl-prove_enc`` and
+``fsl_ring_cpl-prove_enc_rule`` cover every step. The cover of the encode
+proof's harness shows two records of each kind written: the fourth record's
+first beat is written at step 27 (``c_two_each_first``), and a write response
+follows at step 28 with both counts at two (``c_two_each_written``). With the
+class stand-in (``fsl_ring_cpl-cover_enc_rule``) a later job's record passes
+the marked job's at step 17 (``c_enc_overtake``), and the same two covers are
+reached at steps 27 and 28. ``fsl_sched-bmc.d12`` covers the intake, queueing
 and figures of up to two jobs and the first decision (step 8 at the
 earliest), so it checks the decision's contract on the first commit at most
 and no engine record.
-``fsl_sched_issue-cover`` shows a cancelled record at step 11, one record of
-each engine at step 13 and two of each at step 20 under the contract, and
-``fsl_sched_issue-prove`` covers every step by k-induction. After the
-reservation of jobs refused ``LATE`` was merged, the launch harness ties the
-load-start queue's reservation input low and asserts that no queued entry
-carries the reservation mark (``a_reserve``), without which the induction
-failed. Its row gives that run alone, and the covers were run again on the
-merged RTL (3 reached, deepest at step 20, 79 s).
+``fsl_sched_issue-cover`` shows a reservation leaving the load-start queue at
+step 2, a cancelled record at step 11, one record of each engine and the
+record of a tracked job pushed after a reservation at step 14, and two
+records of each engine at step 21 under the contract, and
+``fsl_sched_issue-prove`` covers every step by k-induction.
+``fsl_sched_decide-cover`` shows a reservation at step 6, an admission after a
+reservation at step 10 and two admissions of each engine at step 25. No
+trace of the decision harness has pushed a job while the load-start queue
+holds another (``fsl_sched_decide-cover_full``, stopped at bound 21). The
+budget below 16 cycles probably makes that unreachable, because every stamp
+then lies at most 14 cycles after its job's decision while the next job read
+after a commit is decided at least 6 cycles after the one before, so the
+harness does not exercise the room check at its boundary.
 
 Each property has a concurrent twin in ``dv/sva/``, run in every top-level
 case: ``fsl_top_ring_chk``, ``fsl_dma_fetch_chk``, ``fsl_dma_record_state_chk`` and
@@ -859,7 +1011,8 @@ PREDICTED, and ``fsl_sched_order_chk`` for the per-engine issue order, the
 open-job accounting (every record closes an open job, every job is issued
 once, and the open decode jobs equal the jobs held in the queue, the
 decision, the load-start queue, the trackers and the merge) and the
-decision's contract on every commit.
+decision's contract on every admission. The contract's terms for
+reservations have no twin.
 
 Synthesis and static timing
 ---------------------------
