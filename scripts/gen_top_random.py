@@ -915,22 +915,265 @@ class RandomCase:
         return directory
 
 
+class StressCase(RandomCase):
+    """A random case with its knobs pushed: slower and stalled memory, longer modulator holds,
+    more jobs and payload read errors, longer resets, and a whole tick's descriptors held."""
+
+    def __init__(self, build_name, seed, late_burst=True):
+        super().__init__(build_name, seed)
+        rng = self.rng
+        self.case.name = f"top_stress_{build_name}_{seed}"
+        low = chance(rng, 0.5)
+        self.settings = dict(
+            arready_percent=draw(rng, 10, 100), rvalid_percent=draw(rng, 15, 100),
+            awready_percent=draw(rng, 5, 100) if low else draw(rng, 40, 100),
+            wready_percent=draw(rng, 5, 100) if low else draw(rng, 40, 100),
+            bvalid_percent=draw(rng, 5, 100) if low else draw(rng, 40, 100),
+            llr_percent=draw(rng, 25, 100),
+            axil_percent=draw(rng, 20, 100), enc_ready_percent=draw(rng, 10, 100),
+            read_latency_min=draw(rng, 2, 30), read_latency_max=draw(rng, 30, 160),
+            write_latency_min=draw(rng, 2, 40), write_latency_max=draw(rng, 40, 200))
+        self.case.cfg.update(self.settings)
+        self.case.set_stretch()
+        self.late_burst = late_burst and chance(rng, 0.6)
+        self.held = None
+        self.decode_total = 0
+
+    # more candidates per tick, up to about 60 decode jobs in the run
+    def slot_jobs(self, seq, start):
+        rng = self.rng
+        llrs = self.occasion_llrs(job.OCC_BUFFER_LLRS)
+        descs = []
+        offset = draw(rng, 0, 40)
+        room = max(4, 58 - self.decode_total)
+        if self.build.uplink:
+            group, offset = self.uci_group(offset, seq, start, llrs, draw(rng, 3, 7))
+            descs += group
+            if chance(rng, 0.6):
+                search, offset = self.coreset(offset, seq, start, llrs)
+                descs += search[:draw(rng, 2, 10)]
+        else:
+            search, offset = self.coreset(offset, seq, start, llrs)
+            descs += search[:draw(rng, 8, 24)]
+        if chance(rng, 0.5):
+            e = 864 if chance(rng, 0.6) else draw(rng, 56, 1500)
+            if not legal(BCH, 32, e) or offset + e > job.OCC_BUFFER_LLRS - 100:
+                e = 864
+            desc = bch(start=start, budget=self.big, occasion=seq, tag=self.new_tag(0x4000),
+                       offset=offset)
+            desc.e = e
+            self.case.transmit(llrs, desc, es_n0_db=float(rng.uniform(-2.0, 4.0)))
+            descs.insert(draw(rng, 0, len(descs)), desc)
+            offset += e
+        if not self.build.uplink and chance(rng, 0.4):
+            descs.insert(draw(rng, 1, len(descs)),
+                         uci(100, 500, start, self.big, seq, self.new_tag(0x5000)))
+        for _ in range(draw(rng, 0, 3)):
+            descs.insert(draw(rng, 1, len(descs)), self.bad_descriptor(pick(rng, descs)))
+        if chance(rng, 0.3):
+            missing = copy.copy(pick(rng, [d for d in descs if job.check_decode(d, self.build)[0] is None]))
+            missing.tag = self.new_tag(0x6000)
+            missing.occasion = (seq + 0x4000) % (1 << 16)
+            missing.last_of_occasion = False
+            descs.insert(draw(rng, 1, len(descs)), missing)
+        descs = descs[:room]
+        self.decode_total += len(descs) + 2
+        length = offset + draw(rng, 0, 100)
+        if chance(rng, 0.15):
+            length = draw(rng, length // 3, length)
+        length = max(length, job.LLRS_PER_BEAT)
+        return descs, llrs[:-(-length // job.LLRS_PER_BEAT) * job.LLRS_PER_BEAT]
+
+    # decisions with the held batch's descriptors arriving after the hold
+    def windows(self):
+        result = []
+        for number, batch in enumerate(self.plan.batches):
+            first, last = batch.cycle, batch.ready
+            if self.held is not None:
+                held_number, hold, hold_end = self.held
+                if number == held_number:
+                    first, last = hold, hold_end
+                elif batch.cycle < hold_end + 200 and number > held_number:
+                    first, last = batch.cycle, max(batch.ready, hold_end + batch.ready - batch.cycle)
+            result.append((first, last))
+        return result
+
+    def decide(self, end=1):
+        checked = []
+        for batch, window in zip(self.plan.batches, self.windows()):
+            for desc in batch.descs:
+                status, code = job.check_decode(desc, self.build)
+                timing = job.job_timing(code, desc) if status is None else job.Timing()
+                checked.append((desc, status, timing, window[end]))
+        decisions = job.decide_all(checked, job.Timer(self.plan.strobes), self.build.engines,
+                                   self.build.cycle_bits)
+        for decision, item in zip(decisions, checked):
+            decision.t_rr = item[2].t_rr
+        fates, status = job.simulate_occasions(self.plan.occasions, decisions,
+                                               [item[0] for item in checked], self.plan.releases,
+                                               self.slow_stretch(), FIRST_BEAT_DELAY)
+        return decisions, fates, status
+
+    def place_hold(self):
+        """A whole tick's descriptors arrive after the last of their scheduled decisions."""
+        plan = self.plan
+        rng = self.rng
+        choices = list(range(1, len(plan.batches)))
+        rng.shuffle(choices)
+        decisions = self.decide()[0]
+        for number in choices:
+            batch = plan.batches[number]
+            first_index = sum(len(b.descs) for b in plan.batches[:number])
+            mine = decisions[first_index:first_index + len(batch.descs)]
+            scheduled = [d.scheduled for d in mine if d.scheduled is not None]
+            if not scheduled:
+                continue
+            tick = plan.strobes[number][0]
+            hold = max(scheduled) + draw(rng, 100, 2500)
+            hold_end = hold + READY_MARGIN + sum(self.figure_cost(d) for d in batch.descs)
+            following = [c for c, _ in plan.strobes if c > tick]
+            if following and hold_end + 2000 > following[0]:
+                continue
+            later = [b.cycle for b in plan.batches[number + 1:]]
+            if later and min(later) < hold_end + 300:
+                continue
+            earlier = [d.produced for d in decisions[:first_index] if d.produced is not None]
+            if earlier and max(earlier) + 500 > hold:
+                continue
+            self.held = (number, hold, hold_end)
+            self.end = max(self.end, hold_end + 3000)
+            return
+
+    def place_encodes(self):
+        if self.late_burst:
+            self.place_hold()
+        super().place_encodes()
+        rng = self.rng
+        # more encode jobs per tick and more modulator stalls
+        for batch in self.plan.enc_batches:
+            slots = sorted({item[0].start for item in batch.items})
+            top = slots[-1]
+            if top in self.slot_values and top == max(self.slot_values[:]) or chance(rng, 0.7):
+                for _ in range(draw(rng, 0, 4)):
+                    latest = pick(rng, (self.far, self.far, 0, 1, draw(rng, 2, min(20000, self.far))))
+                    batch.items.append(self.encode_job(top, latest))
+        span = max(c for c, _ in self.plan.strobes) + 3000
+        for _ in range(draw(rng, 1, 4)):
+            first = draw(rng, 1000, span)
+            length = draw(rng, 300, 8000)
+            if all(first > b + 100 or first + length + 100 < a for a, b in self.plan.holds):
+                self.plan.holds.append((first, first + length))
+        self.plan.holds.sort()
+        if self.held is None:
+            return
+        number, hold, hold_end = self.held
+        submit = self.plan.batches[number].cycle
+        slot = self.slot_values[number]
+        kept = []
+        for batch in self.plan.enc_batches:
+            if submit - READY_MARGIN - 1000 <= batch.cycle <= hold_end + 500:
+                continue
+            batch.items = [item for item in batch.items if item[0].start != slot]
+            if batch.items:
+                kept.append(batch)
+        self.plan.enc_batches = kept
+
+    def encode_job(self, start, latest):
+        item = super().encode_job(start, latest)
+        if not item[2] and job.check_encode(item[0])[0] is None and chance(self.rng, 0.2):
+            item[2] = True
+        return item
+
+    def settle_encodes(self):
+        results = super().settle_encodes()
+        if self.held is not None:
+            number, hold, hold_end = self.held
+            submit = self.plan.batches[number].cycle
+            for result in results:
+                times = [c for c in list(result.start or ()) if c is not None]
+                if times and max(times) > submit - 200 and min(times) < hold_end + 500:
+                    raise ValueError(f"{self.case.name}: an encode job runs in the held window")
+        return results
+
+    def place_cpl_pause(self, submissions, events):
+        before = list(self.plan.cpl_pauses)
+        super().place_cpl_pause(submissions, events)
+        if self.held is not None and len(self.plan.cpl_pauses) > len(before):
+            number, hold, hold_end = self.held
+            submit = self.plan.batches[number].cycle
+            first, last = self.plan.cpl_pauses[-1]
+            if first < hold_end + 500 and last > submit - 200:
+                self.plan.cpl_pauses.pop()
+
+    def place_registers(self, events):
+        if self.held is not None:
+            number, hold, hold_end = self.held
+            submit = self.plan.batches[number].cycle
+            events += list(range(submit - 4000, hold_end + 600, 150))
+        super().place_registers(events)
+
+    def generate(self):
+        case = self.case
+        original = case.submit
+
+        def submit(descs, cycle, ready=None, holds=None):
+            if self.held is not None and self.plan.batches[self.held[0]].descs is descs:
+                number, hold, hold_end = self.held
+                return original(descs, cycle, ready=(hold, hold_end), holds={0: hold})
+            for batch, window in zip(self.plan.batches, self.windows()):
+                if batch.descs is descs:
+                    return original(descs, cycle, ready=window, holds=holds)
+            return original(descs, cycle, ready=ready, holds=holds)
+
+        case.submit = submit
+        return super().generate()
+
+    def reset_in_traffic(self, begin):
+        original = self.case.reset
+
+        def reset(cycles=5, window=None):
+            return original(draw(self.rng, 2, 64), window)
+
+        self.case.reset = reset
+        try:
+            super().reset_in_traffic(begin)
+        finally:
+            self.case.reset = original
+
+    def write(self, root):
+        directory = super().write(root)
+        summary = f"{directory}/summary.txt"
+        with open(summary) as handle:
+            lines = handle.read().splitlines(True)
+        lines[0] = lines[0].replace(", build", " --stress, build")
+        with open(summary, "w") as handle:
+            handle.writelines(lines)
+        if self.held is not None:
+            with open(f"{directory}/summary.txt", "a") as handle:
+                handle.write(f"# held batch {self.held[0]} hold {self.held[1]} end {self.held[2]}\n")
+        return directory
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="dv/tests/cases")
     parser.add_argument("--build", choices=sorted(BUILDS), help="one build only")
     parser.add_argument("--seed", type=int, action="append", help="these seeds instead of the listed ones")
+    parser.add_argument("--stress", action="store_true",
+                        help="write top_stress_<build>_<seed> cases with the knobs pushed (needs --seed)")
     args = parser.parse_args()
+    if args.stress and not args.seed:
+        parser.error("--stress needs --seed")
     failed = 0
     for build_name, seeds in SEEDS.items():
         if args.build and build_name != args.build:
             continue
         for seed in args.seed or seeds:
-            generator = RandomCase(build_name, seed)
+            generator = (StressCase if args.stress else RandomCase)(build_name, seed)
             try:
                 case = generator.generate()
             except ValueError as error:
-                print(f"top_random_{build_name}_{seed}: {error}", file=sys.stderr)
+                print(f"{generator.case.name}: {error}", file=sys.stderr)
                 failed += 1
                 continue
             directory = generator.write(args.out)
