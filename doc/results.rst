@@ -584,16 +584,12 @@ result, mode, engine, depth or deepest cover step, and its wall and CPU
 seconds (user plus system of SymbiYosys and its solvers), and the target
 fails on any run that does not end in PASS or whose status cannot be read. A
 bound of D checks steps 0 to D - 1. The CI rows below are from one
-``make formal-ci`` run with ``JOBS`` = 1 (a prove task with two engines runs them
-side by side) on the shared machine at a load average of 10 to 12 on its
-eight cores, so the wall times are longer than on an idle machine. All 24
-runs then in the list passed, in 962 s wall and 943 CPU seconds. After the
-class stand-in of the encode completion harness was reworked, the ring rows
-(``fsl_ring*``) were run again one after another at the same load, together
-with the two encode-rule runs that then joined the list. The 26 CI runs add
-up to 1,241 s wall and 1,199 CPU seconds, and the longest takes 130 s.
-The rows marked outside CI are from single runs on the same machine, some
-of them stopped by hand.
+``make formal-ci`` run with ``JOBS`` = 4 (a prove task with two engines runs them
+side by side) on the shared machine while layout runs and simulations used
+its other cores (load average 3 to 12 on eight cores), so the wall times are
+longer than on an idle machine. All 28 runs passed, and the target took
+835 s wall and 1,710 CPU seconds in all. The rows marked outside CI are from
+single runs on the same machine, some of them stopped before they ended.
 
 .. list-table::
    :header-rows: 1
@@ -608,170 +604,170 @@ of them stopped by hand.
      - the selector keeps the L smallest metrics, L = 2
      - PASS
      - k-induction, smtbmc bitwuzla: unbounded, base case to depth 6, induction from step 2
-     - 7
+     - 13
      - 7
    * - ``fsl_path-l4``
      - the same at L = 4
      - PASS
      - k-induction, smtbmc bitwuzla: unbounded, base case to depth 6, induction from step 2
-     - 61
-     - 60
+     - 136
+     - 67
    * - ``fsl_path-cover_l2``
      - covers of the selector at L = 2
      - PASS
      - cover, smtbmc bitwuzla: 4 covers reached, deepest at step 7 (bound 12)
+     - 5
      - 3
-     - 2
    * - ``fsl_path-cover_l4``
      - covers of the selector at L = 4
      - PASS
      - cover, smtbmc bitwuzla: 4 covers reached, deepest at step 10 (bound 12)
-     - 13
-     - 12
+     - 27
+     - 14
    * - ``fsl_lazy-l2``
      - no path reads a lazy-copy slot that another path has overwritten, N = 32, L = 2
      - PASS
      - k-induction, smtbmc yices: unbounded, base case to depth 10, induction from step 6
-     - 47
-     - 47
+     - 128
+     - 65
    * - ``fsl_lazy-l4``
      - the same at L = 4
      - PASS
      - k-induction, smtbmc yices: unbounded, base case to depth 10, induction from step 6
-     - 92
-     - 91
+     - 253
+     - 119
    * - ``fsl_lazy-cover_l2``
      - covers of the lazy copy at L = 2
      - PASS
      - cover, smtbmc yices: 2 covers reached, deepest at step 19 (bound 24)
-     - 79
-     - 78
+     - 184
+     - 89
    * - ``fsl_dec_seq-prove``
      - the engine sequencer finishes exactly T_core + T_out after its decode start, N = 8 to 32
      - PASS
      - k-induction, smtbmc yices: unbounded, base case to depth 8, induction from step 6
-     - 15
-     - 14
+     - 41
+     - 20
    * - ``fsl_dec_seq-prove_all_n``
      - the same at N = 8 to 1,024
      - PASS
      - k-induction, smtbmc yices: unbounded, base case to depth 8, induction from step 6
-     - 24
-     - 24
+     - 55
+     - 26
    * - ``fsl_dec_seq-cover``
      - covers of the sequencer
      - PASS
      - cover, smtbmc yices: 3 covers reached, deepest at step 41 (bound 60)
-     - 18
-     - 18
+     - 47
+     - 20
    * - ``fsl_ring_room-prove``
      - completion-slot accounting of ``fsl_regs`` with every firmware write allowed
      - PASS
      - k-induction, smtbmc yices: unbounded, base case to depth 6, induction from step 3
-     - 44
-     - 43
+     - 125
+     - 51
    * - ``fsl_ring_room-cover``
      - a ring filled by written and reserved records, a resize of the idle ring
      - PASS
      - cover, btor btormc: 2 covers reached, deepest at step 8 (bound 20)
+     - 4
      - 2
-     - 1
    * - ``fsl_ring-bmc``
      - the ring path and the fetch contract, encode ring idle: two decode descriptors
      - PASS
      - bmc, abc bmc3: bounded to depth 17, steps 0 to 16
-     - 27
-     - 26
+     - 56
+     - 24
    * - ``fsl_ring-cover_fetch``
      - the second decode descriptor delivered
      - PASS
      - cover, btor btormc: 1 covers reached, deepest at step 16 (bound 24)
-     - 15
-     - 14
+     - 29
+     - 13
    * - ``fsl_ring_enc-bmc``
      - the same with both submission rings and the encoder stand-in: two descriptors of each ring
      - PASS
      - bmc, abc bmc3: bounded to depth 17, steps 0 to 16
-     - 67
-     - 62
+     - 139
+     - 59
    * - ``fsl_ring_enc-cover_fetch``
      - the second decode and the second encode descriptor delivered
      - PASS
      - cover, btor btormc: 2 covers reached, deepest at step 16 (bound 24)
-     - 24
-     - 21
+     - 44
+     - 18
    * - ``fsl_ring_cpl-bmc``
      - the completion side under the fetch contract: two records written
      - PASS
      - bmc, abc bmc3: bounded to depth 16, steps 0 to 15
-     - 15
-     - 13
+     - 31
+     - 12
    * - ``fsl_ring_cpl-cover``
      - covers of the completion side (second record written at step 15)
      - PASS
      - cover, btor btormc: 5 covers reached, deepest at step 20 (bound 24)
-     - 28
-     - 25
+     - 53
+     - 22
    * - ``fsl_ring_cpl-prove``
      - the completion side under the fetch contract, decode records: order, each once with its kind, slot, room, credit return and CPL_BUSY
      - PASS
      - k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 0
-     - 53
-     - 48
+     - 100
+     - 66
    * - ``fsl_ring_cpl-prove_enc``
      - the same with decode and encode records, encoder stand-in of one record per job (``ENC_RULE`` = 0)
      - PASS
      - k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 0
-     - 73
-     - 71
+     - 134
+     - 86
    * - ``fsl_ring_cpl-cover_enc``
      - covers of that harness: two decode and two encode records written (fourth first beat at step 27)
      - PASS
      - cover, btor btormc: 9 covers reached, deepest at step 28 (bound 30)
-     - 65
-     - 63
+     - 99
+     - 60
    * - ``fsl_ring_cpl-prove_enc_rule``
      - the encode order rule with the class stand-in (``ENC_RULE`` = 1), with the checks of ``fsl_ring_cpl-prove_enc``
      - PASS
      - k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 0
-     - 122
-     - 117
+     - 161
+     - 133
    * - ``fsl_ring_cpl-cover_enc_rule``
      - covers with the class stand-in: a later job's record passing the marked job's at step 17, two decode and two encode records written at step 27
      - PASS
      - cover, btor btormc: 10 covers reached, deepest at step 28 (bound 30)
-     - 130
-     - 128
+     - 163
+     - 138
    * - ``fsl_sched-bmc.d12``
      - the whole scheduler: record checks and the decision's contract, bounded
      - PASS
      - bmc, smtbmc yices: bounded to depth 12, steps 0 to 11
-     - 192
-     - 103
+     - 121
+     - 97
    * - ``fsl_sched_issue-prove``
      - load-start queue and trackers under the decision's contract, reservations included: the tracked job's record on its committed cycle, once, in engine order
      - PASS
      - k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 1
-     - 46
-     - 46
+     - 68
+     - 54
    * - ``fsl_sched_issue-cover``
      - a reservation leaving the queue, a cancelled record, one and two records of each engine, a tracked job pushed after a reservation
      - PASS
      - cover, btor btormc: 5 covers reached, deepest at step 21 (bound 24)
-     - 150
-     - 149
+     - 139
+     - 139
    * - ``fsl_sched_decide-cover``
      - a reservation, an admission after a reservation, two admissions of each engine, at C_SCH = 6
      - PASS
      - cover, btor btormc: 3 covers reached, deepest at step 25 (bound 26)
-     - 29
-     - 29
-   * - ``fsl_sched_decide-prove`` (outside CI)
+     - 30
+     - 30
+   * - ``fsl_sched_decide-prove``
      - the decision's commit contract on every admission and reservation, at the shipped C_SCH of 32: what ``fsl_sched_issue-prove`` assumes
      - PASS
-     - k-induction and pdr side by side, smtbmc bitwuzla + abc pdr: unbounded, induction from step 0
-     - 396
-     - 638
+     - k-induction, smtbmc bitwuzla: unbounded, base case to depth 2, induction from step 0
+     - 260
+     - 260
    * - ``fsl_sched_decide-prove_short`` (outside CI)
      - the same at C_SCH = 6, the value of its cover
      - PASS
@@ -951,7 +947,8 @@ invariants on the timer and the kept strobes, on each free-time stamp with
 its busy and held flags, on the schedule term, on the head in the decision
 registers (decided within a bounded number of cycles of its read) and on
 each of the three decision stages. ``fsl_sched_decide-prove`` runs it at the
-shipped C_SCH of 32 and ``fsl_sched_decide-prove_short`` at C_SCH = 6, the
+shipped C_SCH of 32 in CI, with k-induction alone because ``abc pdr`` beside it
+never finished first, and ``fsl_sched_decide-prove_short`` at C_SCH = 6, the
 value of its cover, since at 32 the fourth admission from reset needs more
 than 100 steps. The decision's inputs are restricted as follows:
 

@@ -151,7 +151,7 @@ checks and the layout runs are in `doc/results.rst`.
 | fixed point at L = 8 against the floating-point CA-SCL decoder with exact f, Es/N0 gap at FER 1e-2 (DCI, UCI, short UCI) | 0.015, 0.095, 0.003 dB | 0.25 dB | `make fer` (seed 1) |
 | line and branch coverage of the RTL, per build | 99.6 % and 99.2 % | 90 % | `make coverage` |
 | mutants | 30 killed, 8 equivalent, 2 waived | 30 rows, at most 2 waived | `make mutants` |
-| formal runs in CI, among them the completion ring lossless and ordered for decode and encode records, unbounded | 26 of 26 passed | all pass | `make formal-ci` |
+| formal runs in CI, among them the completion ring lossless and ordered for decode and encode records and the scheduler's decision contract and launch, unbounded | 28 of 28 passed | all pass | `make formal-ci` |
 | worst setup slack before placement at 480 MHz, UE and gNB engines | +585 ps, +537 ps | 0 | `make synth-dec` |
 | worst setup slack before placement at 480 MHz, UE and gNB tops | +21 ps, +68 ps | 0 | `make synth-top` |
 | reduced UE netlist (one engine, N 128, L = 2): loopback case with a decode record and an encode stream | pass | pass | `make gates-top` |
