@@ -21,6 +21,9 @@ FSL_RUN_enc_rows        := fsl_enc_front fsl_enc_rows SLOTS 8 SLOT_W 3
 FSL_RUN_sched_queue     := fsl_ue fsl_sched_queue
 FSL_RUN_sched_admit     := fsl_ue fsl_sched_admit
 FSL_RUN_sched_launch    := fsl_ue fsl_sched_launch
+FSL_RUN_sched_latency_n256 := fsl_ue fsl_sched_latency DEC_N_MAX 256
+FSL_RUN_psum_l8_n64     := fsl_dec fsl_psum LIST_SIZE 8 DEC_N_MAX 64
+FSL_RUN_ratercv_n256    := fsl_ue fsl_ratercv ENGINES 2 DEC_N_MAX 256 ENGINE_W 1 CH_AW 4
 FSL_RUN                 = $(or $(FSL_RUN_$(FSL_UNIT)),$(error FSL_UNIT $(FSL_UNIT) is not a unit build))
 
 export PLATFORM           = asap7
@@ -60,10 +63,15 @@ export GDS_ALLOW_EMPTY  = fake.*
 # every channel at least 6 um of rows wide.
 export MACRO_PLACE_HALO = 5 5
 
+# hold buffer budget of the clock tree step, in percent of the instances (see syn/pnr_cts.tcl)
+export FSL_HOLD_BUFFER_PERCENT = 100
+export PRE_CTS_TCL             = $(FSL_ROOT)/syn/pnr_cts.tcl
+
 # worst slack per corner and the unrouted net count, for make pnr
 export POST_FINAL_REPORT_TCL = $(FSL_ROOT)/syn/pnr_final.tcl
 
 # a larger die where the macros and their halos fill most of it
-FSL_UTILIZATION_llr_buf := 25
+FSL_UTILIZATION_llr_buf     := 25
+FSL_UTILIZATION_sched_queue := 15
 export CORE_UTILIZATION = $(or $(FSL_UTILIZATION_$(FSL_UNIT)),40)
 export PLACE_DENSITY    = 0.60
