@@ -634,6 +634,13 @@ gives every port but the clock a minimum and a maximum delay (inputs 20 and
 are checked at the slow (WC) and the fast (BC) corner, on the parasitics that
 the flow extracts from the routed design.
 
+Clock tree synthesis repairs hold with a budget of as many buffers as the
+design has instances (`syn/pnr_cts.tcl`), instead of the resizer's 20 %, which
+the flow has no variable for. The budget is needed by units whose input ports
+drive macro pins. Such a pin sees the latency of the macros' clock tree and the
+port sees none, so with the 20 ps minimum input delay almost the whole
+latency has to be made up with hold buffers on every such pin.
+
 After the flow's final report, `syn/pnr_final.tcl` writes the worst setup and
 hold slack of each corner with their start and end points, and the number of
 signal nets with two or more pins and no wire. `scripts/pnr_report.py` reads
@@ -663,63 +670,81 @@ the same rule with the run given on the command line (for example
 | `enc_rows` | fsl_enc_rows, SLOTS 8, SLOT_W 3 | 25,825 | row store of fsl_enc_front |
 | `ratercv_n1024` | fsl_ratercv, ENGINES 1, DEC_N_MAX 1024, DEC_UPLINK 1, ENGINE_W 1, CH_AW 6, 34 macros | 29,473 | whole unit, gNB build |
 | `construct_n512` | fsl_construct, DEC_N_MAX 512, SCH_DEPTH 384 | 30,733 | whole unit, UE engines |
+| `ratercv_n256` | fsl_ratercv, ENGINES 2, DEC_N_MAX 256, ENGINE_W 1, CH_AW 4 | 30,861 | UE build at reduced N |
 | `crc_l2` | fsl_crc, LIST_SIZE 2, DEC_UPLINK 0, 3 macros | 33,376 | reduced list size |
+| `psum_l8_n64` | fsl_psum, LIST_SIZE 8, DEC_N_MAX 64 | 35,359 | reduced N |
+| `sched_latency_n256` | fsl_sched_latency, DEC_N_MAX 256 | 37,394 | latency unit of fsl_sched at reduced N |
 | `construct_n1024` | fsl_construct, DEC_N_MAX 1024, SCH_DEPTH 384 | 38,097 | whole unit, gNB engine and encoder |
 | `crc_l4` | fsl_crc, LIST_SIZE 4, DEC_UPLINK 0, 3 macros | 39,499 | reduced list size |
 
-The runs below ran to the end. The machine was shared with two full-size
-synthesis runs, gate-level simulation builds and proofs during every run,
-with one-minute load averages of 6 at the start of `regs` and 14 to 29 after
-it on its eight cores (`uptime`, read every few minutes) and up to the whole 23 GB of memory in use, so the wall times are
-several times those of an idle machine. Slacks are in ps, at the end of the
-flow on extracted parasitics:
+The runs below ran to the end. Slacks are in ps, at the end of the flow on
+extracted parasitics:
 
 | run | cells | macros | area (um2) | utilisation | WC setup | WC hold | BC setup | BC hold | DRC | unrouted nets | wall time | measured by |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `regs` | 5,709 | 0 | 661 | 45 % | 725.9 | 11.9 | 1,086.7 | 11.3 | 0 | 0 | 31 min | `make pnr` |
+| `sched_queue` | 13,533 | 18 | 2,906 | 20 % | 813.6 | 70.1 | 1,241.2 | 23.1 | 0 | 0 | 74 min | `make pnr` |
 | `enc_crc` | 9,495 | 0 | 1,150 | 44 % | 415.7 | 18.8 | 1,118.8 | 13.7 | 0 | 0 | 106 min | `make pnr` |
 
 Cells are the placed standard cells with tap cells, buffers and hold buffers,
-and without fill cells. The worst paths of `regs` run from `s_axil_wdata`
-to the decode ring's producer index (WC setup), from the `cycle` input to
-`s_axil_rdata` (WC hold) and from `enc_cons_advance` to the encode ring's
-consumer index (BC hold), so none of its worst paths is internal to the
-unit. The worst WC setup path of `enc_crc` runs from its job's payload length
-register to the parity register, and its hold paths start at input ports.
-Both rows come from `make pnr`, whose wall time runs from the start to the end
-of each run's flow. The `regs` run was made twice, first by hand with the
-flow command that `make pnr` issues and then by `make pnr` itself (one-minute
-load average 12 at its start and 7 at its end), with the same figures; the
-row gives the second run's wall time.
+and without fill cells. Utilisation is that of the placed cells and macros in
+the core. The wall time runs from the start to the end of each run's flow.
+The machine was shared with full-size synthesis runs, gate-level simulation
+builds and proofs during every run, so the wall times are several times those
+of an idle machine. `regs` and `enc_crc` ran one at a time with three cores,
+at one-minute load averages of 6 at the start of `regs` and 14 to 29 after it
+on the eight cores (`uptime`, read every few minutes), with up to the whole
+23 GB of memory in use. The `regs` run was made twice, first by hand with the
+flow command that `make pnr` issues and then by `make pnr` itself (load 12 at
+its start and 7 at its end), with the same figures, and the row gives the
+second run's wall time. The later runs went two at a time, each as its own
+`make pnr PNR_RUNS=<run> PNR_CORES=2`, at one-minute load averages of 10 to
+17 (read every five minutes) and 8 to 22 GB of memory available. The
+detailed routers of `sched_queue` and `sched_launch` held 5.5 to 6.6 GB each.
 
-The other runs of `PNR_RUNS` did not run to the end. `llr_buf` stopped in
-detailed placement with a 2 um macro halo, because the macro placer had left
-channels of 4 to 5 um between its 24 macros and 47 cells that had been placed
-or buffered into them could not be legalized. With the halo at 5 um and the
-unit's utilisation at 25 % (the committed setting), the second run placed the
-design and stopped in clock tree synthesis with `RSZ-0060` (the resizer's
-buffer limit reached). The unit writes `s_axis_llr_tdata` from its input port
-straight into its 24 macros (see Known issues), which is the likely cause and
-has not been confirmed. The other runs were not started, so `make pnr` fails
-until every run of its list has a clean row.
+The worst paths of `regs` run from `s_axil_wdata` to the decode ring's
+producer index (WC setup), from the `cycle` input to `s_axil_rdata` (WC hold)
+and from `enc_cons_advance` to the encode ring's consumer index (BC hold), so
+none of its worst paths is internal to the unit. The worst WC setup path of
+`enc_crc` runs from its job's payload length register to the parity
+register, and its hold paths start at input ports. The worst setup path of
+`sched_queue` runs from a macro's read row register to the `head_start`
+output and its hold paths start at `rst`. Of its 13,533 cells, 6,108 are
+hold buffers that clock tree synthesis placed between its input ports and
+the 18 macros that they write (908 cells before placement), in chains of
+`BUFx2` cells of about 12.6 ps each at the fast corner.
 
-Some parts of the block have no run yet, because they are past 40,000 cells
-at the sizes tried and are not split into smaller modules.
-Their cells before placement were counted with the same `make synth` rule:
+The partial-sum unit, the scheduler's latency unit and the UE build's rate
+recovery are past 40,000 cells at their shipped sizes (fsl_psum 90,175 at
+DEC_N_MAX 512 and LIST_SIZE 8, fsl_sched_latency 41,524 at DEC_N_MAX 512,
+fsl_ratercv 41,835 at DEC_N_MAX 512), so they are laid out at a smaller N as
+the runs `psum_l8_n64`, `sched_latency_n256` and `ratercv_n256` above. Each
+keeps its structure at the smaller size: fsl_psum keeps all eight paths and
+the 64 processing elements' width, fsl_sched_latency its own fsl_construct and
+its cache, and fsl_ratercv both engines, although its RAMs, of 4,096 bits or
+less at N = 256, are flops there and not macros.
+
+Some parts cannot be laid out whole at any legal parameter set and must first
+be split into sub-modules. Their cells before placement were counted with the
+same `make synth` rule:
 
 | part | parameters | cells | flops | macros |
 |---|---|---|---|---|
 | fsl_dec, the whole engine | DEC_N_MAX 32, LIST_SIZE 2 | 93,347 | 13,007 | 27 |
 | fsl_pe (one module) | DEC_N_MAX 32, LIST_SIZE 2 | 70,595 | 6,005 | 0 |
-| fsl_psum (one module) | DEC_N_MAX 512, LIST_SIZE 8 | 90,175 | 6,908 | 0 |
 | fsl_sched_record, the record merge | ENGINES 2, ENC_SOURCES 3 | 46,936 | 6,642 | 0 |
-| fsl_sched_latency | DEC_N_MAX 512, UPLINK 0 | 41,524 | 5,577 | 0 |
+| fsl_sched_record | ENGINES 2, ENC_SOURCES 1 | 40,692 | 6,643 | 0 |
+| fsl_sched_record | ENGINES 1, ENC_SOURCES 1 | 42,214 | 6,643 | 0 |
 | fsl_enc_cache, alone | SLOTS 4, SLOT_W 2, USERS_W 2 | 250,773 | 43,697 | 0 |
 
-The engine's sequencer and channel buffer, the scheduler's parser, timer and
-engine trackers, fsl_enc_back (56,744 cells in `make synth`) and the UE
-build's fsl_ratercv (41,835 cells) have no run either. The engine is covered
-only by its `path_l8`, `crc_l2` and `crc_l4` runs.
+fsl_pe is past 40,000 cells at its smallest sizes. fsl_sched_record keeps its
+16 entries of 390-bit records at every source count. fsl_enc_cache builds its
+own fsl_construct at N = 1,024 (38,097 cells as `construct_n1024`) next to a
+leaf map of 9 banks of 64-bit words, 18,432 bits of flops even at SLOTS 2.
+fsl_enc_back (56,744 cells in `make synth`) has no parameters. The engine's
+sequencer and channel buffer and the scheduler's parser, timer and engine
+trackers have no run either. The engine is covered only by its `path_l8`,
+`psum_l8_n64`, `crc_l2` and `crc_l4` runs.
 
 ## Known issues
 
@@ -795,15 +820,36 @@ only by its `path_l8`, `crc_l2` and `crc_l4` runs.
   or two gates, and the CRC row table of `fsl_crc` reads three
   register-file macros at an address decoded in its own cycle. All three
   meet the clock in their unit runs.
-- `make pnr` has not yet run its list to the end. Of its 15 runs only
-  `regs` and `enc_crc` have a clean row. `llr_buf` failed twice, in
-  detailed placement and, with a wider macro halo, in clock tree synthesis
-  (`RSZ-0060`), and the rest have not run to the end (see Place and route). The engine's `fsl_pe` and `fsl_psum`, the
-  scheduler's record merge and latency unit and the encoder's cache are past
-  40,000 cells at the sizes tried and are single modules, so they
-  have no layout run, and neither have fsl_enc_back or the UE build's
-  fsl_ratercv. Before `make pnr`, `fsl_path` at list size 4 had been taken
-  through layout by hand.
+- `make pnr` has not yet run its list to the end. Of its 18 runs `regs`,
+  `sched_queue` and `enc_crc` have a clean row. `llr_buf` failed twice and is
+  not run again. Its first run, with a 2 um macro halo, stopped in detailed
+  placement, because the macro placer had left channels of 4 to 5 um between
+  its 24 macros and 47 cells placed or buffered into them could not be
+  legalized. Its second run, with a 5 um halo at 25 % utilisation, stopped in
+  clock tree synthesis with `RSZ-0060`: hold repair had reached the resizer's
+  budget of 3,190 buffers with a worst hold slack of -114.6 ps left, from
+  -406.6 ps on 1,115 endpoints, the worst of them macro data pins written
+  from `s_axis_llr_tdata`. Its best figures are those after detailed
+  placement in that run: 564.2 ps of WC setup slack and -2.6 ps of BC hold
+  (on ideal clocks, `s_axis_llr_tdata` to a macro's `wd_in`). The larger hold
+  budget of `syn/pnr_cts.tcl` came after that run. `sched_queue` also needed
+  two runs, because its first stopped in macro placement (`MPL-0065`, its 18
+  macros and their halos did not fit in a core at 40 % utilisation). The
+  first run of `sched_admit` stopped in clock tree synthesis on a wrong hold
+  budget setting (400 %, past the resizer's limit of 100 %), not on the
+  design, and its second run was not finished when this table was written,
+  nor were `sched_launch` and the rest. The reduced runs `ratercv_n256`,
+  `psum_l8_n64` and `sched_latency_n256` have not been run. fsl_pe,
+  fsl_sched_record, fsl_enc_cache and fsl_enc_back have no legal parameter
+  set under 40,000 cells and have no layout run until they are split into
+  sub-modules (see Place and route). Before `make pnr`, `fsl_path` at list
+  size 4 had been taken through layout by hand.
+- The SDC's 20 ps minimum input delay is taken against a clock that reaches
+  the unit's own sinks about 130 to 200 ps later once the clock tree is
+  built (`enc_crc` and `sched_queue` runs), so every path from an input port needs hold buffers in unit layout
+  runs. `sched_queue` has 6,108 of them for 908 cells of logic and
+  `sched_admit` 2,014 in the clock tree step of its second run. An input delay that includes the launching block's own
+  clock latency would remove most of them.
 - The scheduler's "predicted completion equals the actual one" is not yet
   shown from reset through two records of each engine. The launch-and-tracker
   part is proved unbounded under the decision's contract
