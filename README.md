@@ -685,6 +685,7 @@ extracted parasitics:
 | `regs` | 5,709 | 0 | 661 | 45 % | 725.9 | 11.9 | 1,086.7 | 11.3 | 0 | 0 | 31 min | `make pnr` |
 | `sched_queue` | 13,533 | 18 | 2,906 | 20 % | 813.6 | 70.1 | 1,241.2 | 23.1 | 0 | 0 | 74 min | `make pnr` |
 | `enc_crc` | 9,495 | 0 | 1,150 | 44 % | 415.7 | 18.8 | 1,118.8 | 13.7 | 0 | 0 | 106 min | `make pnr` |
+| `sched_admit` | 18,692 | 0 | 2,405 | 45 % | 237.7 | 55.6 | 868.9 | 21.8 | 0 | 0 | 86 min | `make pnr` |
 | `sched_launch` | 23,822 | 7 | 4,465 | 48 % | 294.7 | 12.5 | 864.9 | 5.6 | 0 | 0 | 158 min | `make pnr` |
 
 Cells are the placed standard cells with tap cells, buffers and hold buffers,
@@ -717,7 +718,10 @@ the 18 macros that they write (908 cells before placement), in chains of
 of `sched_launch` ends at the `rr_start` output, its WC hold path runs from
 the `occ_query_buffer` input to the `rr_buffer` output, and its BC hold path
 from the pending queue's write pointer to a macro's write address. It has
-7,076 hold buffers (13,174 cells before placement).
+7,076 hold buffers (13,174 cells before placement). The worst WC setup path
+of `sched_admit` runs from a done-time register of its third stage to the
+`commit_done` output and its WC hold path is internal (`s1_engine_done` to
+`s2_engine_done`). It has 2,014 hold buffers (10,838 cells before placement).
 
 The partial-sum unit, the scheduler's latency unit and the UE build's rate
 recovery are past 40,000 cells at their shipped sizes (fsl_psum 90,175 at
@@ -826,7 +830,8 @@ trackers have no run either. The engine is covered only by its `path_l8`,
   register-file macros at an address decoded in its own cycle. All three
   meet the clock in their unit runs.
 - `make pnr` has not yet run its list to the end. Of its 18 runs `regs`,
-  `sched_queue`, `enc_crc` and `sched_launch` have a clean row. `llr_buf` failed twice and is
+  `sched_queue`, `enc_crc`, `sched_admit` and `sched_launch` have a clean
+  row. `llr_buf` failed twice and is
   not run again. Its first run, with a 2 um macro halo, stopped in detailed
   placement, because the macro placer had left channels of 4 to 5 um between
   its 24 macros and 47 cells placed or buffered into them could not be
@@ -842,8 +847,8 @@ trackers have no run either. The engine is covered only by its `path_l8`,
   macros and their halos did not fit in a core at 40 % utilisation). The
   first run of `sched_admit` stopped in clock tree synthesis on a wrong hold
   budget setting (400 %, past the resizer's limit of 100 %), not on the
-  design, and its second run was not finished when this table was written,
-  nor were the runs after it. The reduced runs `ratercv_n256`,
+  design, and its second run is the row. The runs after `sched_launch` in the
+  list were not finished when this table was written. The reduced runs `ratercv_n256`,
   `psum_l8_n64` and `sched_latency_n256` have not been run. fsl_pe,
   fsl_sched_record, fsl_enc_cache and fsl_enc_back have no legal parameter
   set under 40,000 cells and have no layout run until they are split into
@@ -853,8 +858,7 @@ trackers have no run either. The engine is covered only by its `path_l8`,
   the unit's own sinks about 130 to 200 ps later once the clock tree is
   built (`enc_crc` and `sched_queue` runs), so every path from an input port needs hold buffers in unit layout
   runs. `sched_queue` has 6,108 of them for 908 cells of logic,
-  `sched_launch` 7,076 for 13,174 and `sched_admit` 2,014 in the clock tree
-  step of its second run. An input delay that includes the launching block's own
+  `sched_launch` 7,076 for 13,174 and `sched_admit` 2,014 for 10,838. An input delay that includes the launching block's own
   clock latency would remove most of them.
 - The scheduler's "predicted completion equals the actual one" is not yet
   shown from reset through two records of each engine. The launch-and-tracker
