@@ -1349,6 +1349,13 @@ gives every port but the clock a minimum and a maximum delay (inputs 20 and
 are checked at the slow (WC) and the fast (BC) corner, on the parasitics that
 the flow extracts from the routed design.
 
+Clock tree synthesis repairs hold with a budget of as many buffers as the
+design has instances (``syn/pnr_cts.tcl``), instead of the resizer's 20 %, which
+the flow has no variable for. The budget is needed by units whose input ports
+drive macro pins. Such a pin sees the latency of the macros' clock tree and the
+port sees none, so with the 20 ps minimum input delay almost the whole
+latency has to be made up with hold buffers on every such pin.
+
 After the flow's final report, ``syn/pnr_final.tcl`` writes the worst setup and
 hold slack of each corner with their start and end points, and the number of
 signal nets with two or more pins and no wire. ``scripts/pnr_report.py`` reads
@@ -1419,10 +1426,22 @@ the same rule with the run given on the command line (for example
      - fsl_construct, DEC_N_MAX 512, SCH_DEPTH 384
      - 30,733
      - whole unit, UE engines
+   * - ``ratercv_n256``
+     - fsl_ratercv, ENGINES 2, DEC_N_MAX 256, ENGINE_W 1, CH_AW 4
+     - 30,861
+     - UE build at reduced N
    * - ``crc_l2``
      - fsl_crc, LIST_SIZE 2, DEC_UPLINK 0, 3 macros
      - 33,376
      - reduced list size
+   * - ``psum_l8_n64``
+     - fsl_psum, LIST_SIZE 8, DEC_N_MAX 64
+     - 35,359
+     - reduced N
+   * - ``sched_latency_n256``
+     - fsl_sched_latency, DEC_N_MAX 256
+     - 37,394
+     - latency unit of fsl_sched at reduced N
    * - ``construct_n1024``
      - fsl_construct, DEC_N_MAX 1024, SCH_DEPTH 384
      - 38,097
@@ -1432,12 +1451,8 @@ the same rule with the run given on the command line (for example
      - 39,499
      - reduced list size
 
-The runs below ran to the end. The machine was shared with two full-size
-synthesis runs, gate-level simulation builds and proofs during every run,
-with one-minute load averages of 6 at the start of ``regs`` and 14 to 29 after
-it on its eight cores (``uptime``, read every few minutes) and up to the whole 23 GB of memory in use, so the wall times are
-several times those of an idle machine. Slacks are in ps, at the end of the
-flow on extracted parasitics:
+The runs below ran to the end. Slacks are in ps, at the end of the flow on
+extracted parasitics:
 
 .. list-table::
    :header-rows: 1
@@ -1468,6 +1483,19 @@ flow on extracted parasitics:
      - 0
      - 31 min
      - ``make pnr``
+   * - ``sched_queue``
+     - 13,533
+     - 18
+     - 2,906
+     - 20 %
+     - 813.6
+     - 70.1
+     - 1,241.2
+     - 23.1
+     - 0
+     - 0
+     - 74 min
+     - ``make pnr``
    * - ``enc_crc``
      - 9,495
      - 0
@@ -1481,34 +1509,81 @@ flow on extracted parasitics:
      - 0
      - 106 min
      - ``make pnr``
+   * - ``sched_admit``
+     - 18,692
+     - 0
+     - 2,405
+     - 45 %
+     - 237.7
+     - 55.6
+     - 868.9
+     - 21.8
+     - 0
+     - 0
+     - 86 min
+     - ``make pnr``
+   * - ``sched_launch``
+     - 23,822
+     - 7
+     - 4,465
+     - 48 %
+     - 294.7
+     - 12.5
+     - 864.9
+     - 5.6
+     - 0
+     - 0
+     - 158 min
+     - ``make pnr``
 
 Cells are the placed standard cells with tap cells, buffers and hold buffers,
-and without fill cells. The worst paths of ``regs`` run from ``s_axil_wdata``
-to the decode ring's producer index (WC setup), from the ``cycle`` input to
-``s_axil_rdata`` (WC hold) and from ``enc_cons_advance`` to the encode ring's
-consumer index (BC hold), so none of its worst paths is internal to the
-unit. The worst WC setup path of ``enc_crc`` runs from its job's payload length
-register to the parity register, and its hold paths start at input ports.
-Both rows come from ``make pnr``, whose wall time runs from the start to the end
-of each run's flow. The ``regs`` run was made twice, first by hand with the
-flow command that ``make pnr`` issues and then by ``make pnr`` itself (one-minute
-load average 12 at its start and 7 at its end), with the same figures; the
-row gives the second run's wall time.
+and without fill cells. Utilisation is that of the placed cells and macros in
+the core. The wall time runs from the start to the end of each run's flow.
+The machine was shared with full-size synthesis runs, gate-level simulation
+builds and proofs during every run, so the wall times are several times those
+of an idle machine. ``regs`` and ``enc_crc`` ran one at a time with three cores,
+at one-minute load averages of 6 at the start of ``regs`` and 14 to 29 after it
+on the eight cores (``uptime``, read every few minutes), with up to the whole
+23 GB of memory in use. The ``regs`` run was made twice, first by hand with the
+flow command that ``make pnr`` issues and then by ``make pnr`` itself (load 12 at
+its start and 7 at its end), with the same figures, and the row gives the
+second run's wall time. The later runs went two at a time, each as its own
+``make pnr PNR_RUNS=<run> PNR_CORES=2``, at one-minute load averages of 10 to
+17 (read every five minutes) and 8 to 22 GB of memory available. The
+detailed routers of ``sched_queue`` and ``sched_launch`` held 5.5 to 6.6 GB each.
 
-The other runs of ``PNR_RUNS`` did not run to the end. ``llr_buf`` stopped in
-detailed placement with a 2 um macro halo, because the macro placer had left
-channels of 4 to 5 um between its 24 macros and 47 cells that had been placed
-or buffered into them could not be legalized. With the halo at 5 um and the
-unit's utilisation at 25 % (the committed setting), the second run placed the
-design and stopped in clock tree synthesis with ``RSZ-0060`` (the resizer's
-buffer limit reached). The unit writes ``s_axis_llr_tdata`` from its input port
-straight into its 24 macros (see the known issues of the README), which is the likely cause and
-has not been confirmed. The other runs were not started, so ``make pnr`` fails
-until every run of its list has a clean row.
+The worst paths of ``regs`` run from ``s_axil_wdata`` to the decode ring's
+producer index (WC setup), from the ``cycle`` input to ``s_axil_rdata`` (WC hold)
+and from ``enc_cons_advance`` to the encode ring's consumer index (BC hold), so
+none of its worst paths is internal to the unit. The worst WC setup path of
+``enc_crc`` runs from its job's payload length register to the parity
+register, and its hold paths start at input ports. The worst setup path of
+``sched_queue`` runs from a macro's read row register to the ``head_start``
+output and its hold paths start at ``rst``. Of its 13,533 cells, 6,108 are
+hold buffers that clock tree synthesis placed between its input ports and
+the 18 macros that they write (908 cells before placement), in chains of
+``BUFx2`` cells of about 12.6 ps each at the fast corner. The worst setup path
+of ``sched_launch`` ends at the ``rr_start`` output, its WC hold path runs from
+the ``occ_query_buffer`` input to the ``rr_buffer`` output, and its BC hold path
+from the pending queue's write pointer to a macro's write address. It has
+7,076 hold buffers (13,174 cells before placement). The worst WC setup path
+of ``sched_admit`` runs from a done-time register of its third stage to the
+``commit_done`` output and its WC hold path is internal (``s1_engine_done`` to
+``s2_engine_done``). It has 2,014 hold buffers (10,838 cells before placement).
 
-Some parts of the block have no run yet, because they are past 40,000 cells
-at the sizes tried and are not split into smaller modules.
-Their cells before placement were counted with the same ``make synth`` rule:
+The partial-sum unit, the scheduler's latency unit and the UE build's rate
+recovery are past 40,000 cells at their shipped sizes (fsl_psum 90,175 at
+DEC_N_MAX 512 and LIST_SIZE 8, fsl_sched_latency 41,524 at DEC_N_MAX 512,
+fsl_ratercv 41,835 at DEC_N_MAX 512), so they are laid out at a smaller N as
+the runs ``psum_l8_n64``, ``sched_latency_n256`` and ``ratercv_n256`` above. Each
+keeps its structure at the smaller size: fsl_psum keeps all eight paths and
+the 64 processing elements' width, fsl_sched_latency its own fsl_construct and
+its cache, and fsl_ratercv both engines, although its RAMs, of 4,096 bits or
+less at N = 256, are flops there and not macros.
+
+Some parts cannot be laid out whole at any legal parameter set and must first
+be split into sub-modules. Their cells before placement were counted with the
+same ``make synth`` rule:
 
 .. list-table::
    :header-rows: 1
@@ -1528,20 +1603,20 @@ Their cells before placement were counted with the same ``make synth`` rule:
      - 70,595
      - 6,005
      - 0
-   * - fsl_psum (one module)
-     - DEC_N_MAX 512, LIST_SIZE 8
-     - 90,175
-     - 6,908
-     - 0
    * - fsl_sched_record, the record merge
      - ENGINES 2, ENC_SOURCES 3
      - 46,936
      - 6,642
      - 0
-   * - fsl_sched_latency
-     - DEC_N_MAX 512, UPLINK 0
-     - 41,524
-     - 5,577
+   * - fsl_sched_record
+     - ENGINES 2, ENC_SOURCES 1
+     - 40,692
+     - 6,643
+     - 0
+   * - fsl_sched_record
+     - ENGINES 1, ENC_SOURCES 1
+     - 42,214
+     - 6,643
      - 0
    * - fsl_enc_cache, alone
      - SLOTS 4, SLOT_W 2, USERS_W 2
@@ -1549,7 +1624,11 @@ Their cells before placement were counted with the same ``make synth`` rule:
      - 43,697
      - 0
 
-The engine's sequencer and channel buffer, the scheduler's parser, timer and
-engine trackers, fsl_enc_back (56,744 cells in ``make synth``) and the UE
-build's fsl_ratercv (41,835 cells) have no run either. The engine is covered
-only by its ``path_l8``, ``crc_l2`` and ``crc_l4`` runs.
+fsl_pe is past 40,000 cells at its smallest sizes. fsl_sched_record keeps its
+16 entries of 390-bit records at every source count. fsl_enc_cache builds its
+own fsl_construct at N = 1,024 (38,097 cells as ``construct_n1024``) next to a
+leaf map of 9 banks of 64-bit words, 18,432 bits of flops even at SLOTS 2.
+fsl_enc_back (56,744 cells in ``make synth``) has no parameters. The engine's
+sequencer and channel buffer and the scheduler's parser, timer and engine
+trackers have no run either. The engine is covered only by its ``path_l8``,
+``psum_l8_n64``, ``crc_l2`` and ``crc_l4`` runs.

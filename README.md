@@ -156,15 +156,17 @@ checks and the layout runs are in `doc/results.rst`.
 | worst setup slack before placement at 480 MHz, UE and gNB tops | +21 ps, +68 ps | 0 | `make synth-top` |
 | reduced UE netlist (one engine, N 128, L = 2): loopback case with a decode record and an encode stream | pass | pass | `make gates-top` |
 | reduced UE netlist from X, every control output known after reset | pass | pass | `make gates-x` |
-| layout runs with every net routed, no DRC and no negative slack at both corners | `regs`, `enc_crc` | every run of `PNR_RUNS` | `make pnr` |
+| layout runs with every net routed, no DRC and no negative slack at both corners | `regs`, `enc_crc`, `sched_queue`, `sched_admit`, `sched_launch` | every run of `PNR_RUNS` | `make pnr` |
 
 ## Known issues
 
 Each line gives the issue and its reason. `doc/results.rst` gives the runs
 behind them.
 
-- `make pnr` has clean rows for `regs` and `enc_crc` only. `llr_buf` failed twice (detailed placement, then clock tree synthesis with `RSZ-0060`), and the other runs of `PNR_RUNS` have not run to the end.
-- `fsl_pe`, `fsl_psum`, the scheduler's record merge and latency unit, `fsl_enc_cache`, `fsl_enc_back` and the UE build's `fsl_ratercv` have no layout run, because each is a single module past 40,000 cells at the sizes tried (`fsl_pe` is 70,595 cells at N = 32, L = 2).
+- `make pnr` has not run its list to the end: of its 18 runs `regs`, `enc_crc`, `sched_queue`, `sched_admit` and `sched_launch` have clean rows, and the rest were not finished, because a run of 10,000 to 25,000 cells takes one to three hours on the shared machine.
+- `llr_buf` failed its layout twice, in detailed placement and then in clock tree synthesis (`RSZ-0060`, hold repair out of buffers at -114.6 ps), because its input port writes straight into its 24 macros. Its best figures, after detailed placement, are +564.2 ps of WC setup and -2.6 ps of BC hold slack.
+- The SDC's 20 ps minimum input delay is taken against a clock that reaches a unit's own sinks 130 to 200 ps later after clock tree synthesis, so unit layouts fill their input paths with hold buffers (6,108 in `sched_queue` for 908 cells of logic), because the input delay does not include the launching block's clock latency.
+- `fsl_pe`, `fsl_sched_record`, `fsl_enc_cache` and `fsl_enc_back` have no layout run, because each is a single module past 40,000 cells at every legal parameter set (`fsl_pe` is 70,595 cells at N = 32, L = 2) and must first be split into sub-modules. `fsl_psum`, `fsl_sched_latency` and the UE build's `fsl_ratercv` have reduced-size runs in `PNR_RUNS` that have not run yet.
 - `make gates-top` runs one case on the netlist in a two-state simulator that starts every flop and macro word at a random value, so an unknown left by reset is seen only by `make gates-x`, which runs 600 cycles without traffic.
 - Only the reduced UE build (one engine, `DEC_N_MAX` 128, L = 2) is checked at gate level. The shipped netlists (1.1 and 1.9 million cells) are too large to simulate here, and the gate-level bench runs without the bound checkers, which read RTL signals.
 - The scheduler's "predicted completion equals the actual one" is proved unbounded in two parts that meet at the commit of a job (`fsl_sched_decide-prove`, `fsl_sched_issue-prove`), but only at small sizes: durations and budgets below 16 cycles, strobes at most 16 cycles apart, a two-entry load-start queue built as registers, and the latency unit's figures assumed. The `fsl_sched` glue between the parts is checked from reset only to depth 12, because the whole-scheduler runs do not finish.
