@@ -31,6 +31,13 @@ the exact decoding arithmetic in `doc/architecture.rst`, and the design review
 with its covering tests in `doc/design_review.rst`. The register header for
 software is `sw/fsl_regs.h`.
 
+## Status
+
+Both builds contain every unit and feature of the block's requirements, and
+`make ci` passes. The `ID` register reads version 1.0, but release 1.0 is
+not yet stated, because a release also needs every run of `make pnr` laid
+out cleanly, and most of them have not finished (see Known issues).
+
 ## Features
 
 Built and tested in both builds (UE: two engines, N up to 512, downlink; gNB:
