@@ -297,23 +297,31 @@ class RandomCase:
     def occasion_llrs(self, size):
         return self.case.noise(-(-size // job.LLRS_PER_BEAT) * job.LLRS_PER_BEAT)
 
+    def limit_jobs(self, descs):
+        return descs
+
+    # draw ranges and chances of slot_jobs
+    SLOT = dict(uci_group=(2, 5), uci_search_chance=0.5, uci_search=(2, 6), dci_search=(5, 14),
+                bch_chance=0.4, bch_864=0.7, bad=(0, 2), missing=0.2)
+
     def slot_jobs(self, seq, start):
         """Decode jobs of one tick and the LLRs of their occasion."""
         rng = self.rng
+        knobs = self.SLOT
         llrs = self.occasion_llrs(job.OCC_BUFFER_LLRS)
         descs = []
         offset = draw(rng, 0, 40)
         if self.build.uplink:
-            group, offset = self.uci_group(offset, seq, start, llrs, draw(rng, 2, 5))
+            group, offset = self.uci_group(offset, seq, start, llrs, draw(rng, *knobs["uci_group"]))
             descs += group
-            if chance(rng, 0.5):
+            if chance(rng, knobs["uci_search_chance"]):
                 search, offset = self.coreset(offset, seq, start, llrs)
-                descs += search[:draw(rng, 2, 6)]
+                descs += search[:draw(rng, *knobs["uci_search"])]
         else:
             search, offset = self.coreset(offset, seq, start, llrs)
-            descs += search[:draw(rng, 5, 14)]
-        if chance(rng, 0.4):
-            e = 864 if chance(rng, 0.7) else draw(rng, 56, 1500)
+            descs += search[:draw(rng, *knobs["dci_search"])]
+        if chance(rng, knobs["bch_chance"]):
+            e = 864 if chance(rng, knobs["bch_864"]) else draw(rng, 56, 1500)
             if not legal(BCH, 32, e) or offset + e > job.OCC_BUFFER_LLRS - 100:
                 e = 864
             desc = bch(start=start, budget=self.big, occasion=seq, tag=self.new_tag(0x4000),
@@ -325,14 +333,15 @@ class RandomCase:
         if not self.build.uplink and chance(rng, 0.4):
             descs.insert(draw(rng, 1, len(descs)),
                          uci(100, 500, start, self.big, seq, self.new_tag(0x5000)))
-        for _ in range(draw(rng, 0, 2)):
+        for _ in range(draw(rng, *knobs["bad"])):
             descs.insert(draw(rng, 1, len(descs)), self.bad_descriptor(pick(rng, descs)))
-        if chance(rng, 0.2):
+        if chance(rng, knobs["missing"]):
             missing = copy.copy(pick(rng, [d for d in descs if job.check_decode(d, self.build)[0] is None]))
             missing.tag = self.new_tag(0x6000)
             missing.occasion = (seq + 0x4000) % (1 << 16)
             missing.last_of_occasion = False
             descs.insert(draw(rng, 1, len(descs)), missing)
+        descs = self.limit_jobs(descs)
         length = offset + draw(rng, 0, 100)
         if chance(rng, 0.15):
             # a short occasion: the jobs that read past its end are INPUT_ERROR
@@ -940,49 +949,13 @@ class StressCase(RandomCase):
         self.decode_total = 0
 
     # more candidates per tick, up to about 60 decode jobs in the run
-    def slot_jobs(self, seq, start):
-        rng = self.rng
-        llrs = self.occasion_llrs(job.OCC_BUFFER_LLRS)
-        descs = []
-        offset = draw(rng, 0, 40)
-        room = max(4, 58 - self.decode_total)
-        if self.build.uplink:
-            group, offset = self.uci_group(offset, seq, start, llrs, draw(rng, 3, 7))
-            descs += group
-            if chance(rng, 0.6):
-                search, offset = self.coreset(offset, seq, start, llrs)
-                descs += search[:draw(rng, 2, 10)]
-        else:
-            search, offset = self.coreset(offset, seq, start, llrs)
-            descs += search[:draw(rng, 8, 24)]
-        if chance(rng, 0.5):
-            e = 864 if chance(rng, 0.6) else draw(rng, 56, 1500)
-            if not legal(BCH, 32, e) or offset + e > job.OCC_BUFFER_LLRS - 100:
-                e = 864
-            desc = bch(start=start, budget=self.big, occasion=seq, tag=self.new_tag(0x4000),
-                       offset=offset)
-            desc.e = e
-            self.case.transmit(llrs, desc, es_n0_db=float(rng.uniform(-2.0, 4.0)))
-            descs.insert(draw(rng, 0, len(descs)), desc)
-            offset += e
-        if not self.build.uplink and chance(rng, 0.4):
-            descs.insert(draw(rng, 1, len(descs)),
-                         uci(100, 500, start, self.big, seq, self.new_tag(0x5000)))
-        for _ in range(draw(rng, 0, 3)):
-            descs.insert(draw(rng, 1, len(descs)), self.bad_descriptor(pick(rng, descs)))
-        if chance(rng, 0.3):
-            missing = copy.copy(pick(rng, [d for d in descs if job.check_decode(d, self.build)[0] is None]))
-            missing.tag = self.new_tag(0x6000)
-            missing.occasion = (seq + 0x4000) % (1 << 16)
-            missing.last_of_occasion = False
-            descs.insert(draw(rng, 1, len(descs)), missing)
-        descs = descs[:room]
+    SLOT = dict(uci_group=(3, 7), uci_search_chance=0.6, uci_search=(2, 10), dci_search=(8, 24),
+                bch_chance=0.5, bch_864=0.6, bad=(0, 3), missing=0.3)
+
+    def limit_jobs(self, descs):
+        descs = descs[:max(4, 58 - self.decode_total)]
         self.decode_total += len(descs) + 2
-        length = offset + draw(rng, 0, 100)
-        if chance(rng, 0.15):
-            length = draw(rng, length // 3, length)
-        length = max(length, job.LLRS_PER_BEAT)
-        return descs, llrs[:-(-length // job.LLRS_PER_BEAT) * job.LLRS_PER_BEAT]
+        return descs
 
     # decisions with the held batch's descriptors arriving after the hold
     def windows(self):
