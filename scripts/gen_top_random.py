@@ -131,11 +131,11 @@ class RandomCase:
     def decide(self, end=1):
         """Decisions of every planned decode job, and occasion fates at the slow end of the stream."""
         checked = []
-        for batch in self.plan.batches:
+        for batch, window in zip(self.plan.batches, self.windows()):
             for desc in batch.descs:
                 status, code = job.check_decode(desc, self.build)
                 timing = job.job_timing(code, desc) if status is None else job.Timing()
-                checked.append((desc, status, timing, (batch.cycle, batch.ready)[end]))
+                checked.append((desc, status, timing, window[end]))
         decisions = job.decide_all(checked, job.Timer(self.plan.strobes), self.build.engines,
                                    self.build.cycle_bits)
         for decision, item in zip(decisions, checked):
@@ -144,6 +144,10 @@ class RandomCase:
                                                [item[0] for item in checked], self.plan.releases,
                                                self.slow_stretch(), FIRST_BEAT_DELAY)
         return decisions, fates, status
+
+    def windows(self):
+        """Earliest and latest cycle at which each batch's descriptors are read."""
+        return [(batch.cycle, batch.ready) for batch in self.plan.batches]
 
     def new_tag(self, base):
         self.tag += 1
@@ -970,22 +974,6 @@ class StressCase(RandomCase):
                     first, last = batch.cycle, max(batch.ready, hold_end + batch.ready - batch.cycle)
             result.append((first, last))
         return result
-
-    def decide(self, end=1):
-        checked = []
-        for batch, window in zip(self.plan.batches, self.windows()):
-            for desc in batch.descs:
-                status, code = job.check_decode(desc, self.build)
-                timing = job.job_timing(code, desc) if status is None else job.Timing()
-                checked.append((desc, status, timing, window[end]))
-        decisions = job.decide_all(checked, job.Timer(self.plan.strobes), self.build.engines,
-                                   self.build.cycle_bits)
-        for decision, item in zip(decisions, checked):
-            decision.t_rr = item[2].t_rr
-        fates, status = job.simulate_occasions(self.plan.occasions, decisions,
-                                               [item[0] for item in checked], self.plan.releases,
-                                               self.slow_stretch(), FIRST_BEAT_DELAY)
-        return decisions, fates, status
 
     def place_hold(self):
         """A whole tick's descriptors arrive after the last of their scheduled decisions."""
