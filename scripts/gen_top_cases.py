@@ -1232,6 +1232,73 @@ def late_occasion_hold(name="top_late_occasion_hold_ue", seed=82):
     return check_late_run(case, {1})
 
 
+LOAD_LIST_ENTRIES = 64
+
+
+def load_list_count(results, cycle):
+    """Entries of the load-start list on cycle: admitted jobs and reservations that entered
+    by the commit at the end of d_k + 3 and whose load start is later than cycle."""
+    count = 0
+    for result in results:
+        d = result.decision
+        if d.reserved is not None:
+            load_start = d.reserved[2]
+        elif d.admitted and d.load_start is not None:
+            load_start = d.load_start
+        else:
+            continue
+        if d.decision + 3 < cycle < load_start:
+            count += 1
+    return count
+
+
+def load_list_peak(results):
+    """(entries, cycle) at the fullest point of the load-start list."""
+    cycles = [r.decision.decision + 4 for r in results if r.decision.decision is not None]
+    return max((load_list_count(results, c), c) for c in cycles)
+
+
+def late_reserve_list_full_ue(name="top_late_reserve_list_full_ue", seed=86, count=160):
+    """A doorbell 10,000 cycles after the tick makes every job of the tick late. Each one
+    within its budget reserves its time on s_k, and the reserved load starts, half an N = 512
+    decode apart, run up to 33,000 cycles ahead of the decisions, so more reservations wait
+    in the load-start list than it has entries. Four jobs of the next strobe are then
+    admitted on schedule behind all of them."""
+    case = TopCase(name, seed)
+    case.program(dec_size_log=8, cpl_size_log=8)
+    coreset = 64
+    llrs = case.noise(coreset * 108)
+    late = [dci(12, 2, 4 * k % coreset, coreset, start=1, budget=45000, occasion=1,
+                tag=0x7000 + k) for k in range(count)]
+    ontime = [dci(12, 2, 4 * k, coreset, start=2, budget=BIG_BUDGET, occasion=1,
+                  tag=0x7200 + k, last=k == 3) for k in range(4)]
+    case.transmit(llrs, ontime[1], rnti=UE_RNTI, es_n0_db=4.0)
+    case.occasion(1, llrs, present=100)
+    tick = 2000
+    doorbell = tick + 10000
+    # the second strobe comes after the last decision of the late jobs at either end of
+    # their ready window
+    second = doorbell + topcase.READY_MARGIN + job.C_ADM * (count + 4) + 1000
+    case.strobe(tick, 1)
+    case.strobe(second, 2)
+    case.submit(late + ontime, doorbell)
+    case.consume(count + 4)
+    case.finish()
+    case.solve()
+    records = {r.index: r for r in case.records(0)}
+    reserved = [k for k in range(count) if records[k].decision.reserved is not None]
+    assert reserved == list(range(len(reserved))) and count - 8 <= len(reserved) < count
+    assert all(records[count + k].decision.admitted for k in range(4))
+    assert records[count + 1].status == job.FOUND
+    # the list overflows, and is still over full when the jobs of the second strobe enter
+    # it, with every job ready at the late end of its window, where the fewest wait
+    phase = case.phases[0]
+    slowest, _ = case.run_model(1, phase, False)
+    assert load_list_peak(slowest)[0] > LOAD_LIST_ENTRIES + 32
+    assert load_list_count(slowest, second + 4) > LOAD_LIST_ENTRIES
+    return check_late_run(case, set(range(count)))
+
+
 # late jobs with the test counter width CYCLE_W = 16
 
 W16 = job.Build(2, 512, False, 8, 16)
@@ -1406,7 +1473,8 @@ LATE_CASES += [lambda: ready_boundary_hit("top_ready_boundary_hit_ue", 80, job.U
                lambda: ready_boundary_miss("top_ready_boundary_miss_ue", 81, job.UE_BUILD)]
 LATE_CASES[-2].__name__ = "ready_boundary_hit_ue"
 LATE_CASES[-1].__name__ = "ready_boundary_miss_ue"
-LATE_CASES += [late_occasion_hold, late_idle_gap, late_old_term, late_old_tick]
+LATE_CASES += [late_occasion_hold, late_reserve_list_full_ue, late_idle_gap, late_old_term,
+               late_old_tick]
 for _kind, _ in LATE_SCENARIOS:
     for _build in ("ue", "gnb"):
         _builder = late_scenario(_kind, _build)

@@ -168,6 +168,7 @@ behind them.
 - `make gates-top` runs one case on the netlist in a two-state simulator that starts every flop and macro word at a random value, so an unknown left by reset is seen only by `make gates-x`, which runs 600 cycles without traffic.
 - Only the reduced UE build (one engine, `DEC_N_MAX` 128, L = 2) is checked at gate level. The shipped netlists (1.1 and 1.9 million cells) are too large to simulate here, and the gate-level bench runs without the bound checkers, which read RTL signals.
 - The scheduler's "predicted completion equals the actual one" is proved unbounded for the load-start queue and trackers under the decision's contract, but the contract itself is checked from reset only to depth 12 in CI (the first commit), because the decision harness did not reach two commits per engine within its bound.
+- `top_late_reserve_list_full_ue` fails on `a_pending_room`. Nothing bounds the late jobs' reservations waiting in the scheduler's 64-entry load-start list, because a reservation's result credit returns with its `LATE` record, and by the model 106 or more wait at once when 160 jobs of one tick come 10,000 cycles late.
 - The whole-path ring proofs (`fsl_ring-prove`, `fsl_ring_enc-prove`) have not finished, so the fetch unit's contract, on which the unbounded completion-side proofs rest, is checked from reset to depth 17 only (two descriptors of each ring). The completion-side proofs also rest on folding record bits that are only ever written with zero, and the encode order rule is proved against a stand-in of the encoder, not the encoder's own record order.
 - The lazy-copy proof runs at N = 32, where no stage bank is held in SRAM, so the SRAM banks' ownership is checked in simulation only (the engine bench's ownership shadow).
 - The UE top's worst flop-to-flop path has +116 ps before placement against the 200 ps aimed for runs without wires, because the load-start queue's start test (a 32-bit serial-order compare) feeds `rr_start` in the same cycle. Both tops' worst paths start at `symbol_strobe` (+21 and +68 ps with a 400 ps input delay).
