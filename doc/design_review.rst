@@ -630,3 +630,19 @@ case, or says why there is none.
        Listed in the known issues.
      - None, since the behaviour is unchanged (``top_enc_order_behind_stall``
        and ``top_enc_bad_and_bus_error`` cover the stated order).
+   * - Review of the decision and launch proofs. The load-start list holds
+       64 entries and its push takes no ready, and every admitted job holds
+       one of the 64 decode result credits, but a job refused ``LATE``
+       returns its credit with its record while its reservation stays in
+       the list until its load start. With 160 DCI jobs at N = 512 on one
+       tick, rung 10,000 cycles late with budgets of 45,000 cycles, 106 to
+       117 reservations wait at once by the model, and a push into the full
+       list overwrites a waiting entry, which loses a job and duplicates a
+       record.
+     - high
+     - Not fixed. Holding a reserved job's credit until its reservation
+       leaves the list, or keeping a reservation's occasion hold outside
+       the list, would bound the entries by the credits. Listed in the
+       known issues.
+     - ``top_late_reserve_list_full_ue`` in ``make test-top``, listed in
+       ``dv/tests/known_failures.txt`` (fails on ``a_pending_room``).

@@ -35,8 +35,10 @@ software is `sw/fsl_regs.h`.
 
 Both builds contain every unit and feature of the block's requirements, and
 `make ci` passes. The `ID` register reads version 1.0, but release 1.0 is
-not yet stated, because a release also needs every run of `make pnr` laid
-out cleanly, and most of them have not finished (see Known issues).
+not yet stated. A release must have no known data corruption, and a long
+run of late jobs can still overflow the scheduler's load-start list. It
+also needs every run of `make pnr` laid out cleanly, and most of them have
+not finished (see Known issues).
 
 ## Features
 
