@@ -1632,3 +1632,38 @@ fsl_enc_back (56,744 cells in ``make synth``) has no parameters. The engine's
 sequencer and channel buffer and the scheduler's parser, timer and engine
 trackers have no run either. The engine is covered only by its ``path_l8``,
 ``psum_l8_n64``, ``crc_l2`` and ``crc_l4`` runs.
+
+Runs without a clean row
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``llr_buf`` failed twice and is not run again. Its first run, with a 2 um
+macro halo, stopped in detailed placement, because the macro placer had left
+channels of 4 to 5 um between its 24 macros and 47 cells placed or buffered
+into them could not be legalized. Its second run, with a 5 um halo at 25 %
+utilisation, stopped in clock tree synthesis with ``RSZ-0060``: hold repair
+had reached the resizer's budget of 3,190 buffers with a worst hold slack of
+-114.6 ps left, from -406.6 ps on 1,115 endpoints, the worst of them macro
+data pins written from ``s_axis_llr_tdata``. Its best figures are those after
+detailed placement in that run: 564.2 ps of WC setup slack and -2.6 ps of BC
+hold (on ideal clocks, ``s_axis_llr_tdata`` to a macro's ``wd_in``). The
+larger hold budget of ``syn/pnr_cts.tcl`` came after that run.
+
+``sched_queue`` needed two runs, because its first stopped in macro placement
+(``MPL-0065``, its 18 macros and their halos did not fit in a core at 40 %
+utilisation). The first run of ``sched_admit`` stopped in clock tree
+synthesis on a wrong hold budget setting (400 %, past the resizer's limit of
+100 %), not on the design, and its second run is the row. The first run of
+``dma`` stopped in global routing on congestion (``GRT-0116``, its seven
+macros at 40 % utilisation) and has not been run again. ``enc_xform`` and
+``path_l8`` were in detailed routing when this was written, and the other
+runs of ``PNR_RUNS``, the reduced runs ``ratercv_n256``, ``psum_l8_n64`` and
+``sched_latency_n256`` among them, were not started. Before ``make pnr``,
+``fsl_path`` at list size 4 had been taken through layout by hand.
+
+The SDC's 20 ps minimum input delay is taken against a clock that reaches the
+unit's own sinks about 130 to 200 ps later once the clock tree is built
+(``enc_crc`` and ``sched_queue`` runs), so every path from an input port needs
+hold buffers in a unit layout. ``sched_queue`` has 6,108 of them for 908
+cells of logic, ``sched_launch`` 7,076 for 13,174 and ``sched_admit`` 2,014
+for 10,838. An input delay that includes the launching block's own clock
+latency would remove most of them.
