@@ -139,76 +139,74 @@ CI run time
 -----------
 
 Two clean clones ran ``bash .ci/run``, each with an empty home directory, on
-the shared machine while layout runs and other builds used its other cores:
-one restricted to six cores (``taskset -c 2-7``, so ``JOBS`` = 6) and one to two
-(``taskset -c 0,1``, ``JOBS`` = 2). Neither is the final commit. The two-core run
-was of a commit on which 17 top-level cases failed on a checker that did not
-yet count the reservations of refused jobs, and two scheduler proofs did not
-elaborate, so its ``test-top`` and formal times are somewhat short. The
-six-core run was of the commit after those fixes, on which every step passed
-except coverage, because no case then raised the interrupt on its time-out
-alone; the case ``top_irq_timer`` was added after it and hits that cover point
-(checked on the run's own coverage bench, not in a new CI run). The steps, as
-``make ci`` printed them:
+the shared machine while up to three layout runs used its other cores: one
+restricted to two cores (``taskset -c 0,1``, so ``JOBS`` = 2) and one to the
+six others (``taskset -c 2-7``, ``JOBS`` = 6), which it shared with the layout
+runs, so its times say little about six free cores. The two-core run was of a
+commit before the case ``top_late_reserve_list_full_ue`` (a listed known
+failure that stops within about 26,000 cycles) and two reworks of the random
+case generator that leave its cases unchanged. The six-core run was of the
+final code. Every step of both runs passed. The steps, as ``make ci`` printed
+them:
 
 .. list-table::
    :header-rows: 1
 
    * - step
-     - six cores, wall (s)
-     - six cores, CPU (s)
      - two cores, wall (s)
      - two cores, CPU (s)
+     - six shared cores, wall (s)
+     - six shared cores, CPU (s)
    * - lint
-     - 78
-     - 177
-     - 148
-     - 248
+     - 130
+     - 243
+     - 142
+     - 268
    * - test
-     - 996
-     - 3,580
-     - 2,543
-     - 4,739
-   * - of which ``test-top`` (68 cases, four benches)
-     - 461
-     - 1,966
-     - 1,262
-     - 2,437
+     - 2,490
+     - 4,761
+     - 2,548
+     - 5,297
+   * - of which ``test-top`` (74 and 75 cases)
+     - 1,435
+     - 2,817
+     - 1,379
+     - 3,051
    * - of which ``test-dec``
-     - 255
-     - 982
-     - 712
-     - 1,350
+     - 589
+     - 1,172
+     - 654
+     - 1,373
    * - elab
-     - 306
-     - 921
-     - 507
-     - 820
+     - 541
+     - 1,058
+     - 332
+     - 1,007
    * - coverage
-     - 2
-     - 2
-     - 2
-     - 2
+     - 5
+     - 3
+     - 3
+     - 3
    * - formal
-     - 254
-     - 947
-     - 325
-     - 597
+     - 890
+     - 1,627
+     - 590
+     - 1,712
    * - mutants
-     - 326
-     - 1,409
-     - 809
-     - 1,456
+     - 969
+     - 1,684
+     - 401
+     - 1,713
    * - ``.ci/run`` in all
-     - 1,986 (33.1 minutes)
-     - 
-     - 4,368 (72.8 minutes)
-     - 
+     - 5,052 (84.2 minutes)
+     -
+     - 4,045 (67.4 minutes)
+     -
 
-The six-core run misses the aim of 30 minutes on eight cores by about three
-minutes, and the two-core run meets the limit of 100 minutes. The test step
-is most of both, and most of the test step is the compilation of the
-instrumented benches.
+The two-core run meets the limit of 100 minutes. Coverage in both runs was
+4,254 of 4,267 lines (99.7%) and 2,000 of 2,013 branches (99.4%) per build,
+with every cover point of the test plans hit.
+
 Reference model
 ---------------
 

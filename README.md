@@ -158,7 +158,7 @@ checks and the layout runs are in `doc/results.rst`.
 | encoder streams against the model (DCI, BCH, UCI with PC bits, repetition, puncturing, shortening, loopback through the decoder) | exact | exact | `make test-top` (`top_enc_*`, `top_gnb_enc_*`) |
 | encoder interval, first beats of DCI jobs k and k + 2 (N = 256, E = 216) | 9 cycles at most | 2I = 9 | `make test-top` (`top_enc_rate_32`) |
 | fixed point at L = 8 against the floating-point CA-SCL decoder with exact f, Es/N0 gap at FER 1e-2 (DCI, UCI, short UCI) | 0.015, 0.095, 0.003 dB | 0.25 dB | `make fer` (seed 1) |
-| line and branch coverage of the RTL, per build | 99.6 % and 99.2 % | 90 % | `make coverage` |
+| line and branch coverage of the RTL, per build | 99.7 % and 99.4 % | 90 % | `make coverage` |
 | mutants | 30 killed, 8 equivalent, 2 waived | 30 rows, at most 2 waived | `make mutants` |
 | formal runs in CI, among them the completion ring lossless and ordered for decode and encode records and the scheduler's decision contract and launch, unbounded | 28 of 28 passed | all pass | `make formal-ci` |
 | worst setup slack before placement at 480 MHz, UE and gNB engines | +585 ps, +537 ps | 0 | `make synth-dec` |
@@ -196,4 +196,4 @@ behind them.
 - A RAW code at N <= 64 whose root is a node cannot be decoded. RAW is refused at the top level, and the engine bench's `a_no_root_node` flags such a schedule, but the engine does not refuse it at its input.
 - In RAW mode (engine tests only) the payload output carries the first 192 information bits, so a RAW test with more information bits compares those only.
 - Testbench lint leaves Verilator's style warnings off (declaration initializers, blocking assignments in clocked bench processes, several checkers in one file, unread fields of watched buses). The RTL is linted with them on.
-- `.ci/run` took 33.1 minutes on six cores against the aim of 30 minutes on eight, because the compilation of the coverage-instrumented benches is most of the test step.
+- The aim of 30 minutes for `.ci/run` on eight cores has no measurement on free cores. It took 84.2 minutes on two cores (the limit is 100) and 67.4 minutes on six cores shared with layout runs, and the compilation of the coverage-instrumented benches is most of the test step.
