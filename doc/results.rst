@@ -1533,6 +1533,19 @@ extracted parasitics:
      - 0
      - 158 min
      - ``make pnr``
+   * - ``enc_xform``
+     - 14,393
+     - 0
+     - 2,019
+     - 42 %
+     - 874.7
+     - 66.8
+     - 1,131.9
+     - 26.9
+     - 0
+     - 0
+     - 71 min
+     - ``make pnr``
 
 Cells are the placed standard cells with tap cells, buffers and hold buffers,
 and without fill cells. Utilisation is that of the placed cells and macros in
@@ -1652,8 +1665,8 @@ utilisation). The first run of ``sched_admit`` stopped in clock tree
 synthesis on a wrong hold budget setting (400 %, past the resizer's limit of
 100 %), not on the design, and its second run is the row. The first run of
 ``dma`` stopped in global routing on congestion (``GRT-0116``, its seven
-macros at 40 % utilisation) and has not been run again. ``enc_xform`` and
-``path_l8`` were in detailed routing when this was written, and the other
+macros at 40 % utilisation) and has not been run again. ``path_l8`` was in
+detailed routing when this was written, and the other
 runs of ``PNR_RUNS``, the reduced runs ``ratercv_n256``, ``psum_l8_n64`` and
 ``sched_latency_n256`` among them, were not started. Before ``make pnr``,
 ``fsl_path`` at list size 4 had been taken through layout by hand.

@@ -165,7 +165,7 @@ checks and the layout runs are in `doc/results.rst`.
 | worst setup slack before placement at 480 MHz, UE and gNB tops | +21 ps, +68 ps | 0 | `make synth-top` |
 | reduced UE netlist (one engine, N 128, L = 2): loopback case with a decode record and an encode stream | pass | pass | `make gates-top` |
 | reduced UE netlist from X, every control output known after reset | pass | pass | `make gates-x` |
-| layout runs with every net routed, no DRC and no negative slack at both corners | `regs`, `enc_crc`, `sched_queue`, `sched_admit`, `sched_launch` | every run of `PNR_RUNS` | `make pnr` |
+| layout runs with every net routed, no DRC and no negative slack at both corners | `regs`, `enc_crc`, `sched_queue`, `sched_admit`, `sched_launch`, `enc_xform` | every run of `PNR_RUNS` | `make pnr` |
 
 ## Known issues
 
@@ -173,7 +173,7 @@ Each line gives the issue and its reason. `doc/results.rst` gives the runs
 behind them.
 
 - A job can be lost or its record duplicated when more than 64 admitted jobs and reservations wait for their load starts at once (`top_late_reserve_list_full_ue`, listed in `dv/tests/known_failures.txt`, fails on `a_pending_room`), because a late job's reservation holds an entry of the scheduler's 64-entry load-start list but returns its result credit with its `LATE` record, so nothing bounds the reservations. The case needs about 100 late jobs of one tick with long budgets. Holding the credit until the reservation leaves the list, or keeping the occasion hold of a reservation outside the list, would bound it, and neither is built.
-- `make pnr` has not run its list to the end: of its 18 runs `regs`, `enc_crc`, `sched_queue`, `sched_admit` and `sched_launch` have clean rows. The first run of `dma` stopped in global routing on congestion (`GRT-0116`, seven macros at 40 % utilisation) and has not been run again, and the rest were not finished, because a run of 10,000 to 25,000 cells takes one to three hours on the shared machine.
+- `make pnr` has not run its list to the end: of its 18 runs `regs`, `enc_crc`, `sched_queue`, `sched_admit`, `sched_launch` and `enc_xform` have clean rows. The first run of `dma` stopped in global routing on congestion (`GRT-0116`, seven macros at 40 % utilisation) and has not been run again, and the rest were not finished, because a run of 10,000 to 25,000 cells takes one to three hours on the shared machine.
 - `llr_buf` failed its layout twice, in detailed placement and then in clock tree synthesis (`RSZ-0060`, hold repair out of buffers at -114.6 ps), because its input port writes straight into its 24 macros. Its best figures, after detailed placement, are +564.2 ps of WC setup and -2.6 ps of BC hold slack.
 - The SDC's 20 ps minimum input delay is taken against a clock that reaches a unit's own sinks 130 to 200 ps later after clock tree synthesis, so unit layouts fill their input paths with hold buffers (6,108 in `sched_queue` for 908 cells of logic), because the input delay does not include the launching block's clock latency.
 - `fsl_pe`, `fsl_sched_record`, `fsl_enc_cache` and `fsl_enc_back` have no layout run, because each is a single module past 40,000 cells at every legal parameter set (`fsl_pe` is 70,595 cells at N = 32, L = 2) and must first be split into sub-modules. `fsl_psum`, `fsl_sched_latency` and the UE build's `fsl_ratercv` have reduced-size runs in `PNR_RUNS` that have not run yet.
