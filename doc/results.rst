@@ -1558,9 +1558,9 @@ on the eight cores (``uptime``, read every few minutes), with up to the whole
 23 GB of memory in use. The ``regs`` run was made twice, first by hand with the
 flow command that ``make pnr`` issues and then by ``make pnr`` itself (load 12 at
 its start and 7 at its end), with the same figures, and the row gives the
-second run's wall time. The later runs went two at a time, each as its own
+second run's wall time. The later runs went two or three at a time, each as its own
 ``make pnr PNR_RUNS=<run> PNR_CORES=2``, at one-minute load averages of 10 to
-17 (read every five minutes) and 8 to 22 GB of memory available. The
+17 (read every five minutes, up to 13 with the two CI runs beside the last of them) and 8 to 22 GB of memory available. The
 detailed routers of ``sched_queue`` and ``sched_launch`` held 5.5 to 6.6 GB each.
 
 The worst paths of ``regs`` run from ``s_axil_wdata`` to the decode ring's
