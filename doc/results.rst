@@ -1560,7 +1560,7 @@ flow command that ``make pnr`` issues and then by ``make pnr`` itself (load 12 a
 its start and 7 at its end), with the same figures, and the row gives the
 second run's wall time. The later runs went two or three at a time, each as its own
 ``make pnr PNR_RUNS=<run> PNR_CORES=2``, at one-minute load averages of 10 to
-17 (read every five minutes, up to 13 with the two CI runs beside the last of them) and 8 to 22 GB of memory available. The
+17 (read every five minutes, with two CI runs beside the last of them) and 8 to 22 GB of memory available. The
 detailed routers of ``sched_queue`` and ``sched_launch`` held 5.5 to 6.6 GB each.
 
 The worst paths of ``regs`` run from ``s_axil_wdata`` to the decode ring's
