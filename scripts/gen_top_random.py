@@ -517,10 +517,14 @@ class RandomCase:
                 continue
             self.plan.enc_batches.append(EncodeBatch(cycle, items))
             previous_top = max(item[0].start for item in items)
-        span = ticks[-1] + 3000
-        for _ in range(draw(rng, 0, 2)):
+        self.draw_holds(ticks[-1] + 3000, (0, 2), 5000)
+
+    def draw_holds(self, span, count, longest):
+        """Stream holds of the modulator, apart from each other and from the planned ones."""
+        rng = self.rng
+        for _ in range(draw(rng, *count)):
             first = draw(rng, 1000, span)
-            length = draw(rng, 300, 5000)
+            length = draw(rng, 300, longest)
             if all(first > b + 100 or first + length + 100 < a for a, b in self.plan.holds):
                 self.plan.holds.append((first, first + length))
         self.plan.holds.sort()
@@ -1018,13 +1022,7 @@ class StressCase(RandomCase):
                 for _ in range(draw(rng, 0, 4)):
                     latest = pick(rng, (self.far, self.far, 0, 1, draw(rng, 2, min(20000, self.far))))
                     batch.items.append(self.encode_job(top, latest))
-        span = max(c for c, _ in self.plan.strobes) + 3000
-        for _ in range(draw(rng, 1, 4)):
-            first = draw(rng, 1000, span)
-            length = draw(rng, 300, 8000)
-            if all(first > b + 100 or first + length + 100 < a for a, b in self.plan.holds):
-                self.plan.holds.append((first, first + length))
-        self.plan.holds.sort()
+        self.draw_holds(max(c for c, _ in self.plan.strobes) + 3000, (1, 4), 8000)
         if self.held is None:
             return
         number, hold, hold_end = self.held
