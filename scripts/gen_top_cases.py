@@ -1612,17 +1612,25 @@ def enc_stall_blind_search():
     return case
 
 
+def full_decode_queue(coreset, start, tag_base, budget):
+    """64 candidates of slot start over four aggregation levels, then eight of slot start + 1
+    that wait behind the full decode queue, all of occasion 1; budget(index) per job."""
+    descs = []
+    for number, a in enumerate((12, 20, 28, 36, 12)):
+        for first in range(coreset if number < 4 else 8):
+            index = len(descs)
+            descs.append(dci(a, 0, first, coreset, start=start if number < 4 else start + 1,
+                             budget=budget(index), occasion=1, tag=tag_base + index))
+    mark_last(descs)
+    return descs
+
+
 def enc_full_decode_queue():
     case = encode_case("top_enc_full_decode_queue", 44, dec_size_log=7)
     coreset = 16
     llrs = case.noise(coreset * 108)
-    descs = []
     # the eight behind a full queue wait for result credits, so they start on the next tick
-    for number, a in enumerate((12, 20, 28, 36, 12)):
-        for first in range(coreset if number < 4 else 8):
-            descs.append(dci(a, 0, first, coreset, start=5 if number < 4 else 6,
-                             budget=BIG_BUDGET, occasion=1, tag=0x4400 + len(descs)))
-    mark_last(descs)
+    descs = full_decode_queue(coreset, 5, 0x4400, lambda index: BIG_BUDGET)
     case.transmit(llrs, descs[5], rnti=UE_RNTI, es_n0_db=6.0)
     case.occasion(1, llrs, present=100)
     case.strobes_every(5000, 6000, 12, 5)
@@ -1644,14 +1652,8 @@ def enc_payload_read_decode_queue_full():
     llrs = case.noise(coreset * 108)
     # 64 jobs of slot 7 fill the decode queue and hold every decode result credit until their
     # tick, and eight more descriptors wait in the ring; one job in eight is admitted
-    descs = []
-    for number, a in enumerate((12, 20, 28, 36, 12)):
-        for first in range(coreset if number < 4 else 8):
-            admitted = len(descs) % 8 == 5
-            descs.append(dci(a, 0, first, coreset, start=7 if number < 4 else 8,
-                             budget=BIG_BUDGET if admitted else 0, occasion=1,
-                             tag=0x4500 + len(descs)))
-    mark_last(descs)
+    descs = full_decode_queue(coreset, 7, 0x4500,
+                              lambda index: BIG_BUDGET if index % 8 == 5 else 0)
     case.transmit(llrs, descs[5], rnti=UE_RNTI, es_n0_db=6.0)
     case.occasion(1, llrs, present=100)
     for cycle, slot in ((6000, 6), (12000, 7), (20000, 8)):
