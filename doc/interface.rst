@@ -747,7 +747,11 @@ ring's job queue, one of that ring's result credits, and one completion slot.
 A descriptor read is issued only when all three are available, the ring is
 enabled and not halted, and fewer than eight reads are outstanding. An entry
 of the job queue is returned when the job leaves the queue. A result credit is
-returned when the job's record write has been answered. A completion slot is
+returned when the job's record write has been answered. A decode job refused
+``LATE`` that reserved time (see Late jobs) also keeps its credit through the
+end of its reservation's wait, cycle max(load_start, d_k + D_ADM) of its
+reserved load start, and the credit is returned on the later of that cycle and
+the cycle of the write response. A completion slot is
 returned when firmware moves the completion consumer index past it. The
 credits of a failed or discarded descriptor read are returned as given under
 Halt on a read error.
@@ -1599,7 +1603,9 @@ done - tick_k exceeds ``BUDGET``. The outcome is ``LATE`` in every case, so
 a job that is late and would have been refused ``DEADLINE`` on s_k is
 refused ``LATE`` and reserves nothing. The record is that of any ``LATE``
 refusal, produced on d_k + D_ADM, and does not show whether time was
-reserved.
+reserved. A job that reserved time holds its decode result credit until its
+reserved load start has come (see Rings, Normal operation), so at most 64 decode
+jobs are admitted or hold reservations at once.
 
 The reservation starts nothing. Rate recovery does not run for the job, no
 engine loads or decodes it, and the reserved time idles, so no result, done
