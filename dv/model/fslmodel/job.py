@@ -525,6 +525,8 @@ class Decision:
     t_rr: int = 0
     # a late job's reservation: (tick, engine, load_start, dec_start, done), or None
     reserved: Optional[Tuple[int, int, int, int, int]] = None
+    # cycle through which a reservation keeps the decode result credit, whatever the record
+    credit_hold: Optional[int] = None
     strobes_lost: bool = False
 
     @property
@@ -738,6 +740,7 @@ def decide_all(jobs, timer, engines=2, cycle_bits=32, flagged=True):
                         sched.commit(d + 3, engine, plans[engine], timing)
                         load_start, _, dec_start, done = plans[engine]
                         result.reserved = (tick, engine, load_start, dec_start, done)
+                        result.credit_hold = max(load_start, d + D_ADM)
         sched.record_decision(d, next_term, written)
         out.append(result)
     return out
@@ -806,8 +809,36 @@ def decide_all_true_time(jobs, timer, engines=2, cycle_bits=32):
                         shadow_free[engine] = dec_start
                         engine_free[engine] = done
                         result.reserved = (tick, engine, load_start, dec_start, done)
+                        result.credit_hold = max(load_start, d + D_ADM)
         out.append(result)
     return out
+
+
+# decode result credits
+
+DEC_CREDITS = 64
+
+
+def credit_return(decision, answer):
+    """Cycle on which a job's decode result credit comes back when its record write is
+    answered answer cycles after the record is produced."""
+    answered = decision.produced + answer
+    if decision.credit_hold is None:
+        return answered
+    return max(answered, decision.credit_hold)
+
+
+def credit_bound(decisions, index, answer, credits=DEC_CREDITS):
+    """Earliest cycle on which the read of decode descriptor index (ring order since reset)
+    can take a result credit, or None for one of the first credits reads.
+
+    Reads take credits in ring order, so read j needs j - credits + 1 of the credits of the
+    jobs ahead back.  A job leaves the queue before its credit comes back, so the credits
+    also bound the queue entries."""
+    if index < credits:
+        return None
+    returns = sorted(credit_return(d, answer) for d in decisions[:index])
+    return returns[index - credits]
 
 
 # occasion buffers

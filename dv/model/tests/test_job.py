@@ -26,7 +26,8 @@ def decide(descs, strobes, ready=0, cycle_bits=32, flagged=True, statuses=None, 
 
 
 def same(modular, true_time):
-    keys = ("status", "decision", "tick", "engine", "load_start", "dec_start", "done", "produced")
+    keys = ("status", "decision", "tick", "engine", "load_start", "dec_start", "done", "produced",
+            "credit_hold")
     return all(getattr(a, key) == getattr(b, key)
                for a, b in zip(modular, true_time) for key in keys)
 
@@ -409,6 +410,40 @@ def test_term_more_than_a_quarter_range_old_counts_as_absent():
     late = decisions[1]
     assert (late.status, late.scheduled, late.reserved) == (job.LATE, 1010, None)
     assert (decisions[2].status, decisions[2].scheduled) == (None, strobes[2][0])
+    assert same(decisions, reference)
+
+
+# decode result credits
+
+def test_late_reservation_holds_its_credit_until_its_load_start():
+    # one engine, all four late: the first two reservations have passed by their decisions
+    decisions, reference = decide([plain(7, 5000) for _ in range(4)], [(1000, 7)], ready=1300,
+                                  engines=1)
+    assert [d.decision for d in decisions] == [1300, 1304, 1308, 1312]
+    assert [d.reserved[2] for d in decisions] == [1004, 1104, 1604, 2104]
+    assert [d.credit_hold for d in decisions] == [1304, 1308, 1604, 2104]
+    assert [job.credit_return(d, 20) for d in decisions] == [1324, 1328, 1604, 2104]
+    assert [job.credit_return(d, 300) for d in decisions] == [1604, 1608, 1612, 2104]
+    assert same(decisions, reference)
+
+
+def test_read_waits_for_the_earliest_returned_credit():
+    decisions, _ = decide([plain(7, 5000) for _ in range(4)], [(1000, 7)], ready=1300, engines=1)
+    assert [job.credit_bound(decisions, k, 20, credits=2) for k in range(5)] == \
+        [None, None, 1324, 1328, 1604]
+    assert [job.credit_bound(decisions, k, 300, credits=2) for k in range(5)] == \
+        [None, None, 1604, 1608, 1612]
+    assert job.credit_bound(decisions, 3, 20) is None
+
+
+def test_credit_without_reservation_comes_back_with_the_record():
+    descs = [plain(7, 603), plain(7, 5000)]
+    decisions, reference = decide(descs, [(1000, 7)], ready=[1010, 0])
+    refused, admitted = decisions
+    assert (refused.status, refused.reserved, refused.credit_hold) == (job.LATE, None, None)
+    assert job.credit_return(refused, 10) == 1010 + job.D_ADM + 10
+    assert (admitted.status, admitted.done, admitted.credit_hold) == (None, 1636, None)
+    assert job.credit_return(admitted, 10) == 1646
     assert same(decisions, reference)
 
 
