@@ -71,6 +71,17 @@ FIGURE_HIT = 4
 HEAD_DELAY = 3
 HELD_HIT_READY = DESC_BEATS - 1 + QUEUE_ENTRY + FIGURE_HIT + HEAD_DELAY
 
+# A record write is answered no earlier than its four W beats and the bench's write latency
+# after the record is produced. How much later depends on the records queued ahead of it,
+# which the specification leaves open, so the late end takes a margin.
+RECORD_BEATS = 4
+RECORD_ANSWER_MARGIN = 64
+
+# A read issued on the cycle its credit comes back reaches the head as a held read of a cached
+# configuration does, one read latency later. The cycles from the credit to the read address
+# are not specified, so the late end takes a margin.
+CREDIT_READ_MARGIN = 48
+
 # cycle limit of a case: the bench's first reset, and the margin after each phase's last event
 RESET_CYCLES = 8
 CYCLE_MARGIN = 10_000
@@ -253,6 +264,30 @@ class TopCase:
         jobs = [job.JobInput(s.desc, s.ready[index]) for s in phase.submissions]
         return job.run(jobs, phase.strobes, phase.occasions, self.build, phase.releases,
                        self.stretch, (0, 60), decode)
+
+    def credit_windows(self, number=0):
+        """Moves the ready windows of phase number's descriptors past the decode result credits
+        that their reads wait for, at the early and the late end, until no window moves."""
+        phase = self.phases[number]
+        latency = (self.cfg.get("read_latency_min", 4), self.cfg.get("read_latency_max", 4))
+        write = (self.cfg.get("write_latency_min", 4), self.cfg.get("write_latency_max", 4))
+        answer = (RECORD_BEATS + write[0], RECORD_BEATS + write[1] + RECORD_ANSWER_MARGIN)
+        head = (latency[0] + HELD_HIT_READY, latency[1] + HELD_HIT_READY + CREDIT_READ_MARGIN)
+        moved = True
+        while moved:
+            moved = False
+            for end in (0, 1):
+                results, _ = self.run_model(end, phase, False)
+                decisions = [r.decision for r in sorted(results, key=lambda r: r.index)]
+                for k, submission in enumerate(phase.submissions):
+                    bound = job.credit_bound(decisions, k, answer[end])
+                    if bound is None or bound + head[end] <= submission.ready[end]:
+                        continue
+                    window = list(submission.ready)
+                    window[end] = bound + head[end]
+                    submission.ready = (window[0], max(window))
+                    moved = True
+        return self
 
     def solve(self):
         for number, phase in enumerate(self.phases):

@@ -7,6 +7,7 @@ import pytest
 from fslmodel import job
 from fslmodel import nr
 from fslmodel import ratematch
+from fslmodel import topcase
 
 ROOT = os.path.join(os.path.dirname(__file__), "..", "..", "..")
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
@@ -205,3 +206,22 @@ def test_drain_bound_is_exact(late_built):
     drain = job.C_SCH - job.C_ADM
     assert lateness[1:5] == [2 * drain + 1, drain + 1, 1, 1 - drain]
     assert lateness[7:11] == [2 * drain, drain, 0, -drain]
+
+
+def test_credit_windows_wait_for_the_first_record():
+    # 65 jobs refused DEADLINE on a tick long after the doorbell: read 64 waits for the answer
+    # to job 0's record, produced on tick + D_ADM
+    case = topcase.TopCase("credit_windows", 1)
+    case.program(dec_size_log=7)
+    descs = [job.DecodeDescriptor(mode=0, a=40, e=216, start=7, budget=0, tag=k, rnti_count=1)
+             for k in range(65)]
+    case.strobe(5000, 7)
+    case.submit(descs, 300)
+    case.credit_windows()
+    windows = [s.ready for s in case.phase.submissions]
+    assert windows[:64] == [(300, 300 + topcase.READY_MARGIN)] * 64
+    # answered 4 beats and 4 cycles of write latency on, or 64 cycles later still; the head
+    # 4 cycles of read latency and 12 cycles after a read on the answer, or 48 cycles later
+    assert windows[64] == (5004 + 8 + 16, 5004 + 8 + 64 + 16 + 48)
+    case.solve()
+    assert all(r.status == job.DEADLINE for r in case.records())
