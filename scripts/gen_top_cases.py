@@ -1299,6 +1299,77 @@ def late_reserve_list_full_ue(name="top_late_reserve_list_full_ue", seed=86, cou
     return check_late_run(case, set(range(count)))
 
 
+# a register read's handshake falls on the cycle after its wait, and the credit count may show a
+# credit returned on cycle X from X or from X + 1
+REGISTER_SPAN = (-2, 8)
+
+
+def credits_free(case, cycle, phase=0):
+    """Free decode result credits on cycle at both ends of the ready windows and of the record
+    answer, or an AssertionError when the ends differ."""
+    write = (case.cfg.get("write_latency_min", 4), case.cfg.get("write_latency_max", 4))
+    answers = (topcase.RECORD_BEATS + write[0],
+               topcase.RECORD_BEATS + write[1] + topcase.RECORD_ANSWER_MARGIN)
+    counts = set()
+    for end in (0, 1):
+        results, _ = case.run_model(end, case.phases[phase], False)
+        for answer in answers:
+            for at in (cycle + REGISTER_SPAN[0], cycle + REGISTER_SPAN[1]):
+                held = sum(1 for r in results if job.credit_return(r.decision, answer) > at)
+                counts.add(job.DEC_CREDITS - held)
+    assert len(counts) == 1, (case.name, cycle, counts)
+    return counts.pop()
+
+
+def expect_credits(case, cycle, free):
+    """Reads CREDITS on cycle with every queue entry free and the encode ring idle."""
+    assert credits_free(case, cycle) == free, (case.name, cycle, free)
+    case.wait(cycle)
+    case.expect_reg(REG_CREDITS, CREDITS_RESET & ~(0xFF << 16) | free << 16)
+
+
+def late_reserve_credit_hold_ue(name="top_late_reserve_credit_hold_ue", seed=87):
+    """Six jobs of one tick, read 200 cycles after it, are all late. Jobs 0 and 2 reserve load
+    starts that have passed when they are refused, and job 1, which would be refused DEADLINE,
+    reserves nothing, so their credits come back with their records. Jobs 3 to 5 keep theirs
+    until their reserved load starts, one at a time, which CREDITS shows."""
+    case = TopCase(name, seed)
+    coreset = 16
+    descs = [dci(140, 3, 8 * (k % 2), coreset, start=1, budget=0 if k == 1 else BIG_BUDGET,
+                 occasion=1, tag=0x7400 + k, last=k == 5) for k in range(6)]
+    case.program()
+    case.occasion(1, case.noise(coreset * 108), present=100)
+    tick = 2000
+    case.strobe(tick, 1)
+    ready = tick + 200
+    case.submit(descs, 300, ready=held_windows(6, 0, ready, None, slack=2),
+                holds={0: ready - miss_ready(descs[0], job.UE_BUILD)})
+    case.solve()
+    records = {r.index: r for r in case.records(0)}
+    assert all(r.status == job.LATE for r in records.values())
+    passed = [0, 2]
+    holding = [3, 4, 5]
+    assert records[1].decision.reserved is None
+    for k in passed:
+        d = records[k].decision
+        assert d.reserved[2] < d.decision + job.D_ADM and d.credit_hold == d.decision + job.D_ADM
+    holds = [records[k].decision.credit_hold for k in holding]
+    assert holds == sorted(holds) and all(h == records[k].decision.reserved[2]
+                                          for h, k in zip(holds, holding))
+
+    # every record answered, three credits held, then one back at each reserved load start
+    latest, _ = case.run_model(1, case.phases[0], False)
+    answered = max(r.decision.produced for r in latest) + topcase.RECORD_BEATS + \
+        case.cfg.get("write_latency_max", 4) + topcase.RECORD_ANSWER_MARGIN - REGISTER_SPAN[0]
+    assert answered + REGISTER_SPAN[1] < holds[0]
+    expect_credits(case, answered, job.DEC_CREDITS - 3)
+    for number, hold in enumerate(holds):
+        expect_credits(case, hold - REGISTER_SPAN[0] + 1, job.DEC_CREDITS - 2 + number)
+    case.consume(6)
+    case.finish()
+    return check_late_run(case, set(range(6)))
+
+
 # late jobs with the test counter width CYCLE_W = 16
 
 W16 = job.Build(2, 512, False, 8, 16)
@@ -1473,8 +1544,8 @@ LATE_CASES += [lambda: ready_boundary_hit("top_ready_boundary_hit_ue", 80, job.U
                lambda: ready_boundary_miss("top_ready_boundary_miss_ue", 81, job.UE_BUILD)]
 LATE_CASES[-2].__name__ = "ready_boundary_hit_ue"
 LATE_CASES[-1].__name__ = "ready_boundary_miss_ue"
-LATE_CASES += [late_occasion_hold, late_reserve_list_full_ue, late_idle_gap, late_old_term,
-               late_old_tick]
+LATE_CASES += [late_occasion_hold, late_reserve_list_full_ue, late_reserve_credit_hold_ue,
+               late_idle_gap, late_old_term, late_old_tick]
 for _kind, _ in LATE_SCENARIOS:
     for _build in ("ue", "gnb"):
         _builder = late_scenario(_kind, _build)

@@ -171,7 +171,8 @@ def test_random_codes_spread(built):
 LATE_SMALL = ["late_reserve_gnb_pair_ontime", "late_reserve_gnb_pair_delayed", "late_deadline_gnb",
               "late_past_gnb", "late_two_gnb", "late_drain_bound_gnb", "late_strobes_lost_gnb",
               "late_drain_bound_ue", "ready_boundary_hit_ue", "ready_boundary_miss_ue",
-              "late_occasion_hold", "late_idle_gap", "late_old_term", "late_old_tick"]
+              "late_occasion_hold", "late_reserve_credit_hold_ue", "late_idle_gap", "late_old_term",
+              "late_old_tick"]
 
 
 @pytest.fixture(scope="module")
