@@ -1261,9 +1261,11 @@ def load_list_peak(results):
 def late_reserve_list_full_ue(name="top_late_reserve_list_full_ue", seed=86, count=160):
     """A doorbell 10,000 cycles after the tick makes every job of the tick late. Each one
     within its budget reserves its time on s_k, and the reserved load starts, half an N = 512
-    decode apart, run up to 33,000 cycles ahead of the decisions, so more reservations wait
-    in the load-start list than it has entries. Four jobs of the next strobe are then
-    admitted on schedule behind all of them."""
+    decode apart, run up to 33,000 cycles ahead of the decisions. Each reservation keeps its
+    result credit until its load start, so the reads of the later descriptors wait for those
+    load starts and no more than 64 admitted jobs and reservations wait in the load-start list.
+    The four jobs of the next strobe are read behind them, after that strobe, and are late
+    too."""
     case = TopCase(name, seed)
     case.program(dec_size_log=8, cpl_size_log=8)
     coreset = 64
@@ -1277,26 +1279,34 @@ def late_reserve_list_full_ue(name="top_late_reserve_list_full_ue", seed=86, cou
     tick = 2000
     doorbell = tick + 10000
     # the second strobe comes after the last decision of the late jobs at either end of
-    # their ready window
+    # their ready window, had they not waited for credits
     second = doorbell + topcase.READY_MARGIN + job.C_ADM * (count + 4) + 1000
     case.strobe(tick, 1)
     case.strobe(second, 2)
     case.submit(late + ontime, doorbell)
     case.consume(count + 4)
     case.finish()
+    case.credit_windows()
     case.solve()
     records = {r.index: r for r in case.records(0)}
     reserved = [k for k in range(count) if records[k].decision.reserved is not None]
     assert reserved == list(range(len(reserved))) and count - 8 <= len(reserved) < count
-    assert all(records[count + k].decision.admitted for k in range(4))
-    assert records[count + 1].status == job.FOUND
-    # the list overflows, and is still over full when the jobs of the second strobe enter
-    # it, with every job ready at the late end of its window, where the fewest wait
+
+    # at both ends of the windows the list holds at most 64, the reads of the last 40 jobs
+    # that reserve each wait for a credit that a reservation holds past its record, and the
+    # next strobe's jobs come after that strobe
     phase = case.phases[0]
-    slowest, _ = case.run_model(1, phase, False)
-    assert load_list_peak(slowest)[0] > LOAD_LIST_ENTRIES + 32
-    assert load_list_count(slowest, second + 4) > LOAD_LIST_ENTRIES
-    return check_late_run(case, set(range(count)))
+    for end, answer in enumerate(record_answers(case)):
+        results, _ = case.run_model(end, phase, False)
+        assert load_list_peak(results)[0] <= LOAD_LIST_ENTRIES
+        decisions = [r.decision for r in sorted(results, key=lambda r: r.index)]
+        holds = {d.credit_hold for d in decisions
+                 if d.credit_hold is not None and d.credit_hold > d.produced + answer}
+        assert all(job.credit_bound(decisions, k, answer) in holds
+                   for k in range(reserved[-1] - 39, reserved[-1] + 1))
+        assert decisions[count].r > second
+    assert all(records[count + k].decision.reserved is not None for k in range(4))
+    return check_late_run(case, set(range(count + 4)))
 
 
 # a register read's handshake falls on the cycle after its wait, and the credit count may show a
@@ -1304,16 +1314,20 @@ def late_reserve_list_full_ue(name="top_late_reserve_list_full_ue", seed=86, cou
 REGISTER_SPAN = (-2, 8)
 
 
+def record_answers(case):
+    """Earliest and latest cycles from a record's production to its write response."""
+    write = (case.cfg.get("write_latency_min", 4), case.cfg.get("write_latency_max", 4))
+    return (topcase.RECORD_BEATS + write[0],
+            topcase.RECORD_BEATS + write[1] + topcase.RECORD_ANSWER_MARGIN)
+
+
 def credits_free(case, cycle, phase=0):
     """Free decode result credits on cycle at both ends of the ready windows and of the record
     answer, or an AssertionError when the ends differ."""
-    write = (case.cfg.get("write_latency_min", 4), case.cfg.get("write_latency_max", 4))
-    answers = (topcase.RECORD_BEATS + write[0],
-               topcase.RECORD_BEATS + write[1] + topcase.RECORD_ANSWER_MARGIN)
     counts = set()
     for end in (0, 1):
         results, _ = case.run_model(end, case.phases[phase], False)
-        for answer in answers:
+        for answer in record_answers(case):
             for at in (cycle + REGISTER_SPAN[0], cycle + REGISTER_SPAN[1]):
                 held = sum(1 for r in results if job.credit_return(r.decision, answer) > at)
                 counts.add(job.DEC_CREDITS - held)
