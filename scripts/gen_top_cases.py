@@ -1264,8 +1264,7 @@ def late_reserve_list_full_ue(name="top_late_reserve_list_full_ue", seed=86, cou
     decode apart, run up to 33,000 cycles ahead of the decisions. Each reservation keeps its
     result credit until its load start, so the reads of the later descriptors wait for those
     load starts and no more than 64 admitted jobs and reservations wait in the load-start list.
-    The four jobs of the next strobe are read behind them, after that strobe, and are late
-    too."""
+    Four jobs of the next strobe are then admitted on schedule behind all of them."""
     case = TopCase(name, seed)
     case.program(dec_size_log=8, cpl_size_log=8)
     coreset = 64
@@ -1278,24 +1277,30 @@ def late_reserve_list_full_ue(name="top_late_reserve_list_full_ue", seed=86, cou
     case.occasion(1, llrs, present=100)
     tick = 2000
     doorbell = tick + 10000
-    # the second strobe comes after the last decision of the late jobs at either end of
-    # their ready window, had they not waited for credits
-    second = doorbell + topcase.READY_MARGIN + job.C_ADM * (count + 4) + 1000
     case.strobe(tick, 1)
-    case.strobe(second, 2)
+    case.strobe(doorbell + 200000, 2)
     case.submit(late + ontime, doorbell)
     case.consume(count + 4)
     case.finish()
+
+    # the second strobe comes 1,000 cycles after the last decision of the late jobs at either
+    # end of their ready windows, which the credits held by the reservations push out
+    phase = case.phases[0]
+    case.credit_windows()
+    last = max(r.decision.decision for end in (0, 1) for r in case.run_model(end, phase, False)[0]
+               if r.index < count)
+    second = last + 1000
+    phase.strobes[-1] = (second, 2)
     case.credit_windows()
     case.solve()
     records = {r.index: r for r in case.records(0)}
     reserved = [k for k in range(count) if records[k].decision.reserved is not None]
     assert reserved == list(range(len(reserved))) and count - 8 <= len(reserved) < count
+    assert all(records[count + k].decision.admitted for k in range(4))
+    assert records[count + 1].status == job.FOUND
 
-    # at both ends of the windows the list holds at most 64, the reads of the last 40 jobs
-    # that reserve each wait for a credit that a reservation holds past its record, and the
-    # next strobe's jobs come after that strobe
-    phase = case.phases[0]
+    # at both ends of the windows the list holds at most 64, and the reads of the last 40 jobs
+    # that reserve each wait for a credit that a reservation holds past its record
     for end, answer in enumerate(record_answers(case)):
         results, _ = case.run_model(end, phase, False)
         assert load_list_peak(results)[0] <= LOAD_LIST_ENTRIES
@@ -1304,9 +1309,7 @@ def late_reserve_list_full_ue(name="top_late_reserve_list_full_ue", seed=86, cou
                  if d.credit_hold is not None and d.credit_hold > d.produced + answer}
         assert all(job.credit_bound(decisions, k, answer) in holds
                    for k in range(reserved[-1] - 39, reserved[-1] + 1))
-        assert decisions[count].r > second
-    assert all(records[count + k].decision.reserved is not None for k in range(4))
-    return check_late_run(case, set(range(count + 4)))
+    return check_late_run(case, set(range(count)))
 
 
 # a register read's handshake falls on the cycle after its wait, and the credit count may show a
