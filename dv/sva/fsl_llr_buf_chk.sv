@@ -10,8 +10,10 @@ module fsl_llr_buf_chk #(
     input logic s_axis_llr_tready,
     input logic llr_rd_en,
     input logic llr_rd_buffer,
-    input logic store_write,
-    input logic store_write_buffer,
+    input logic store_request,
+    input logic store_request_buffer,
+    input logic store_request_odd,
+    input logic [3:0] store_bank_write,
     input logic [1:0] held_reg,
     input logic [1:0] draining_reg,
     input logic [1:0] complete_reg,
@@ -28,6 +30,11 @@ module fsl_llr_buf_chk #(
 );
 
   localparam int BEATS = 1 << BEAT_W;
+
+  // buffers with a beat in the write stage
+  wire [1:0] pending = {|store_bank_write[3:2], |store_bank_write[1:0]};
+  wire [1:0] request_bank = {store_request_buffer, store_request_odd};
+  wire beat = s_axis_llr_tvalid && s_axis_llr_tready;
 
   // stream handshake
   a_ready_low_in_reset :
@@ -73,10 +80,40 @@ module fsl_llr_buf_chk #(
   a_overflow_marks_bad :
   assert property (@(posedge clk) disable iff (rst) llr_overflow |-> bad_reg != 2'b00);
 
-  // the read port and the stream never meet in one buffer
+  // write stage: every stored beat lands in its bank one cycle late, in order
+  a_write_one_bank :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(store_bank_write));
+
+  a_write_lands_next_cycle :
+  assert property (@(posedge clk) disable iff (rst) store_request |=> store_bank_write[$past(
+      request_bank
+  )]);
+
+  a_write_only_requested :
+  assert property (@(posedge clk) disable iff (rst) store_bank_write != 4'd0 |-> $past(
+      store_request
+  ));
+
+  a_write_stage_empty_after_reset :
+  assert property (@(posedge clk) rst |=> store_bank_write == 4'd0);
+
+  // A write in the stage belongs to a buffer held now or on the cycle before, so a buffer
+  // released and taken again meets at most the old occasion's last write, which lands first.
+  a_write_in_held_buffer :
+  assert property (@(posedge clk) disable iff (rst) (pending & (held_reg | $past(
+      held_reg
+  ))) == pending);
+
+  // a complete buffer can still wait for its last beat only
+  a_complete_waits_for_last_beat :
+  assert property (@(posedge clk) disable iff (rst) (pending & complete_reg) != 2'b00 |-> $past(
+      beat && s_axis_llr_tlast
+  ));
+
+  // the read port and the write stage never meet in one buffer, so no read is served
+  // stale data or loses its bank
   a_read_write_apart :
-  assert property (@(posedge clk) disable iff (rst)
-      !(llr_rd_en && store_write && (llr_rd_buffer == store_write_buffer)));
+  assert property (@(posedge clk) disable iff (rst) !(llr_rd_en && pending[llr_rd_buffer]));
 
   a_read_from_complete :
   assert property (@(posedge clk) disable iff (rst) llr_rd_en
@@ -110,8 +147,10 @@ bind fsl_llr_buf fsl_llr_buf_chk #(
     .s_axis_llr_tready(s_axis_llr_tready),
     .llr_rd_en(llr_rd_en),
     .llr_rd_buffer(llr_rd_buffer),
-    .store_write(store_first || next_write),
-    .store_write_buffer(first_beat ? arrival_buffer : target_reg),
+    .store_request(store_first || next_write),
+    .store_request_buffer(first_beat ? arrival_buffer : target_reg),
+    .store_request_odd(!first_beat && target_length[0]),
+    .store_bank_write(u_store.bank_write_reg),
     .held_reg(held_reg),
     .draining_reg(draining_reg),
     .complete_reg(complete_reg),

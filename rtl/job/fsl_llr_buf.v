@@ -116,6 +116,7 @@ module fsl_llr_buf #(
       .BEATS(BEATS)
   ) u_store (
       .clk(clk),
+      .rst(rst),
       .write(store_first || next_write),
       .write_buffer(first_beat ? arrival_buffer : target_reg),
       .write_beat(first_beat ? {BEAT_W{1'b0}} : target_length[BEAT_W-1:0]),

@@ -3,6 +3,7 @@ module fsl_llr_buf_store #(
     parameter BEAT_W = $clog2(BEATS)
 ) (
     input wire clk,
+    input wire rst,
 
     input wire write,
     input wire write_buffer,
@@ -28,6 +29,29 @@ module fsl_llr_buf_store #(
   wire [WORD_W-1:0] read_word_odd = read_beat[BEAT_W-1:1];
   wire [WORD_W-1:0] read_word_even = read_beat[BEAT_W-1:1] + {{(WORD_W - 1) {1'b0}}, read_beat[0]};
 
+  // write stage
+  // A beat is written on the cycle after its handshake, so the stream port drives only flops.
+  // A read loses its bank to that write, but fsl_ratercv reads a buffer no earlier than two
+  // cycles after the load start that found its last beat accepted.
+  reg [3:0] bank_write_reg;
+  reg [WORD_W-1:0] write_word_reg;
+  reg [95:0] write_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      bank_write_reg <= 4'd0;
+    end else begin
+      bank_write_reg <= {4{write}} & (4'd1 << {write_buffer, write_beat[0]});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write) begin
+      write_word_reg <= write_beat[BEAT_W-1:1];
+      write_data_reg <= write_data;
+    end
+  end
+
   wire [4*96-1:0] bank_data;
 
   genvar buffer_index;
@@ -35,7 +59,7 @@ module fsl_llr_buf_store #(
   generate
     for (buffer_index = 0; buffer_index < 2; buffer_index = buffer_index + 1) begin : g_buffer
       for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-        wire bank_write = write && (write_buffer == buffer_index) && (write_beat[0] == bank);
+        wire bank_write = bank_write_reg[2*buffer_index+bank];
         wire bank_read = read && (read_buffer == buffer_index);
         wire [WORD_W-1:0] bank_read_word = (bank == 0) ? read_word_even : read_word_odd;
 
@@ -46,8 +70,8 @@ module fsl_llr_buf_store #(
             .clk(clk),
             .ce(bank_write || bank_read),
             .we(bank_write),
-            .addr(bank_write ? write_beat[BEAT_W-1:1] : bank_read_word),
-            .wdata(write_data),
+            .addr(bank_write ? write_word_reg : bank_read_word),
+            .wdata(write_data_reg),
             .rdata(bank_data[(2*buffer_index+bank)*96+:96])
         );
       end
