@@ -1183,6 +1183,28 @@ finished loading. The buffer is banked so that one read port delivers 16 LLRs fr
 LLR offset per cycle, two cycles after the request, and candidates that
 overlap read the same stored LLRs.
 
+Each stored beat is registered with its bank enable and word address and is
+written into its bank on the cycle after its handshake, so
+``s_axis_llr_tdata`` drives only flops and the macros' write pins are driven
+from flops. The
+buffer state (``HELD``, ``COMPLETE``, ``BAD``, the length and the sequence
+number) still changes at the end of the handshake cycle, and the port and
+register behaviour is that of a buffer written on the handshake.
+
+The late write matters only to a read of the same buffer, where it would
+either return the old word or take the single-port bank from the read. A
+buffer is read only while it is complete, so the one beat that can still be
+in the write stage is its last. A load start sees the occasion complete no
+earlier than the cycle after the last beat, which is the cycle on which that
+beat is written, and fsl_ratercv issues its first read two or more cycles
+after load start. A buffer that is released and stored again can meet the
+old occasion's last write, but that write lands on the cycle the new first
+beat is accepted, a cycle before the new beat is written. The bound checker
+asserts that a read never meets a write in the stage to the same buffer
+(``a_read_write_apart``). Reset clears the stage's enables. A beat accepted
+on the cycle before reset is still written, on the first reset cycle, into a
+buffer that the reset empties.
+
 PDCCH scrambling restarts at each candidate's first bit, so one CCE is
 scrambled differently in overlapping candidates of different aggregation
 levels, and the demapper cannot remove it. The buffer therefore holds

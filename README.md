@@ -174,7 +174,7 @@ behind them.
 
 - A job can be lost or its record duplicated when more than 64 admitted jobs and reservations wait for their load starts at once (`top_late_reserve_list_full_ue`, listed in `dv/tests/known_failures.txt`, fails on `a_pending_room`), because a late job's reservation holds an entry of the scheduler's 64-entry load-start list but returns its result credit with its `LATE` record, so nothing bounds the reservations. The case needs about 100 late jobs of one tick with long budgets. Holding the credit until the reservation leaves the list, or keeping the occasion hold of a reservation outside the list, would bound it, and neither is built.
 - `make pnr` has not run its list to the end: of its 18 runs `regs`, `enc_crc`, `sched_queue`, `sched_admit`, `sched_launch` and `enc_xform` have clean rows. The first run of `dma` stopped in global routing on congestion (`GRT-0116`, seven macros at 40 % utilisation) and has not been run again, and the rest were not finished, because a run of 10,000 to 25,000 cells takes one to three hours on the shared machine.
-- `llr_buf` failed its layout twice, in detailed placement and then in clock tree synthesis (`RSZ-0060`, hold repair out of buffers at -114.6 ps), because its input port writes straight into its 24 macros. Its best figures, after detailed placement, are +564.2 ps of WC setup and -2.6 ps of BC hold slack.
+- `llr_buf` failed its layout twice, in detailed placement and then in clock tree synthesis (`RSZ-0060`, hold repair out of buffers at -114.6 ps), because its input port wrote straight into its 24 macros. Its best figures, after detailed placement, are +564.2 ps of WC setup and -2.6 ps of BC hold slack. The input is now registered before the macros, and `llr_buf` has not been laid out or synthesized since.
 - The SDC's 20 ps minimum input delay is taken against a clock that reaches a unit's own sinks 130 to 200 ps later after clock tree synthesis, so unit layouts fill their input paths with hold buffers (6,108 in `sched_queue` for 908 cells of logic), because the input delay does not include the launching block's clock latency.
 - `fsl_pe`, `fsl_sched_record`, `fsl_enc_cache` and `fsl_enc_back` have no layout run, because each is a single module past 40,000 cells at every legal parameter set (`fsl_pe` is 70,595 cells at N = 32, L = 2) and must first be split into sub-modules. `fsl_psum`, `fsl_sched_latency` and the UE build's `fsl_ratercv` have reduced-size runs in `PNR_RUNS` that have not run yet.
 - `make gates-top` runs one case on the netlist in a two-state simulator that starts every flop and macro word at a random value, so an unknown left by reset is seen only by `make gates-x`, which runs 600 cycles without traffic.
@@ -184,7 +184,7 @@ behind them.
 - The lazy-copy proof runs at N = 32, where no stage bank is held in SRAM, so the SRAM banks' ownership is checked in simulation only (the engine bench's ownership shadow).
 - The UE top's worst flop-to-flop path has +116 ps before placement against the 200 ps aimed for runs without wires, because the load-start queue's start test (a 32-bit serial-order compare) feeds `rr_start` in the same cycle. Both tops' worst paths start at `symbol_strobe` (+21 and +68 ps with a 400 ps input delay).
 - The sequencer's F and G strobes are decoded in their own cycle and each drives the enables of thousands of flops in `fsl_pe`. Both engines meet the clock before placement, but the strobes do not follow the per-slot register rule of the stage RAM controls.
-- The occasion buffer writes `s_axis_llr_tdata` from the port straight into its 24 macros, with enable and address decoded from the handshake, and is the likely cause of the `llr_buf` layout failure. The deinterleaver's read side and the CRC row table also decode their macro controls in their own cycle; all three meet the clock in their unit runs.
+- The deinterleaver's read side and the CRC row table decode their macro controls in their own cycle, and both meet the clock in their unit runs. The occasion buffer, which did the same from its stream port, now registers each stored beat with its bank enable and word address and writes it into its macros on the next cycle, so `s_axis_llr_tdata` drives only flops.
 - Memory slower than about 13 cycles to answer a record write paces a long encode run below 2I, because the record writer keeps four writes outstanding.
 - An encode `BUS_ERROR` record can pass the `DONE` record of an earlier started encode job, as the specification states, because holding the failed job until the jobs ahead have streamed would leave its payload slot taken and refuse later jobs `LATE` (design review). The encoder's `DONE` records and every decoder engine's results keep issue order.
 - The FER target names py3gpp's floating-point list decoder, which py3gpp 0.6.0 does not have, so the project's floating-point CA-SCL decoder stands in (`make fer` measures against it only).
