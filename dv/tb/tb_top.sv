@@ -340,6 +340,7 @@ module tb_top;
   bit stream_pending;
   int stream_phase;
   longint stream_accepted;
+  longint last_beat_cycle[longint];
 
   always @(negedge clk) begin
     if (rst || !started) begin
@@ -375,6 +376,7 @@ module tb_top;
       stream_pending = 1'b0;
       stream_accepted++;
       if (s_axis_llr_tlast) begin
+        last_beat_cycle[{32'(phase), 32'(occasion_seq[occasion_index])}] = cyc;
         occasion_index++;
         occasion_beat = 0;
       end else begin
@@ -1048,6 +1050,15 @@ module tb_top;
         "H": begin
           void'($fscanf(fd, "%d", count));
           enc_hold = count != 0;
+        end
+        "L": begin
+          // last beat of an occasion of this phase on the given cycle
+          void'($fscanf(fd, "%d %d", address, count));
+          if (!last_beat_cycle.exists({32'(phase), address}))
+            fail($sformatf("occasion %0d: last beat not accepted", address));
+          else if (last_beat_cycle[{32'(phase), address}] != count)
+            fail($sformatf("occasion %0d: last beat accepted on cycle %0d, expected %0d", address,
+                           last_beat_cycle[{32'(phase), address}], count));
         end
         "E": begin
           void'($fscanf(fd, "%d %d", count, timeout));

@@ -137,6 +137,7 @@ class TopCase:
         self.dec_size_log = 6
         self.producer = 0
         self.stretch = (1.0, 1.0)
+        self.first_delay = (0, 60)
         self.set_stretch()
 
     @property
@@ -236,6 +237,21 @@ class TopCase:
     def occasion(self, seq, llrs, present=0, beats=None):
         self.phase.occasions.append(job.Occasion(seq, list(llrs), present, beats))
 
+    def pin_stream(self):
+        """Judge input status at the stream's own timing rather than over the bench's range.
+
+        With llr_percent at 100 the bench presents an occasion's beats on consecutive cycles
+        from its present cycle, and while a buffer is free the block takes each on its cycle,
+        so the last of B beats is accepted on present + B - 1. A case that pins the stream
+        checks that cycle with expect_last_beat."""
+        if self.cfg.get("llr_percent", 100) != 100:
+            raise ValueError(f"{self.name}: a pinned stream needs llr_percent 100")
+        self.stretch = (1.0, 1.0)
+        self.first_delay = (0, 0)
+
+    def expect_last_beat(self, seq, cycle):
+        self.fw.append(f"L {seq} {cycle}")
+
     def release(self, cycle, q):
         self.wait(cycle)
         self.write(REG_OCC_RELEASE, q)
@@ -263,7 +279,7 @@ class TopCase:
     def run_model(self, index, phase, decode):
         jobs = [job.JobInput(s.desc, s.ready[index]) for s in phase.submissions]
         return job.run(jobs, phase.strobes, phase.occasions, self.build, phase.releases,
-                       self.stretch, (0, 60), decode)
+                       self.stretch, self.first_delay, decode)
 
     def credit_windows(self, number=0):
         """Moves the ready windows of phase number's descriptors past the decode result credits
