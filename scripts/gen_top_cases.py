@@ -1978,6 +1978,81 @@ def gnb_enc_uci_straddle():
 GNB_CASES += [gnb_enc_dci_levels, gnb_enc_uci_straddle]
 
 
+# an occasion's last beat next to a load start
+
+LAST_BEAT_BEATS = 8
+LAST_BEAT_E = 36
+
+
+def last_beat_at_load(name, seed, build, shift, occasion, tag):
+    """Two jobs of one tick read the same 36 LLRs, which end an occasion of eight beats.
+    The occasion's last beat is accepted on the cycle before the first job's load start
+    (shift 0), where both jobs decode it, or on that load start (shift 1), where the first job
+    finds the occasion incomplete and is cancelled INPUT_MISSING and the second job, which
+    loads later, still decodes it."""
+    case = TopCase(name, seed, build)
+    case.program()
+    llrs = case.noise(LAST_BEAT_BEATS * job.LLRS_PER_BEAT)
+    offset = len(llrs) - LAST_BEAT_E
+    if build.uplink:
+        descs = [uci(12, LAST_BEAT_E, 10, BIG_BUDGET, occasion, tag + k, offset, last=k == 1)
+                 for k in range(2)]
+        rnti = None
+    else:
+        descs = [job.DecodeDescriptor(mode=0, a=12, e=LAST_BEAT_E, start=10, budget=BIG_BUDGET,
+                                      occasion=occasion, tag=tag + k, last_of_occasion=k == 1,
+                                      rnti_count=2, rntis=(UE_RNTI, CS_RNTI, 0, 0),
+                                      llr_offset=offset)
+                 for k in range(2)]
+        rnti = UE_RNTI
+    payload = case.transmit(llrs, descs[0], rnti=rnti, es_n0_db=6.0)
+    case.occasion(occasion, llrs)
+    case.strobes_every(5000, 8000, 2, 10)
+    case.submit(descs, 300)
+    case.pin_stream()
+
+    # the decisions do not depend on the stream, so the first load start places it
+    first = min(case.run_model(0, case.phase, False)[0], key=lambda r: r.index).decision
+    last_beat = first.load_start - 1 + shift
+    case.phase.occasions[0].present = last_beat - LAST_BEAT_BEATS + 1
+    case.consume(2)
+    case.expect_last_beat(occasion, last_beat)
+    case.expect_reg(REG_OCC_DROPS, 0)
+    case.poll(REG_OCC_STATUS, 0)
+    case.finish()
+
+    case.solve()
+    records = {r.index: r for r in case.records(0)}
+    assert all(r.decision.admitted and not r.decision.late for r in records.values())
+    assert case.phase.fates[0].last_beat == last_beat
+    assert records[0].decision.load_start == first.load_start
+    assert records[1].decision.load_start > last_beat
+    assert records[0].status == (job.INPUT_MISSING if shift else job.FOUND)
+    assert records[1].status == job.FOUND and records[1].record.payload == payload
+    assert shift or records[0].record.payload == payload
+    return case
+
+
+def occ_last_beat_before_load_ue():
+    return last_beat_at_load("top_occ_last_beat_before_load_ue", 90, job.UE_BUILD, 0, 31, 0x7B00)
+
+
+def occ_last_beat_on_load_ue():
+    return last_beat_at_load("top_occ_last_beat_on_load_ue", 91, job.UE_BUILD, 1, 32, 0x7B10)
+
+
+def occ_last_beat_before_load_gnb():
+    return last_beat_at_load("top_occ_last_beat_before_load_gnb", 92, GNB, 0, 33, 0x7B20)
+
+
+def occ_last_beat_on_load_gnb():
+    return last_beat_at_load("top_occ_last_beat_on_load_gnb", 93, GNB, 1, 34, 0x7B30)
+
+
+CASES += [occ_last_beat_before_load_ue, occ_last_beat_on_load_ue]
+GNB_CASES += [occ_last_beat_before_load_gnb, occ_last_beat_on_load_gnb]
+
+
 def status_summary(phases, enc_phases=()):
     """Count of each record status over a case's decode and encode phases, for the log."""
     statuses = {}
