@@ -98,6 +98,10 @@ module fsl_top #(
   wire err_timing;
   wire dec_queue_pop;
   wire enc_queue_pop;
+  wire dec_rec_valid;
+  wire [511:0] dec_rec_data;
+  wire dec_rec_hold;
+  wire late_leave;
   wire dec_enable;
   wire dec_halted;
   wire [57:0] dec_base;
@@ -140,6 +144,9 @@ module fsl_top #(
   wire [7:0] occ_status;
   wire [31:0] occ_seq;
   wire llr_overflow;
+
+  // decode records leave the scheduler with KIND clear
+  wire dec_record = dec_rec_valid && !dec_rec_data[`FSL_STATUS_W];
 
   fsl_regs #(
       .ENGINES(ENGINES),
@@ -207,6 +214,9 @@ module fsl_top #(
       .enc_result_return(enc_result_return),
       .dec_queue_pop(dec_queue_pop),
       .enc_queue_pop(enc_queue_pop),
+      .dec_record(dec_record),
+      .dec_record_hold(dec_rec_hold),
+      .late_leave(late_leave),
       .dec_can_reserve(dec_can_reserve),
       .enc_can_reserve(enc_can_reserve),
       .fw_release_valid(fw_release_valid),
@@ -224,8 +234,6 @@ module fsl_top #(
   wire [351:0] dec_desc_data;
   wire enc_desc_valid;
   wire [223:0] enc_desc_data;
-  wire dec_rec_valid;
-  wire [511:0] dec_rec_data;
   wire pay_valid;
   wire [58:0] pay_address;
   wire pay_issue;
@@ -464,6 +472,8 @@ module fsl_top #(
       .dec_desc_data(dec_desc_data),
       .dec_rec_valid(dec_rec_valid),
       .dec_rec_data(dec_rec_data),
+      .dec_rec_hold(dec_rec_hold),
+      .late_leave(late_leave),
       .enc_rec_valid(enc_rec_valid),
       .enc_rec_status(enc_rec_status),
       .enc_rec_tag(enc_rec_tag),

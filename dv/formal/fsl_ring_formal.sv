@@ -188,6 +188,12 @@ module fsl_ring_formal #(
       .enc_result_return(enc_result_return),
       .dec_queue_pop(dec_queue_pop),
       .enc_queue_pop(enc_queue_pop),
+      // There is no scheduler here, so no job reserves time: no record holds its credit past
+      // its write response and no reservation leaves. The decode records still enter the
+      // credit unit's record order, as in the block.
+      .dec_record(rec_valid && !rec_data[`FSL_STATUS_W]),
+      .dec_record_hold(1'b0),
+      .late_leave(1'b0),
       .dec_can_reserve(dec_can_reserve),
       .enc_can_reserve(enc_can_reserve),
       .fw_release_valid(),

@@ -75,8 +75,10 @@
       .src_done_slot('0),
       .src_start_offset('0),
       .src_payload('0),
+      .src_hold('0),
       .rec_valid(rec_valid),
-      .rec_data(rec_data)
+      .rec_data(rec_data),
+      .rec_hold()
   );
 
   logic shadow_kind[WINDOW];
@@ -358,7 +360,7 @@
   wire [3:0] merge_read = u_record.read_ptr_reg[3:0];
   wire [415:0] buffer_words[2];
   wire [415:0] ram_words[16];
-  wire [389:0] merge_entries[16];
+  wire [390:0] merge_entries[16];
 
   assign buffer_words[0] = `FSL_RING_WRITER.u_queue.g_ram.buffer_reg[0];
   assign buffer_words[1] = `FSL_RING_WRITER.u_queue.g_ram.buffer_reg[1];
@@ -391,7 +393,7 @@
     return record_ok(data[31:16], data[4], data[3:0], index);
   endfunction
 
-  function automatic logic fields_ok(input logic [389:0] data, input logic [15:0] index);
+  function automatic logic fields_ok(input logic [390:0] data, input logic [15:0] index);
     return record_ok(data[379:364], data[385], data[389:386], index);
   endfunction
 

@@ -112,6 +112,11 @@ module fsl_ring_room_formal #(
       .enc_result_return(enc_result_return),
       .dec_queue_pop(dec_queue_pop),
       .enc_queue_pop(enc_queue_pop),
+      // There is no scheduler or record path here. With no record in the credit unit's order
+      // and no reservation, each write response returns its credit at once (a_no_held_credit).
+      .dec_record(1'b0),
+      .dec_record_hold(1'b0),
+      .late_leave(1'b0),
       .dec_can_reserve(dec_can_reserve),
       .enc_can_reserve(enc_can_reserve),
       .fw_release_valid(),
@@ -246,6 +251,10 @@ module fsl_ring_room_formal #(
   a_result_credits : assert property (@(posedge clk)
       !checking || (u_regs.u_credit.dec_result_reg == 8'd64 - 8'(dec_held) &&
                     u_regs.u_credit.enc_result_reg == 8'd16 - 8'(enc_held)));
+  a_no_held_credit : assert property (@(posedge clk)
+      !checking || (u_regs.u_credit.u_hold.count_reg == '0 && !u_regs.u_credit.u_hold.full_reg &&
+                    !u_regs.u_credit.u_hold.g_flops.valid_reg &&
+                    u_regs.u_credit.held_answered_reg == '0 && u_regs.u_credit.held_left_reg == '0));
   a_counts_bounded : assert property (@(posedge clk)
       !checking || (dec_queued <= dec_held && enc_queued <= enc_held &&
                     dec_held <= 9'd64 && enc_held <= 9'd16));

@@ -157,6 +157,8 @@ module fsl_sched_formal #(
       .dec_desc_data(dec_desc_data),
       .dec_rec_valid(dec_rec_valid),
       .dec_rec_data(dec_rec_data),
+      .dec_rec_hold(),
+      .late_leave(),
       .enc_rec_valid('0),
       .enc_rec_status('0),
       .enc_rec_tag('0),
@@ -601,7 +603,7 @@ module fsl_sched_formal #(
   // where each outstanding job is: its tag, whether it was issued, the engine,
   // and its place in that engine's order (lower is older)
   localparam int LOCATIONS = 3 + MAX_JOBS + 2 + 3 * ENGINES + MAX_JOBS;
-  localparam int FIELDS_W = 390;
+  localparam int FIELDS_W = 391;
 
   logic [LOCATIONS-1:0] loc_valid;
   logic [LOCATIONS-1:0][15:0] loc_tag;

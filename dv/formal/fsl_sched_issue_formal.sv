@@ -234,6 +234,7 @@ module fsl_sched_issue_formal #(
       .rr_bundle(),
       .rr_il_size(),
       .rr_shift(),
+      .late_leave(),
       .track_push(track_push),
       .track_dec_start(track_dec_start),
       .track_done(track_done),

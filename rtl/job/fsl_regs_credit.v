@@ -16,6 +16,10 @@ module fsl_regs_credit #(
     input wire dec_result_return,
     input wire enc_result_return,
 
+    input wire dec_record,
+    input wire dec_record_hold,
+    input wire late_leave,
+
     input wire cpl_enable,
     input wire [3:0] cpl_size,
     input wire [15:0] cpl_prod,
@@ -49,10 +53,52 @@ module fsl_regs_credit #(
     input take;
     input give_first;
     input give_second;
+    input give_third;
     begin
-      step = count - {7'd0, take} + {7'd0, give_first} + {7'd0, give_second};
+      step = count - {7'd0, take} + {7'd0, give_first} + {7'd0, give_second} + {7'd0, give_third};
     end
   endfunction
+
+  // decode records from the scheduler to their write response, in order, each flagged when
+  // its job's reservation still holds the credit
+  localparam HOLD_W = $clog2(DEC_RESULT) + 1;
+
+  wire hold_valid;
+  wire hold_flag;
+
+  // The credits bound the records in flight, so the ready and count are only watched by the
+  // checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire hold_ready;
+  wire [HOLD_W-1:0] hold_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fsl_fifo #(
+      .WIDTH(1),
+      .DEPTH(DEC_RESULT)
+  ) u_hold (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(dec_record),
+      .s_ready(hold_ready),
+      .s_data(dec_record_hold),
+      .m_valid(hold_valid),
+      .m_ready(dec_result_return),
+      .m_data(hold_flag),
+      .count(hold_count)
+  );
+
+  // Reservations leave the list in decision order and their records are answered in the same
+  // order, so the k-th answer and the k-th leave belong to one job. One credit goes back when
+  // both counts are non-zero, on the cycle of the later event.
+  reg [HOLD_W-1:0] held_answered_reg;
+  reg [HOLD_W-1:0] held_left_reg;
+
+  wire held_answer = dec_result_return && hold_valid && hold_flag;
+  wire plain_return = dec_result_return && !held_answer;
+  wire [HOLD_W-1:0] held_answered = held_answered_reg + {{(HOLD_W - 1) {1'b0}}, held_answer};
+  wire [HOLD_W-1:0] held_left = held_left_reg + {{(HOLD_W - 1) {1'b0}}, late_leave};
+  wire held_return = (held_answered != {HOLD_W{1'b0}}) && (held_left != {HOLD_W{1'b0}});
 
   // completion slots: written but unconsumed plus reserved but unwritten
   wire reserve = dec_reserve || enc_reserve;
@@ -85,11 +131,15 @@ module fsl_regs_credit #(
       enc_result_reg <= ENC_RESULT_INIT;
       cpl_pending_reg <= 9'd0;
       cpl_used_reg <= 17'd0;
+      held_answered_reg <= {HOLD_W{1'b0}};
+      held_left_reg <= {HOLD_W{1'b0}};
     end else begin
-      dec_queue_reg <= step(dec_queue_reg, dec_reserve, dec_queue_return, dec_discard);
-      enc_queue_reg <= step(enc_queue_reg, enc_reserve, enc_queue_return, enc_discard);
-      dec_result_reg <= step(dec_result_reg, dec_reserve, dec_result_return, dec_discard);
-      enc_result_reg <= step(enc_result_reg, enc_reserve, enc_result_return, enc_discard);
+      dec_queue_reg <= step(dec_queue_reg, dec_reserve, dec_queue_return, dec_discard, 1'b0);
+      enc_queue_reg <= step(enc_queue_reg, enc_reserve, enc_queue_return, enc_discard, 1'b0);
+      dec_result_reg <= step(dec_result_reg, dec_reserve, plain_return, held_return, dec_discard);
+      enc_result_reg <= step(enc_result_reg, enc_reserve, enc_result_return, enc_discard, 1'b0);
+      held_answered_reg <= held_answered - {{(HOLD_W - 1) {1'b0}}, held_return};
+      held_left_reg <= held_left - {{(HOLD_W - 1) {1'b0}}, held_return};
       cpl_pending_reg <= cpl_pending_next;
       cpl_used_reg <= {1'b0, cpl_written} + {8'd0, cpl_pending_reg};
     end

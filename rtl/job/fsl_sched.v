@@ -31,6 +31,8 @@ module fsl_sched #(
     input [351:0] dec_desc_data,
     output dec_rec_valid,
     output [511:0] dec_rec_data,
+    output dec_rec_hold,
+    output late_leave,
 
     // encoder records: refusal, bus error, done
     input [ENC_SOURCES-1:0] enc_rec_valid,
@@ -678,6 +680,7 @@ module fsl_sched #(
       .rr_bundle(rr_bundle),
       .rr_il_size(rr_il_size),
       .rr_shift(rr_shift),
+      .late_leave(late_leave),
       .track_push(track_push),
       .track_dec_start(track_dec_start),
       .track_done(track_done),
@@ -704,8 +707,23 @@ module fsl_sched #(
   wire [SOURCES*32-1:0] src_done_slot;
   wire [SOURCES*32-1:0] src_start_offset;
   wire [SOURCES*`FSL_A_MAX-1:0] src_payload;
+  wire [SOURCES-1:0] src_hold;
   wire [ENGINES-1:0] timing_error;
   wire deadline = (out_status == `FSL_STATUS_DEADLINE);
+
+  // LATE records of jobs that reserved time
+  reg out_reserve_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      out_reserve_reg <= 1'b0;
+    end else begin
+      out_reserve_reg <= commit_reserve;
+    end
+  end
+
+  assign src_hold[0] = out_reserve_reg;
+  assign src_hold[SOURCES-1:1] = {(SOURCES - 1) {1'b0}};
 
   assign src_valid[0] = out_valid && !out_admit;
   assign src_status[0+:`FSL_STATUS_W] = out_status;
@@ -807,8 +825,10 @@ module fsl_sched #(
       .src_done_slot(src_done_slot),
       .src_start_offset(src_start_offset),
       .src_payload(src_payload),
+      .src_hold(src_hold),
       .rec_valid(dec_rec_valid),
-      .rec_data(dec_rec_data)
+      .rec_data(dec_rec_data),
+      .rec_hold(dec_rec_hold)
   );
 
 endmodule

@@ -84,6 +84,9 @@ module fsl_sched_launch #(
     output [1:0] rr_il_size,
     output [8:0] rr_shift,
 
+    // reservation leaving the list
+    output late_leave,
+
     // committed job handed to its engine's tracker
     output reg [ENGINES-1:0] track_push,
     output reg [CYCLE_W-1:0] track_dec_start,
@@ -249,6 +252,7 @@ module fsl_sched_launch #(
   integer i;
 
   assign job_reserve = reserve_reg[read_ptr_reg];
+  assign late_leave  = fire && job_reserve;
 
   always @(posedge clk) begin
     if (push) begin

@@ -22,9 +22,11 @@ module fsl_sched_record #(
     input [SOURCES*32-1:0] src_done_slot,
     input [SOURCES*32-1:0] src_start_offset,
     input [SOURCES*`FSL_A_MAX-1:0] src_payload,
+    input [SOURCES-1:0] src_hold,
 
     output reg rec_valid,
-    output reg [511:0] rec_data
+    output reg [511:0] rec_data,
+    output reg rec_hold
 );
 
   // Up to ENGINES + 4 records arrive on one cycle and one leaves. Sixteen entries cover
@@ -37,7 +39,8 @@ module fsl_sched_record #(
   localparam BANKS = 1 << BANK_W;
   localparam ROW_W = PTR_W - BANK_W;
   localparam ROWS = DEPTH / BANKS;
-  localparam FIELDS_W = `FSL_STATUS_W + 2 + `FSL_RNTI_IDX_W + 2 + 16 + `FSL_PM_W + 32 * 5 + `FSL_A_MAX;
+  localparam FIELDS_W = 1 + `FSL_STATUS_W + 2 + `FSL_RNTI_IDX_W + 2 + 16 + `FSL_PM_W + 32 * 5 +
+      `FSL_A_MAX;
 
   reg [PTR_W:0] write_ptr_reg;
   reg [PTR_W:0] read_ptr_reg;
@@ -55,6 +58,7 @@ module fsl_sched_record #(
   always @(*) begin
     for (s = 0; s < SOURCES; s = s + 1) begin
       fields[s] = {
+        src_hold[s],
         src_status[`FSL_STATUS_W*s+:`FSL_STATUS_W],
         s > ENGINES,
         src_crc_ok[s],
@@ -121,6 +125,7 @@ module fsl_sched_record #(
 
   // record image, byte j at [8j +: 8]
   wire [FIELDS_W-1:0] head = bank_head[read_ptr_reg[BANK_W-1:0]];
+  wire head_hold;
   wire [`FSL_STATUS_W-1:0] head_status;
   wire head_kind;
   wire head_crc_ok;
@@ -135,9 +140,9 @@ module fsl_sched_record #(
   wire [31:0] head_start_offset;
   wire [`FSL_A_MAX-1:0] head_payload;
 
-  assign {head_status, head_kind, head_crc_ok, head_rnti_index, head_engine, head_tag, head_metric,
-          head_tick_slot, head_predicted, head_observed, head_done_slot, head_start_offset,
-          head_payload} = head;
+  assign {head_hold, head_status, head_kind, head_crc_ok, head_rnti_index, head_engine, head_tag,
+          head_metric, head_tick_slot, head_predicted, head_observed, head_done_slot,
+          head_start_offset, head_payload} = head;
 
   wire [511:0] image = {
     64'd0,
@@ -165,12 +170,14 @@ module fsl_sched_record #(
       read_ptr_reg <= {(PTR_W + 1) {1'b0}};
       rec_valid <= 1'b0;
       rec_data <= 512'd0;
+      rec_hold <= 1'b0;
     end else begin
       write_ptr_reg <= write_ptr_reg + arrivals;
       rec_valid <= (held != {(PTR_W + 1) {1'b0}});
       if (held != {(PTR_W + 1) {1'b0}}) begin
         read_ptr_reg <= read_ptr_reg + 1'b1;
         rec_data <= image;
+        rec_hold <= head_hold;
       end
     end
   end
