@@ -235,7 +235,17 @@ module fsl_regs_credit_chk (
     input logic dec_discard,
     input logic enc_discard,
     input logic cpl_advance,
-    input logic [8:0] cpl_pending_reg
+    input logic [8:0] cpl_pending_reg,
+    input logic dec_record,
+    input logic dec_result_return,
+    input logic late_leave,
+    input logic hold_ready,
+    input logic hold_valid,
+    input logic [6:0] hold_count,
+    input logic held_answer,
+    input logic held_return,
+    input logic [6:0] held_answered_reg,
+    input logic [6:0] held_left_reg
 );
 
   // every written or discarded record had its completion slot reserved
@@ -247,6 +257,52 @@ module fsl_regs_credit_chk (
   a_pending_bound :
   assert property (@(posedge clk) disable iff (rst) cpl_pending_reg <= 9'd80);
 
+  // every decode record in flight belongs to a job that holds a credit
+  a_hold_no_overflow :
+  assert property (@(posedge clk) disable iff (rst) dec_record |-> hold_ready);
+
+  a_hold_no_underflow :
+  assert property (@(posedge clk) disable iff (rst) dec_result_return |-> hold_valid);
+
+  a_hold_bound :
+  assert property (@(posedge clk) disable iff (rst) hold_count <= 7'd64);
+
+  a_held_counts :
+  assert property (@(posedge clk) disable iff (rst) held_answered_reg <= 7'd64
+      && held_left_reg <= 7'd64 && (held_answered_reg == '0 || held_left_reg == '0));
+
+  // The k-th reservation answer and the k-th leave are one job's, so the k-th held credit
+  // goes back on the later of the two, never before its reservation has left.
+  int unsigned answers;
+  int unsigned leaves;
+  int unsigned returns;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      answers <= 0;
+      leaves  <= 0;
+      returns <= 0;
+    end else begin
+      answers <= answers + 32'(held_answer);
+      leaves  <= leaves + 32'(late_leave);
+      returns <= returns + 32'(held_return);
+    end
+  end
+
+  wire [31:0] answers_now = answers + 32'(held_answer);
+  wire [31:0] leaves_now = leaves + 32'(late_leave);
+  wire [31:0] returns_now = returns + 32'(held_return);
+
+  a_held_after_leave :
+  assert property (@(posedge clk) disable iff (rst) returns_now <= leaves_now);
+
+  a_held_after_answer :
+  assert property (@(posedge clk) disable iff (rst) returns_now <= answers_now);
+
+  a_held_on_later :
+  assert property (@(posedge clk) disable iff (rst)
+      returns_now == ((answers_now < leaves_now) ? answers_now : leaves_now));
+
 endmodule
 
 bind fsl_regs_credit fsl_regs_credit_chk u_fsl_regs_credit_chk (
@@ -257,7 +313,17 @@ bind fsl_regs_credit fsl_regs_credit_chk u_fsl_regs_credit_chk (
     .dec_discard(dec_discard),
     .enc_discard(enc_discard),
     .cpl_advance(cpl_advance),
-    .cpl_pending_reg(cpl_pending_reg)
+    .cpl_pending_reg(cpl_pending_reg),
+    .dec_record(dec_record),
+    .dec_result_return(dec_result_return),
+    .late_leave(late_leave),
+    .hold_ready(hold_ready),
+    .hold_valid(hold_valid),
+    .hold_count(hold_count),
+    .held_answer(held_answer),
+    .held_return(held_return),
+    .held_answered_reg(held_answered_reg),
+    .held_left_reg(held_left_reg)
 );
 
 module fsl_regs_slots_chk (

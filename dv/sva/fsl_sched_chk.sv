@@ -491,7 +491,9 @@ module fsl_sched_launch_chk #(
     input logic rr_start,
     input logic [5:0] write_ptr_reg,
     input logic [5:0] read_ptr_reg,
-    input logic [63:0] waiting_reg
+    input logic [63:0] waiting_reg,
+    input logic [63:0] reserve_reg,
+    input logic late_leave
 );
 
   logic [CYCLE_W-1:0] distance;
@@ -530,6 +532,27 @@ module fsl_sched_launch_chk #(
 
   a_fire_waiting :
   assert property (@(posedge clk) disable iff (rst) fire |-> waiting_reg[read_ptr_reg]);
+
+  // reservations in the list, counted here and found among the waiting entries
+  int unsigned reservations;
+
+  always_ff @(posedge clk) begin
+    if (rst) reservations <= 0;
+    else reservations <= reservations + 32'(reserve) - 32'(fire && job_reserve);
+  end
+
+  a_reserve_count :
+  assert property (@(posedge clk) disable iff (rst)
+      reservations == 32'($countones(waiting_reg & reserve_reg)));
+
+  a_late_leave :
+  assert property (@(posedge clk) disable iff (rst) late_leave == (fire && job_reserve));
+
+  // A reservation leaves on max(load_start, d_k + 4): one whose load start has passed leaves
+  // on the cycle after its push, so its credit is returned on the cycle the rule gives.
+  a_reserve_leaves_on_entry :
+  assert property (@(posedge clk) disable iff (rst) fire && job_reserve && distance != '0
+      |-> $past(reserve) && $past(write_ptr_reg) == read_ptr_reg);
 
 endmodule
 
@@ -611,7 +634,9 @@ bind fsl_sched_launch fsl_sched_launch_chk #(
     .rr_start(rr_start),
     .write_ptr_reg(write_ptr_reg),
     .read_ptr_reg(read_ptr_reg),
-    .waiting_reg(waiting_reg)
+    .waiting_reg(waiting_reg),
+    .reserve_reg(reserve_reg),
+    .late_leave(late_leave)
 );
 
 // record merger and engine trackers never overflow
