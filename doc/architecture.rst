@@ -52,7 +52,10 @@ fsl_regs. fsl_dma fetches descriptors in ring order with several reads
 outstanding. It reserves the job-queue entry, the result credit and the
 completion slot before it issues each read, so read data is always accepted
 at once and a job never waits for result space. Each ring has its own queue
-and credits, so neither ring can block the other.
+and credits, so neither ring can block the other. A result credit comes back
+with the write response of the job's record, except that a decode job refused
+``LATE`` that reserved time keeps it until its reservation has also left the
+scheduler's load-start list (see Late reservation).
 
 fsl_sched checks each decode descriptor and obtains T_cons, T_core and T_out
 from its own fsl_construct instance, behind an eight-entry cache keyed by
@@ -414,6 +417,31 @@ as an admitted job's load does, so the release of the occasion does not
 depend on when the job was decided. A reservation's load start is at least
 the rate-recovery free-time that every entry ahead of it set, so the list
 stays in load-start order.
+
+The list has 64 entries and its push takes no ready. It cannot overflow,
+because every entry holds one of the 64 decode result credits. An admitted
+job's record is answered after its load start, and a reservation keeps its
+job's credit until it leaves. Decisions are at least C_ADM cycles apart, so a
+reservation whose load start has passed is at the head on d_k + D_ADM and
+leaves on that cycle. A reservation therefore leaves on
+max(load_start, d_k + D_ADM), the cycle that the interface specification
+gives for the credit.
+
+The scheduler marks the ``LATE`` record of a job that reserved time. The mark
+is kept in the record's merge buffer entry and leaves with the record as a
+side signal, so the record image does not show it. The scheduler also gives
+fsl_regs a pulse when a reservation leaves the list. The reservations leave
+in decision order, and their records are produced, written and answered in
+the same order, so the k-th answered marked record and the k-th leave are one
+job's. fsl_regs keeps the mark of every decode record between the scheduler
+and its write response in a 64 x 1 FIFO (the credits bound these records to
+64). A response whose record is not marked returns its credit at once. A marked response adds one to a count of answered
+reservations, a leave adds one to a count of leaves, and a credit is returned
+on every cycle on which both counts are non-zero, so it comes back on the
+cycle of the later event and at most one such credit is returned per cycle.
+An ordinary response, a held credit and a discarded read can return decode
+credits on one cycle, and the count takes all three. As for every return,
+``CREDITS`` shows the credit from the next cycle.
 
 Load durations
 --------------

@@ -640,9 +640,60 @@ case, or says why there is none.
        list overwrites a waiting entry, which loses a job and duplicates a
        record.
      - high
-     - Not fixed. Holding a reserved job's credit until its reservation
-       leaves the list, or keeping a reservation's occasion hold outside
-       the list, would bound the entries by the credits. Listed in the
-       known issues.
-     - ``top_late_reserve_list_full_ue`` in ``make test-top``, listed in
-       ``dv/tests/known_failures.txt`` (fails on ``a_pending_room``).
+     - Fixed by the change reviewed in the next three rows. A job that
+       reserved time holds its credit until its reservation has left the
+       list, so every entry of the list holds one of the 64 credits.
+     - ``top_late_reserve_list_full_ue`` in ``make test-top``, with
+       ``a_pending_room`` of ``fsl_sched_launch_chk`` and
+       ``a_list_holds_credits`` of ``fsl_top_credit_chk``.
+   * - Review of a proposal to bound the load-start list by letting a decode
+       descriptor read wait while the free decode result credits do not
+       exceed the reservations waiting in the list. With 23 admitted jobs
+       holding credits and 41 answered reservations waiting,
+       ``CREDITS.DEC_RESULT`` reads 41 and still no read is issued until a
+       reservation leaves or a record is answered, up to about 1,500 cycles
+       at N = 512. No register shows the gate, so a register-level test
+       cannot predict the read cycle, and the job's record and interrupt
+       move later without a visible reason.
+     - medium
+     - Removed by the rule of the next row, under which a read needs only a
+       free credit and ``CREDITS`` shows every credit that a reservation
+       holds.
+     - ``top_late_reserve_credit_hold_ue`` in ``make test-top``, and
+       ``a_dec_result_exact`` of ``fsl_top_credit_chk``, which checks
+       ``DEC_RESULT`` on every cycle of every top-level case.
+   * - Same review. An unanswered waiting reservation is counted both as a
+       taken credit and as a waiting reservation, so the proposed gate
+       needs O + R1 + R2 < 64 where O + R2 < 64 suffices (O taken credits,
+       R1 and R2 the waiting reservations with unanswered and answered
+       records). With 40 jobs refused ``LATE`` with far reservations and
+       slow write responses, after all 40 are in the list and 10 are
+       answered, O = 30 and 34 credits are free, yet job 41 waits with 40
+       entries in the list and may become late.
+     - low
+     - Adopted instead of the proposal. A job refused ``LATE`` that reserved
+       time keeps its credit through cycle max(load_start, d_k + D_ADM) of
+       its reservation and gets it back on the later of that cycle and the
+       write response of its record. Every list entry then holds a credit,
+       the read gate stays one free credit and ``CREDITS`` stays exact.
+       fsl_regs pairs the answered reservation records with the leaves in
+       decision order (see Late reservation in the architecture).
+     - ``top_late_reserve_list_full_ue`` and
+       ``top_late_reserve_credit_hold_ue`` in ``make test-top``, with
+       ``a_dec_result_exact`` and ``a_list_holds_credits`` of
+       ``fsl_top_credit_chk`` and ``a_held_after_leave`` of
+       ``fsl_regs_credit_chk``.
+   * - Same review. The proposed ``CREDITS`` wording did not say whether a
+       reservation still counts on the cycle it leaves the list (the RTL
+       counted it, so a read that the model issues on that cycle came a
+       cycle later), gave no interval to a reservation pushed after its
+       load start had passed, and spoke of late jobs where only jobs
+       refused ``LATE`` that reserve time are meant.
+     - low
+     - Removed by the rule of the previous row, which counts no waiting
+       reservations. The specification names the leave cycle,
+       max(load_start, d_k + D_ADM), and ``a_reserve_leaves_on_entry`` of
+       ``fsl_sched_launch_chk`` checks that a reservation whose load start
+       has passed leaves on the cycle after its push.
+     - ``top_late_reserve_credit_hold_ue`` in ``make test-top``, with
+       ``a_reserve_leaves_on_entry`` and ``a_dec_result_exact``.
