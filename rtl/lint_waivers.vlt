@@ -10,3 +10,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/enc/fsl_enc_cache.v" -match "*'cons_*" /
 lint_off -rule UNUSEDSIGNAL -file "*rtl/enc/fsl_enc_cache.v" -match "*'sch_wr_*" // the encoder does not use the node schedule that fsl_construct writes for the decoder
 lint_off -rule UNUSEDSIGNAL -file "*rtl/enc/fsl_enc_front.v" -match "*'queue_count'*" // the job queue's room is read from s_ready, its count only by the bound checker
 lint_off -rule VARHIDDEN -file "*rtl/dec/fsl_construct.v" -match "*'job_mode'*" // the argument of crc_length is reported against the job_mode port of fsl_enc_front, a different module that instantiates it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/job/fsl_sched_launch.v" -match "*'entry_next'*" // the start test and the occasion check read only the load start, occasion and extent of the queue's next head
+lint_off -rule UNUSEDSIGNAL -file "*rtl/job/fsl_sched_launch.v" -match "*'job_extent'*" // read only by the bound checker fsl_sched_launch_chk, which asserts that head_extent_reg equals it

@@ -11,6 +11,7 @@ module fsl_fifo_chk #(
     input logic m_valid,
     input logic m_ready,
     input logic [WIDTH-1:0] m_data,
+    input logic [WIDTH-1:0] m_data_next,
     input logic [COUNT_W-1:0] count
 );
 
@@ -61,6 +62,14 @@ module fsl_fifo_chk #(
   a_output_held :
   assert property (@(posedge clk) disable iff (rst) stalled |-> m_valid && m_data == stalled_data);
 
+  // the look-ahead output is the next cycle's head, with or without a word there
+  logic [WIDTH-1:0] data_next_reg;
+
+  always @(posedge clk) data_next_reg <= m_data_next;
+
+  a_data_next :
+  assert property (@(posedge clk) disable iff (rst) m_data == data_next_reg);
+
   // order and count against a scoreboard
   always @(posedge clk) begin
     if (rst) begin
@@ -104,5 +113,6 @@ bind fsl_fifo fsl_fifo_chk #(
     .m_valid(m_valid),
     .m_ready(m_ready),
     .m_data(m_data),
+    .m_data_next(m_data_next),
     .count(count)
 );

@@ -484,6 +484,11 @@ module fsl_sched_launch_chk #(
     input logic job_reserve,
     input logic [CYCLE_W-1:0] job_load_start,
     input logic [CYCLE_W-1:0] job_rr_free,
+    input logic [15:0] job_occasion,
+    input logic [14:0] job_extent,
+    input logic on_start_reg,
+    input logic [15:0] head_occasion_reg,
+    input logic [14:0] head_extent_reg,
     input logic fire,
     input logic loading_reg,
     input logic [CYCLE_W-1:0] loading_end_reg,
@@ -496,6 +501,15 @@ module fsl_sched_launch_chk #(
 
   logic [CYCLE_W-1:0] distance;
   assign distance = job_load_start - cycle;
+
+  // the start test and the occasion query, registered a cycle early, equal the head's own
+  a_start_registered :
+  assert property (@(posedge clk) disable iff (rst) entry_valid
+      |-> on_start_reg == (cycle == job_load_start));
+
+  a_occasion_registered :
+  assert property (@(posedge clk) disable iff (rst) head_occasion_reg == job_occasion
+      && head_extent_reg == job_extent);
 
   // the head's load start is never behind the counter, so no load start is missed
   a_load_not_missed :
@@ -604,6 +618,11 @@ bind fsl_sched_launch fsl_sched_launch_chk #(
     .job_reserve(job_reserve),
     .job_load_start(job_load_start),
     .job_rr_free(job_rr_free),
+    .job_occasion(job_occasion),
+    .job_extent(job_extent),
+    .on_start_reg(on_start_reg),
+    .head_occasion_reg(head_occasion_reg),
+    .head_extent_reg(head_extent_reg),
     .fire(fire),
     .loading_reg(loading_reg),
     .loading_end_reg(loading_end_reg),

@@ -21,6 +21,7 @@ module tb_common_fifo_agent #(
   logic m_valid;
   logic m_ready;
   logic [WIDTH-1:0] m_data;
+  logic [WIDTH-1:0] m_data_next;
   logic [COUNT_W-1:0] count;
 
   logic [WIDTH-1:0] model[$];
@@ -46,6 +47,7 @@ module tb_common_fifo_agent #(
       .m_valid(m_valid),
       .m_ready(m_ready),
       .m_data(m_data),
+      .m_data_next(m_data_next),
       .count(count)
   );
 

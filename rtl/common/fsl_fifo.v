@@ -13,6 +13,7 @@ module fsl_fifo #(
     output m_valid,
     input m_ready,
     output [WIDTH-1:0] m_data,
+    output [WIDTH-1:0] m_data_next,
 
     output [COUNT_W-1:0] count
 );
@@ -58,9 +59,21 @@ module fsl_fifo #(
       reg [PTR_W-1:0] write_ptr_reg;
       reg [PTR_W-1:0] read_ptr_reg;
       reg valid_reg;
+      wire [PTR_W-1:0] read_ptr_after;
+      wire [WIDTH-1:0] head_kept;
+      wire [WIDTH-1:0] head_after;
 
       assign m_valid = valid_reg;
-      assign m_data  = storage[read_ptr_reg];
+      assign m_data = storage[read_ptr_reg];
+
+      // Head of the next cycle. The storage is read only at register addresses, and pop
+      // selects after the reads, because the formal flow sees a loop through the storage
+      // when a read address depends on m_data.
+      assign read_ptr_after = read_ptr_reg + 1'b1;
+      assign head_kept = (push && (write_ptr_reg == read_ptr_reg)) ? s_data : m_data;
+      assign head_after = (push && (write_ptr_reg == read_ptr_after)) ? s_data :
+          storage[read_ptr_after];
+      assign m_data_next = rst ? storage[0] : (pop ? head_after : head_kept);
 
       always @(posedge clk) begin
         if (push) begin
@@ -141,6 +154,16 @@ module fsl_fifo #(
       always @(*) begin
         buffer_count_next = buffer_left + {1'b0, bypass};
       end
+
+      // head of the next cycle, each slot with this cycle's fill and read at a fixed index
+      wire buffer_read_ptr_next = !rst && (buffer_read_ptr_reg ^ pop);
+      wire bypass_slot = buffer_write_ptr_reg ^ in_flight_reg;
+      wire [WIDTH-1:0] slot0_next = (in_flight_reg && !buffer_write_ptr_reg) ? ram_rdata :
+          ((bypass && !bypass_slot) ? s_data : buffer_reg[0]);
+      wire [WIDTH-1:0] slot1_next = (in_flight_reg && buffer_write_ptr_reg) ? ram_rdata :
+          ((bypass && bypass_slot) ? s_data : buffer_reg[1]);
+
+      assign m_data_next = buffer_read_ptr_next ? slot1_next : slot0_next;
 
       // output buffer fill, the older word first
       always @(posedge clk) begin

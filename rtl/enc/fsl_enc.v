@@ -118,6 +118,7 @@ module fsl_enc #(
 
   wire queue_valid;
   wire [QUEUE_W-1:0] queue_data;
+  wire [QUEUE_W-1:0] queue_next_unused;
 
   // the queue credits in fsl_regs keep the queue from filling
   /* verilator lint_off UNUSEDSIGNAL */
@@ -137,6 +138,7 @@ module fsl_enc #(
       .m_valid(queue_valid),
       .m_ready(queue_pop),
       .m_data(queue_data),
+      .m_data_next(queue_next_unused),
       .count(queue_count)
   );
 
@@ -344,6 +346,8 @@ module fsl_enc #(
   wire side_pop;
   wire [SIDE_W-1:0] side_data;
   wire [DONE_W-1:0] done_data;
+  wire [SIDE_W-1:0] side_next_unused;
+  wire [DONE_W-1:0] done_next_unused;
 
   // The job count keeps both queues from filling. Their flags are read only by the
   // checker, which asserts that each pop finds an entry.
@@ -368,6 +372,7 @@ module fsl_enc #(
       .m_valid(side_valid),
       .m_ready(side_pop),
       .m_data(side_data),
+      .m_data_next(side_next_unused),
       .count(side_count)
   );
 
@@ -383,6 +388,7 @@ module fsl_enc #(
       .m_valid(done_valid),
       .m_ready(job_finish),
       .m_data(done_data),
+      .m_data_next(done_next_unused),
       .count(done_count)
   );
 

@@ -93,21 +93,23 @@ module fsl_enc_front (
   // job queue
   wire               head_valid;
   wire [QUEUE_W-1:0] head_data;
+  wire [QUEUE_W-1:0] head_next_unused;
   wire [        1:0] queue_count;
 
   fsl_fifo #(
       .WIDTH(QUEUE_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(admit),
-      .s_ready(queue_ready),
-      .s_data ({admit_slot, admit_c}),
-      .m_valid(head_valid),
-      .m_ready(head_pop),
-      .m_data (head_data),
-      .count  (queue_count)
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (admit),
+      .s_ready    (queue_ready),
+      .s_data     ({admit_slot, admit_c}),
+      .m_valid    (head_valid),
+      .m_ready    (head_pop),
+      .m_data     (head_data),
+      .m_data_next(head_next_unused),
+      .count      (queue_count)
   );
 
   assign head_slot = head_data[QUEUE_W-1-:SLOT_W];

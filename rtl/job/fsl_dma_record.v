@@ -52,6 +52,7 @@ module fsl_dma_record #(
   wire queue_ready;
   wire [COUNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [STORE_W-1:0] queue_next_unused;
 
   // The record is registered before the queue, whose store is a register-file macro, so
   // that no input port drives the macro directly and its hold time does not depend on
@@ -82,6 +83,7 @@ module fsl_dma_record #(
       .m_valid(queue_valid),
       .m_ready(queue_pop),
       .m_data(queue_data),
+      .m_data_next(queue_next_unused),
       .count(queue_count)
   );
 

@@ -135,6 +135,7 @@ module fsl_sched_launch #(
     admit_shift
   };
   wire [ENTRY_W-1:0] entry;
+  wire [ENTRY_W-1:0] entry_next;
   wire entry_valid;
   wire fire;
   wire push_ready_unused;
@@ -152,6 +153,7 @@ module fsl_sched_launch #(
       .m_valid(entry_valid),
       .m_ready(fire),
       .m_data(entry),
+      .m_data_next(entry_next),
       .count(count_unused)
   );
 
@@ -195,10 +197,23 @@ module fsl_sched_launch #(
       .later (end_ahead)
   );
 
-  // load start on the committed cycle
-  wire on_start = cycle == job_load_start;
-  assign fire = entry_valid && (on_start || (job_reserve && start_passed));
-  wire launch = fire && !job_reserve;
+  // Load start on the committed cycle. The compare is made a cycle early on the queue's
+  // next head and registered, so that no compare of the head delays load_start and rr_start.
+  localparam LOAD_START_LSB = ENTRY_W - ENGINE_W - CYCLE_W;
+  wire [CYCLE_W-1:0] next_load_start = entry_next[LOAD_START_LSB+:CYCLE_W];
+  wire [CYCLE_W-1:0] next_cycle = cycle + 1'b1;
+  reg on_start_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      on_start_reg <= 1'b0;
+    end else begin
+      on_start_reg <= (next_cycle == next_load_start);
+    end
+  end
+
+  assign fire = entry_valid && (on_start_reg || (job_reserve && start_passed));
+  wire launch = entry_valid && on_start_reg && !job_reserve;
 
   genvar unit;
   generate
@@ -211,14 +226,26 @@ module fsl_sched_launch #(
   assign rr_engine = job_engine;
   assign rr_buffer = occ_query_buffer;
 
+  // The next head's occasion and extent are registered like the start test, so that the
+  // occasion lookup and the length compare start at flops and not behind the queue's head mux.
+  localparam OCCASION_LSB = LOAD_START_LSB - CYCLE_W * 4 - 32 - 16 - 16;
+  localparam EXTENT_LSB = OCCASION_LSB - 15;
+  reg [15:0] head_occasion_reg;
+  reg [14:0] head_extent_reg;
+
+  always @(posedge clk) begin
+    head_occasion_reg <= entry_next[OCCASION_LSB+:16];
+    head_extent_reg   <= entry_next[EXTENT_LSB+:15];
+  end
+
+  assign occ_query_seq = head_occasion_reg;
+
   // occasion check, on the state at the start of the load-start cycle
   wire missing = !occ_query_held || !occ_query_complete;
-  wire short_input = occ_query_bad || (job_extent > occ_query_length);
+  wire short_input = occ_query_bad || (head_extent_reg > occ_query_length);
   wire [`FSL_STATUS_W-1:0] cancel = missing ?
   `FSL_STATUS_INPUT_MISSING
   : (short_input ? `FSL_STATUS_INPUT_ERROR : `FSL_STATUS_FOUND);
-
-  assign occ_query_seq = job_occasion;
 
   // a cancelled job leaves the rate recovery idle, since its occasion may already hold new data
   assign rr_start = launch && (cancel == `FSL_STATUS_FOUND);
