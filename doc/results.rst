@@ -1210,6 +1210,46 @@ each top starts at the ``symbol_strobe`` port, whose input delay is 400 ps
      - 24 min for the link and sta, after its parts
      - ``make synth-top``
 
+After these runs, the start test and the occasion lookup of the load-start
+queue were moved a cycle ahead. ``fsl_fifo`` gives the word that its head
+will hold on the next cycle (``m_data_next``), and ``fsl_sched_launch``
+registers from it the compare of the load start with the next cycle count,
+the occasion and the extent. ``rr_start`` and ``load_start`` then no longer
+wait for the head multiplexer and a 32-bit compare, and ``occ_query_seq``
+leaves a flop. Every load start, ``rr_start``, tracker push and cancel status
+stays on its cycle. The scheduler's UE run
+(``make build/synth/sched/summary.txt``, one run of ``make synth-job``) was
+made before and after the change, and its paths to ``rr_start`` were read
+with ``report_checks -to rr_start`` on its netlist:
+
+.. list-table::
+   :header-rows: 1
+
+   * - scheduler UE run
+     - before
+     - after
+   * - cells, flops
+     - 123,908, 19,028
+     - 123,764, 19,060
+   * - worst slack to ``rr_start`` from a register (ps)
+     - 441, from the head multiplexer's read pointer, 24 cells
+     - 794
+   * - worst slack to ``rr_start`` from the occasion query inputs (ps)
+     - 510
+     - 493, from ``occ_query_length`` through the extent compare
+   * - arrival at ``occ_query_seq`` (ps)
+     - 850
+     - 108
+   * - worst slack of the run (ps)
+     - 441, at ``rr_start``
+     - 471, ``symbol_strobe`` to the job queue's pop
+   * - worst flop-to-flop slack (ps)
+     - 644, to the load-start queue's RAM write pointer
+     - 529, inside the latency unit, whose logic did not change
+
+The tables above keep the figures of the RTL before the change, and the
+tops have not been synthesized again.
+
 Gate level
 ----------
 

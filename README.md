@@ -182,7 +182,7 @@ behind them.
 - The scheduler's "predicted completion equals the actual one" is proved unbounded in two parts that meet at the commit of a job (`fsl_sched_decide-prove`, `fsl_sched_issue-prove`), but only at small sizes: durations and budgets below 16 cycles, strobes at most 16 cycles apart, a two-entry load-start queue built as registers, and the latency unit's figures assumed. The `fsl_sched` glue between the parts is checked from reset only to depth 12, because the whole-scheduler runs do not finish.
 - The whole-path ring proofs (`fsl_ring-prove`, `fsl_ring_enc-prove`) have not finished, so the fetch unit's contract, on which the unbounded completion-side proofs rest, is checked from reset to depth 17 only (two descriptors of each ring). The completion-side proofs also rest on folding record bits that are only ever written with zero, and the encode order rule is proved against a stand-in of the encoder, not the encoder's own record order.
 - The lazy-copy proof runs at N = 32, where no stage bank is held in SRAM, so the SRAM banks' ownership is checked in simulation only (the engine bench's ownership shadow).
-- The UE top's worst flop-to-flop path has +116 ps before placement against the 200 ps aimed for runs without wires, because the load-start queue's start test (a 32-bit serial-order compare) feeds `rr_start` in the same cycle. Both tops' worst paths start at `symbol_strobe` (+21 and +68 ps with a 400 ps input delay).
+- The UE top's worst flop-to-flop path had +116 ps before placement against the 200 ps aimed for runs without wires, from a scheduler register through `rr_start` into rate recovery, because the load-start queue's start test and occasion lookup came after its head multiplexer in the same cycle. Both now start from registers loaded a cycle early from the queue's next head. The scheduler's own run (`make build/synth/sched/summary.txt`, part of `make synth-job`) went from +441 to +794 ps on the paths from a register to `rr_start`, but the tops have not been synthesized again, so the +116 ps is of the old RTL. Both tops' worst paths start at `symbol_strobe` (+21 and +68 ps with a 400 ps input delay).
 - The sequencer's F and G strobes are decoded in their own cycle and each drives the enables of thousands of flops in `fsl_pe`. Both engines meet the clock before placement, but the strobes do not follow the per-slot register rule of the stage RAM controls.
 - The occasion buffer writes `s_axis_llr_tdata` from the port straight into its 24 macros, with enable and address decoded from the handshake, and is the likely cause of the `llr_buf` layout failure. The deinterleaver's read side and the CRC row table also decode their macro controls in their own cycle; all three meet the clock in their unit runs.
 - Memory slower than about 13 cycles to answer a record write paces a long encode run below 2I, because the record writer keeps four writes outstanding.
