@@ -34,11 +34,10 @@ software is `sw/fsl_regs.h`.
 ## Status
 
 Both builds contain every unit and feature of the block's requirements, and
-`make ci` passes. The `ID` register reads version 1.0, but release 1.0 is
-not yet stated. A release must have no known data corruption, and a long
-run of late jobs can still overflow the scheduler's load-start list. It
-also needs every run of `make pnr` laid out cleanly, and most of them have
-not finished (see Known issues).
+`make ci` passes with no known failure. The `ID` register reads version 1.0,
+but release 1.0 is not yet stated, because a release also needs every run of
+`make pnr` laid out cleanly and most of them have not finished (see Known
+issues).
 
 ## Features
 
@@ -172,8 +171,6 @@ checks and the layout runs are in `doc/results.rst`.
 Each line gives the issue and its reason. `doc/results.rst` gives the runs
 behind them.
 
-- A job can be lost or its record duplicated when more than 64 admitted jobs and reservations wait for their load starts at once (`top_late_reserve_list_full_ue`, listed in `dv/tests/known_failures.txt`, fails on `a_pending_room`), because a late job's reservation holds an entry of the scheduler's 64-entry load-start list but returns its result credit with its `LATE` record, so nothing bounds the reservations. The case needs about 100 late jobs of one tick with long budgets. Holding the credit until the reservation leaves the list, or keeping the occasion hold of a reservation outside the list, would bound it, and neither is built.
-- A decode job refused `LATE` that reserved time returns its result credit with its record, where the interface specification keeps it until its reserved load start (`top_late_reserve_credit_hold_ue`, listed in `dv/tests/known_failures.txt`, reads 64 free credits in `CREDITS` where 61 to 63 are expected), because the RTL was built to the earlier rule.
 - `make pnr` has not run its list to the end: of its 18 runs `regs`, `enc_crc`, `sched_queue`, `sched_admit`, `sched_launch` and `enc_xform` have clean rows. The first run of `dma` stopped in global routing on congestion (`GRT-0116`, seven macros at 40 % utilisation) and has not been run again, and the rest were not finished, because a run of 10,000 to 25,000 cells takes one to three hours on the shared machine.
 - `llr_buf` failed its layout twice, in detailed placement and then in clock tree synthesis (`RSZ-0060`, hold repair out of buffers at -114.6 ps), because its input port wrote straight into its 24 macros. Its best figures, after detailed placement, are +564.2 ps of WC setup and -2.6 ps of BC hold slack. The input is now registered before the macros, and `llr_buf` has not been laid out or synthesized since.
 - The SDC's 20 ps minimum input delay is taken against a clock that reaches a unit's own sinks 130 to 200 ps later after clock tree synthesis, so unit layouts fill their input paths with hold buffers (6,108 in `sched_queue` for 908 cells of logic), because the input delay does not include the launching block's clock latency.
