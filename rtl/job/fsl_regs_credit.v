@@ -72,6 +72,7 @@ module fsl_regs_credit #(
   wire hold_ready;
   wire [HOLD_W-1:0] hold_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire hold_next_unused;
 
   fsl_fifo #(
       .WIDTH(1),
@@ -85,6 +86,7 @@ module fsl_regs_credit #(
       .m_valid(hold_valid),
       .m_ready(dec_result_return),
       .m_data(hold_flag),
+      .m_data_next(hold_next_unused),
       .count(hold_count)
   );
 
