@@ -303,6 +303,34 @@ module fsl_dec_seq_formal #(
       !checking || dec_start || (!running || since <= t_core_now) &&
       (!reading || since <= t_core_now + t_out));
 
+  // the registered F and G strobes equal their decode of the running instruction and step
+  wire fg_running = (seq_state == SEQ_RUN) && (op == `FSL_OP_F || op == `FSL_OP_G);
+  wire fg_chan = (stage == n_log_reg);
+  wire fg_sram = (stage >= 4'd7) && !fg_chan;
+  wire fg_reg = !fg_chan && !fg_sram;
+  wire [8:0] fg_step = dut.step_reg;
+  wire [1:0] fg_phase = dut.phase_reg;
+  wire [3:0] fg_beat = dut.beat_reg;
+  wire [3:0] fg_beats = (stage >= 4'd7) ? 4'd1 << (stage - 4'd7) : 4'd1;
+  wire fg_in_range = (fg_beat < fg_beats);
+
+  a_fg_load_reg : assert property (@(posedge clk)
+      !checking || dut.fg_load_reg == (fg_running && fg_reg && fg_step == 9'd0));
+  a_fg_load_upper : assert property (@(posedge clk)
+      !checking || dut.fg_load_upper == (fg_running && fg_sram && fg_phase == 2'd1 && fg_in_range));
+  a_fg_load_lower : assert property (@(posedge clk)
+      !checking || dut.fg_load_lower == (fg_running && fg_sram && fg_phase == 2'd2 && fg_in_range));
+  a_fg_compute : assert property (@(posedge clk)
+      !checking || dut.fg_compute == (fg_running &&
+                                      ((fg_reg && fg_step == 9'd1) ||
+                                       (fg_chan && fg_step != 9'd0 && fg_step <= 9'(fg_beats)) ||
+                                       (fg_sram && fg_phase == 2'd0 && fg_beat != 4'd0))));
+  a_fg_use_chan : assert property (@(posedge clk) !checking || dut.fg_use_chan == fg_chan);
+  a_fg_done : assert property (@(posedge clk)
+      !checking || dut.fg_done == (fg_running && 10'(fg_step) + 10'd1 == cost(
+      {3'b000, dut.instr_reg}, n_log_reg
+  )));
+
   always_comb begin
     if (COVERS && checking) begin
       c_done : cover (done && n_log_reg == 4'(N_LOG_MAX));

@@ -115,6 +115,12 @@ module fsl_dec_seq_chk #(
     input logic [8:0] step_reg,
     input logic [1:0] phase_reg,
     input logic [3:0] beat_reg,
+    input logic [BANKS-1:0] fg_load_reg,
+    input logic [BANKS-1:0] fg_load_upper,
+    input logic [BANKS-1:0] fg_load_lower,
+    input logic [BANKS-1:0] fg_compute,
+    input logic [BANKS-1:0] fg_use_chan,
+    input logic [BANKS-1:0] fg_done,
     input logic [BANKS-1:0] sram_ce,
     input logic [BANKS-1:0] sram_we,
     input logic [BANKS*SRAM_AW-1:0] sram_addr,
@@ -298,6 +304,45 @@ module fsl_dec_seq_chk #(
   c_sram_write :
   cover property (@(posedge clk) sram_ce[0] && sram_we[0]);
 
+  // F and G strobes as a decode of the running instruction and step would give them in
+  // their own cycle: {load_reg, load_upper, load_lower, compute, use_chan, done}
+  function automatic logic [5:0] same_cycle_fg();
+    int s = int'(instr_reg[7:4]);
+    int n = int'(n_log);
+    int step = int'(step_reg);
+    int phase = int'(phase_reg);
+    int beat = int'(beat_reg);
+    int beat_count = beats(s);
+    bit fg = (state_reg == 2'd1) && (instr_reg[3:0] == `FSL_OP_F || instr_reg[3:0] == `FSL_OP_G);
+    bit src_chan = (s == n);
+    bit src_sram = (s >= 7) && !src_chan;
+    bit src_reg = !src_chan && !src_sram;
+    bit in_range = beat < beat_count;
+    bit load_reg = fg && src_reg && step == 0;
+    bit load_upper = fg && src_sram && phase == 1 && in_range;
+    bit load_lower = fg && src_sram && phase == 2 && in_range;
+    bit compute = fg && ((src_reg && step == 1) || (src_chan && step >= 1 && step <= beat_count) ||
+                         (src_sram && phase == 0 && beat != 0));
+    bit last = fg && step == cost(instr_reg, n) - 1;
+    return {load_reg, load_upper, load_lower, compute, src_chan, last};
+  endfunction
+
+  wire [5:0] fg_expected = same_cycle_fg();
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_fg_path
+    wire [5:0] fg_strobes = {
+      fg_load_reg[b], fg_load_upper[b], fg_load_lower[b], fg_compute[b], fg_use_chan[b], fg_done[b]
+    };
+
+    a_fg_strobes :
+    assert property (@(posedge clk) disable iff (rst) fg_strobes == fg_expected)
+    else
+      $error("path %0d F and G strobes %b, same-cycle decode gives %b", b, fg_strobes, fg_expected);
+  end
+
+  c_fg_upper :
+  cover property (@(posedge clk) fg_load_upper[0]);
+
 endmodule
 
 bind fsl_dec fsl_dec_chk u_fsl_dec_chk (
@@ -345,6 +390,12 @@ bind fsl_dec_seq fsl_dec_seq_chk #(
     .step_reg(step_reg),
     .phase_reg(phase_reg),
     .beat_reg(beat_reg),
+    .fg_load_reg(fg_load_reg),
+    .fg_load_upper(fg_load_upper),
+    .fg_load_lower(fg_load_lower),
+    .fg_compute(fg_compute),
+    .fg_use_chan(fg_use_chan),
+    .fg_done(fg_done),
     .sram_ce(sram_ce),
     .sram_we(sram_we),
     .sram_addr(sram_addr),

@@ -99,12 +99,12 @@ module fsl_dec #(
   wire [`FSL_CIDX_W-1:0] cidx;
   wire ch_rd_en;
   wire [CH_WORD_AW-1:0] ch_rd_word;
-  wire fg_load_reg;
-  wire fg_load_upper;
-  wire fg_load_lower;
-  wire fg_compute;
-  wire fg_use_chan;
-  wire fg_done;
+  wire [L-1:0] fg_load_reg;
+  wire [L-1:0] fg_load_upper;
+  wire [L-1:0] fg_load_lower;
+  wire [L-1:0] fg_compute;
+  wire [L-1:0] fg_use_chan;
+  wire [L-1:0] fg_done;
   wire beta_load;
   wire [2:0] beta_beat;
   wire [L-1:0] sram_ce;

@@ -29,12 +29,12 @@ module fsl_dec_seq #(
     output ch_rd_en,
     output [CH_WORD_AW-1:0] ch_rd_word,
 
-    output fg_load_reg,
-    output fg_load_upper,
-    output fg_load_lower,
-    output fg_compute,
-    output fg_use_chan,
-    output fg_done,
+    output [BANKS-1:0] fg_load_reg,
+    output [BANKS-1:0] fg_load_upper,
+    output [BANKS-1:0] fg_load_lower,
+    output [BANKS-1:0] fg_compute,
+    output [BANKS-1:0] fg_use_chan,
+    output [BANKS-1:0] fg_done,
     output beta_load,
     output [2:0] beta_beat,
     output [BANKS-1:0] sram_ce,
@@ -259,22 +259,14 @@ module fsl_dec_seq #(
   assign ch_rd_en = is_fg && src_chan && step_in_beats;
   assign ch_rd_word = step_reg[CH_WORD_AW-1:0];
 
-  assign fg_load_reg = is_fg && src_reg && (step_reg == 0);
-  assign fg_load_upper = is_fg && src_sram && (phase_reg == 2'd1) && beat_in_range;
-  assign fg_load_lower = is_fg && src_sram && (phase_reg == 2'd2) && beat_in_range;
-  assign fg_compute = is_fg && ((src_reg && (step_reg == 1)) ||
-                                (src_chan && (step_reg != 0) && (step_reg <= beats_wide)) ||
-                                (src_sram && (phase_reg == 2'd0) && (beat_reg != 4'd0)));
-  assign fg_use_chan = src_chan;
-  assign fg_done = is_fg && step_last;
-
   assign beta_load = is_g && ((src_reg && (step_reg == 0)) || (src_chan && step_in_beats) ||
                               (src_sram && (phase_reg == 2'd2) && beat_in_range));
   assign beta_beat = src_chan ? step_reg[2:0] : beat_reg[2:0];
 
-  // Stage RAM controls are decoded from the next cycle's instruction and step, and each
-  // bank registers its own copy. The copies are kept apart in synthesis, so that no
-  // register drives more than one bank's macros.
+  // The F and G strobes and the stage RAM controls are decoded from the next cycle's
+  // instruction and step, and each path registers its own copy. The copies are kept apart in
+  // synthesis, which would merge them, so that no register drives more than one path's
+  // enables or macros.
   wire next_same = !dec_start && run && !step_last;
   wire next_new = !dec_start && run && step_last;
   wire next_run = (dec_start && !first_end) || next_same || (next_new && !head_end);
@@ -296,6 +288,57 @@ module fsl_dec_seq #(
   wire [STEP_W-1:0] next_beats_wide = {5'd0, next_beats};
   wire next_beat_in_range = (next_beat < next_beats);
 
+  // f and g strobes
+  wire next_src_reg = !next_src_chan && !next_src_sram;
+  wire next_load_reg = next_fg && next_src_reg && (next_step == 0);
+  wire next_load_upper = next_fg && next_src_sram && (next_phase == 2'd1) && next_beat_in_range;
+  wire next_load_lower = next_fg && next_src_sram && (next_phase == 2'd2) && next_beat_in_range;
+  wire next_compute = next_fg && ((next_src_reg && (next_step == 1)) ||
+      (next_src_chan && (next_step != 0) && (next_step <= next_beats_wide)) ||
+      (next_src_sram && (next_phase == 2'd0) && (next_beat != 4'd0)));
+  // an f or g lasts at least two cycles, so only a running one can end on the next step
+  wire next_done = next_same && is_fg && (step_reg + 1'b1 == cost - 1'b1);
+
+  genvar path;
+  generate
+    for (path = 0; path < BANKS; path = path + 1) begin : g_fg_path
+      reg load_reg_reg;
+      reg load_upper_reg;
+      reg load_lower_reg;
+      reg compute_reg;
+      reg use_chan_reg;
+      reg done_reg;
+
+      // use_chan resets high, since the reset word's stage 0 equals the engine's reset n_log
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          load_reg_reg <= 1'b0;
+          load_upper_reg <= 1'b0;
+          load_lower_reg <= 1'b0;
+          compute_reg <= 1'b0;
+          use_chan_reg <= 1'b1;
+          done_reg <= 1'b0;
+        end else begin
+          load_reg_reg <= next_load_reg;
+          load_upper_reg <= next_load_upper;
+          load_lower_reg <= next_load_lower;
+          compute_reg <= next_compute;
+          use_chan_reg <= next_src_chan;
+          done_reg <= next_done;
+        end
+      end
+
+      assign fg_load_reg[path] = load_reg_reg;
+      assign fg_load_upper[path] = load_upper_reg;
+      assign fg_load_lower[path] = load_lower_reg;
+      assign fg_compute[path] = compute_reg;
+      assign fg_use_chan[path] = use_chan_reg;
+      assign fg_done[path] = done_reg;
+    end
+  endgenerate
+
+  // stage RAM controls
   wire sram_read = next_fg && next_src_sram && next_beat_in_range && (next_phase != 2'd2);
   wire sram_write_sram = next_src_sram &&
       (((next_phase == 2'd2) && (next_beat != 4'd0) && next_beat_in_range) ||

@@ -14,12 +14,12 @@ module fsl_pe #(
     input [3:0] stage,
 
     // f and g
-    input fg_load_reg,
-    input fg_load_upper,
-    input fg_load_lower,
-    input fg_compute,
-    input fg_use_chan,
-    input fg_done,
+    input [LIST_SIZE-1:0] fg_load_reg,
+    input [LIST_SIZE-1:0] fg_load_upper,
+    input [LIST_SIZE-1:0] fg_load_lower,
+    input [LIST_SIZE-1:0] fg_compute,
+    input [LIST_SIZE-1:0] fg_use_chan,
+    input [LIST_SIZE-1:0] fg_done,
     input [LIST_SIZE-1:0] sram_ce,
     input [LIST_SIZE-1:0] sram_we,
     input [LIST_SIZE*SRAM_AW-1:0] sram_addr,
@@ -142,8 +142,6 @@ module fsl_pe #(
   // changes on the last step of an instruction. A source in the stage banks is read from
   // the second step on, with the selects of the running stage.
   wire is_fg_op = (op == `FSL_OP_F) || (op == `FSL_OP_G);
-  wire fg_running = is_fg_op && !fg_done;
-  wire [3:0] read_stage_next = fg_running ? stage : (is_fg_op ? stage - 4'd1 : stage + 4'd1);
 
   reg [L-1:0] read_bank_reg[0:L-1];
   reg [READ_STAGES-1:0] read_stage_reg[0:L-1];
@@ -153,9 +151,11 @@ module fsl_pe #(
     integer slot;
     integer part;
     reg [SLOT_W-1:0] bank;
+    reg [3:0] read_stage_next;
     for (slot = 0; slot < L; slot = slot + 1) begin
       bank = slot[SLOT_W-1:0];
-      if (!(is_fg_op && fg_done)) begin
+      read_stage_next = !is_fg_op ? stage + 4'd1 : (fg_done[slot] ? stage - 4'd1 : stage);
+      if (!(is_fg_op && fg_done[slot])) begin
         for (part = 0; part < N_LOG_MAX; part = part + 1) begin
           if ({28'd0, read_stage_next} == part) bank = ptr_row[slot][part*SLOT_W+:SLOT_W];
         end
@@ -342,9 +342,9 @@ module fsl_pe #(
     reg [LLR_W-1:0] in_b;
     for (slot = 0; slot < L; slot = slot + 1) begin
       for (element = 0; element < PE; element = element + 1) begin
-        in_a = fg_use_chan ? ch_upper[element*LLR_W+:LLR_W] :
+        in_a = fg_use_chan[slot] ? ch_upper[element*LLR_W+:LLR_W] :
             operand_upper[slot][element*LLR_W+:LLR_W];
-        in_b = fg_use_chan ? ch_lower[element*LLR_W+:LLR_W] :
+        in_b = fg_use_chan[slot] ? ch_lower[element*LLR_W+:LLR_W] :
             operand_lower[slot][element*LLR_W+:LLR_W];
         if (op == `FSL_OP_G) begin
           pe_out[slot][element*LLR_W+:LLR_W] = g_op(in_a, in_b, beta[slot*PE+element]);
@@ -361,17 +361,17 @@ module fsl_pe #(
     integer element;
     integer write_stage;
     for (slot = 0; slot < L; slot = slot + 1) begin
-      if (fg_load_reg) begin
+      if (fg_load_reg[slot]) begin
         operand_upper[slot] <= xbar_upper[slot];
         operand_lower[slot] <= xbar_lower[slot];
-      end else if (fg_load_upper) begin
+      end else if (fg_load_upper[slot]) begin
         operand_upper[slot] <= xbar_sram[slot];
-      end else if (fg_load_lower) begin
+      end else if (fg_load_lower[slot]) begin
         operand_lower[slot] <= xbar_sram[slot];
       end
 
       // a compute never falls on the first step, so the write stage is already registered
-      if (fg_compute) begin
+      if (fg_compute[slot]) begin
         for (write_stage = 0; write_stage <= `FSL_NODE_LOG_MAX; write_stage = write_stage + 1) begin
           if (write_stage_reg[slot][write_stage]) begin
             for (element = 0; element < (1 << write_stage); element = element + 1) begin
@@ -382,7 +382,7 @@ module fsl_pe #(
         end
       end
 
-      if (fg_compute && dest_reg) begin
+      if (fg_compute[slot] && dest_reg) begin
         node_llr[slot] <= pe_out[slot];
       end
     end
@@ -391,7 +391,7 @@ module fsl_pe #(
   always @(posedge clk) begin
     if (rst) begin
       node_valid_reg <= {PE{1'b0}};
-    end else if (fg_compute && dest_reg) begin
+    end else if (fg_compute[0] && dest_reg) begin
       node_valid_reg <= dest_valid;
     end
   end
@@ -404,7 +404,7 @@ module fsl_pe #(
         reg [VEC_W-1:0] result;
 
         always @(posedge clk) begin
-          if (fg_compute && !dest_reg) begin
+          if (fg_compute[path] && !dest_reg) begin
             result <= pe_out[path];
           end
         end
@@ -558,7 +558,7 @@ module fsl_pe #(
           ptr_row[slot] <= ptr_identity[slot];
         end else if (sel_valid) begin
           ptr_row[slot] <= ptr_row[parent];
-        end else if (fg_done) begin
+        end else if (fg_done[slot]) begin
           for (part = 0; part < N_LOG_MAX; part = part + 1) begin
             if (write_stage_reg[slot][part]) ptr_row[slot][part*SLOT_W+:SLOT_W] <= slot[SLOT_W-1:0];
           end
