@@ -629,11 +629,22 @@ asserts that the registered selects equal those of the running stage and
 pointer rows on every read.
 
 Each path's stage bank has its own chip enable, write enable and address
-registers. The sequencer decodes their next values from the instruction and
-step of the next cycle, so every access falls on the cycle that a decode of
-the running instruction would give, and no register drives more than the
-twelve macros of one bank at N = 1,024. The sequencer's bound checker asserts
-in every engine case that each bank's controls equal that decode.
+registers, and each path of fsl_pe has its own copy of the six F and G
+strobes (``fg_load_reg``, ``fg_load_upper``, ``fg_load_lower``,
+``fg_compute``, ``fg_use_chan`` and ``fg_done``). The sequencer decodes their
+next values from the instruction, step and code length of the next cycle and
+registers one copy per path, so every access and every load, compute and
+pointer write falls on the cycle that a decode of the running instruction
+would give. No register drives more than the twelve macros of one bank at
+N = 1,024, or the operand, stage, node and result registers of one path. The
+node lane mask, which the paths share, is loaded by the ``fg_compute`` of
+path 0. Yosys merges flops with equal inputs (``opt_merge``), so the copies
+carry the ``keep`` attribute, as the stage RAM control registers do.
+``fg_done`` is predicted from the running instruction alone. An F or G lasts
+at least two cycles, and its last step is never its first. The sequencer's
+bound checker asserts in every engine case that each path's controls and
+strobes equal that decode, and the sequencer proofs (``fsl_dec_seq`` and
+``fsl_lazy``) assert the same for the strobes over every legal schedule.
 
 A node instruction reads no stage bank. Each slot's node registers take the
 64 PE results of every F or G that writes stage 6 or below, and nothing else

@@ -183,7 +183,7 @@ behind them.
 - The whole-path ring proofs (`fsl_ring-prove`, `fsl_ring_enc-prove`) have not finished, so the fetch unit's contract, on which the unbounded completion-side proofs rest, is checked from reset to depth 17 only (two descriptors of each ring). The completion-side proofs also rest on folding record bits that are only ever written with zero, and the encode order rule is proved against a stand-in of the encoder, not the encoder's own record order.
 - The lazy-copy proof runs at N = 32, where no stage bank is held in SRAM, so the SRAM banks' ownership is checked in simulation only (the engine bench's ownership shadow).
 - The UE top's worst flop-to-flop path has +116 ps before placement against the 200 ps aimed for runs without wires, because the load-start queue's start test (a 32-bit serial-order compare) feeds `rr_start` in the same cycle. Both tops' worst paths start at `symbol_strobe` (+21 and +68 ps with a 400 ps input delay).
-- The sequencer's F and G strobes are decoded in their own cycle and each drives the enables of thousands of flops in `fsl_pe`. Both engines meet the clock before placement, but the strobes do not follow the per-slot register rule of the stage RAM controls.
+- The sequencer's F and G strobes are registered once per path, as the stage RAM controls are, so each copy drives the enables of one path of `fsl_pe` only. The `op` and `stage` fields of the running instruction still reach every path from one register each (in the last `make synth-dec` runs the worst path of both engines started at the stage register), and no engine has been laid out, so the fan-out after placement is not measured.
 - The occasion buffer writes `s_axis_llr_tdata` from the port straight into its 24 macros, with enable and address decoded from the handshake, and is the likely cause of the `llr_buf` layout failure. The deinterleaver's read side and the CRC row table also decode their macro controls in their own cycle; all three meet the clock in their unit runs.
 - Memory slower than about 13 cycles to answer a record write paces a long encode run below 2I, because the record writer keeps four writes outstanding.
 - An encode `BUS_ERROR` record can pass the `DONE` record of an earlier started encode job, as the specification states, because holding the failed job until the jobs ahead have streamed would leave its payload slot taken and refuse later jobs `LATE` (design review). The encoder's `DONE` records and every decoder engine's results keep issue order.
