@@ -1586,6 +1586,32 @@ extracted parasitics:
      - 0
      - 71 min
      - ``make pnr``
+   * - ``path_l8``
+     - 14,840
+     - 0
+     - 1,815
+     - 41 %
+     - 414.1
+     - 52.4
+     - 1,138.0
+     - 23.7
+     - 0
+     - 0
+     - 88 min
+     - ``make pnr``
+   * - ``llr_buf``
+     - 21,406
+     - 24
+     - 9,764
+     - 27 %
+     - 158.9
+     - 111.5
+     - 850.5
+     - 18.8
+     - 0
+     - 0
+     - 60 min
+     - ``make pnr``
 
 Cells are the placed standard cells with tap cells, buffers and hold buffers,
 and without fill cells. Utilisation is that of the placed cells and macros in
@@ -1684,10 +1710,10 @@ sequencer and channel buffer and the scheduler's parser, timer and engine
 trackers have no run either. The engine is covered only by its ``path_l8``,
 ``psum_l8_n64``, ``crc_l2`` and ``crc_l4`` runs.
 
-Runs without a clean row
-~~~~~~~~~~~~~~~~~~~~~~~~
+Failed runs
+~~~~~~~~~~~
 
-``llr_buf`` failed twice and is not run again. Its first run, with a 2 um
+``llr_buf`` failed twice before its row above. Its first run, with a 2 um
 macro halo, stopped in detailed placement, because the macro placer had left
 channels of 4 to 5 um between its 24 macros and 47 cells placed or buffered
 into them could not be legalized. Its second run, with a 5 um halo at 25 %
@@ -1698,6 +1724,13 @@ data pins written from ``s_axis_llr_tdata``. Its best figures are those after
 detailed placement in that run: 564.2 ps of WC setup slack and -2.6 ps of BC
 hold (on ideal clocks, ``s_axis_llr_tdata`` to a macro's ``wd_in``). The
 larger hold budget of ``syn/pnr_cts.tcl`` came after that run.
+Its third run, the row, came after the occasion buffer was given a register
+stage between ``s_axis_llr_tdata`` and its macros, so that the port drives 96
+flops and the macros are written from them a cycle later. Clock tree
+synthesis then placed 4,057 hold buffers (4,766 cells before placement), and
+the worst paths are the read address input ``llr_rd_addr`` to a macro's
+address pin (WC setup) and the write data register to a macro's data pin
+(both hold corners).
 
 ``sched_queue`` needed two runs, because its first stopped in macro placement
 (``MPL-0065``, its 18 macros and their halos did not fit in a core at 40 %
