@@ -1612,6 +1612,19 @@ extracted parasitics:
      - 0
      - 60 min
      - ``make pnr``
+   * - ``enc_rows``
+     - 26,871
+     - 0
+     - 2,624
+     - 42 %
+     - 494.9
+     - 43.8
+     - 934.7
+     - 18.5
+     - 0
+     - 0
+     - 141 min
+     - ``make pnr``
 
 Cells are the placed standard cells with tap cells, buffers and hold buffers,
 and without fill cells. Utilisation is that of the placed cells and macros in
