@@ -98,4 +98,7 @@
 `define FSL_STATUS_DONE           4'd8
 `define FSL_STATUS_BUS_ERROR      4'd9
 
+// record byte 0: status in [3:0], encode kind in [4]
+`define FSL_REC_KIND_BIT 4
+
 `endif

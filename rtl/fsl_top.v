@@ -146,7 +146,7 @@ module fsl_top #(
   wire llr_overflow;
 
   // decode records leave the scheduler with KIND clear
-  wire dec_record = dec_rec_valid && !dec_rec_data[`FSL_STATUS_W];
+  wire dec_record = dec_rec_valid && !dec_rec_data[`FSL_REC_KIND_BIT];
 
   fsl_regs #(
       .ENGINES(ENGINES),

@@ -1,3 +1,5 @@
+`include "fsl_defs.vh"
+
 module fsl_dma_record #(
     parameter QUEUE_DEPTH = 128,
     parameter WRITES      = 4
@@ -35,7 +37,7 @@ module fsl_dma_record #(
 );
 
   localparam STORE_W = 416;
-  localparam KIND_BIT = 4;
+  localparam KIND_BIT = `FSL_REC_KIND_BIT;
   localparam COUNT_W = $clog2(QUEUE_DEPTH) + 1;
   localparam WRITE_W = $clog2(WRITES + 1);
   localparam PTR_W = $clog2(WRITES);
