@@ -1418,7 +1418,7 @@ the same rule with the run given on the command line (for example
      - part of the block
    * - ``regs``
      - fsl_regs, ENGINES 2, DEC_N_MAX 512
-     - 4,558
+     - 5,399
      - whole unit
    * - ``llr_buf``
      - fsl_llr_buf, 24 macros
@@ -1509,17 +1509,17 @@ extracted parasitics:
      - wall time
      - measured by
    * - ``regs``
-     - 5,709
+     - 6,382
      - 0
-     - 661
-     - 45 %
-     - 725.9
-     - 11.9
-     - 1,086.7
-     - 11.3
+     - 747
+     - 44 %
+     - 634.3
+     - 6.0
+     - 1,082.3
+     - 6.8
      - 0
      - 0
-     - 31 min
+     - 20 min
      - ``make pnr``
    * - ``sched_queue``
      - 13,533
@@ -1631,21 +1631,32 @@ and without fill cells. Utilisation is that of the placed cells and macros in
 the core. The wall time runs from the start to the end of each run's flow.
 The machine was shared with full-size synthesis runs, gate-level simulation
 builds and proofs during every run, so the wall times are several times those
-of an idle machine. ``regs`` and ``enc_crc`` ran one at a time with three cores,
-at one-minute load averages of 6 at the start of ``regs`` and 14 to 29 after it
-on the eight cores (``uptime``, read every few minutes), with up to the whole
-23 GB of memory in use. The ``regs`` run was made twice, first by hand with the
-flow command that ``make pnr`` issues and then by ``make pnr`` itself (load 12 at
-its start and 7 at its end), with the same figures, and the row gives the
-second run's wall time. The later runs went two or three at a time, each as its own
-``make pnr PNR_RUNS=<run> PNR_CORES=2``, at one-minute load averages of 10 to
-17 (read every five minutes, with two CI runs beside the last of them) and 8 to 22 GB of memory available. The
-detailed routers of ``sched_queue`` and ``sched_launch`` held 5.5 to 6.6 GB each.
+of an idle machine. ``enc_crc`` ran alone with three cores, at one-minute
+load averages of 14 to 29 on the eight cores (``uptime``, read every few
+minutes), with up to the whole 23 GB of memory in use. The other runs went two
+or three at a time, each as its own ``make pnr PNR_RUNS=<run> PNR_CORES=2``,
+at one-minute load averages of 2 to 17 (read every five to ten minutes, with
+CI runs, unit tests and proofs beside them) and 1 to 22 GB of memory
+available. ``path_l8``, ``enc_rows`` and ``llr_buf`` ran beside each other
+and beside the DMA run that the kernel stopped (see Failed runs), and
+``regs`` beside the next DMA run. The detailed routers held 5 to 7 GB for
+``sched_queue``, ``sched_launch``, ``path_l8`` and ``enc_rows``, and 10.8 GB
+for ``llr_buf``, whose 24 macros at 27 % utilisation make a large die.
 
-The worst paths of ``regs`` run from ``s_axil_wdata`` to the decode ring's
-producer index (WC setup), from the ``cycle`` input to ``s_axil_rdata`` (WC hold)
-and from ``enc_cons_advance`` to the encode ring's consumer index (BC hold), so
-none of its worst paths is internal to the unit. The worst WC setup path of
+The ``regs`` row is of the RTL with the decode result credit hold of late
+reservations. ``sched_launch``'s row is of the RTL before that change and
+before its start test and occasion query were registered a cycle ahead, and
+its run on the present RTL had not finished when this was written.
+
+The worst paths of ``regs`` run from ``s_axil_wdata`` to the encode ring's
+producer index (WC setup) and to the completion ring's size (WC hold), and
+from ``dec_cons_advance`` to the decode ring's consumer index (BC hold), so
+none of its worst paths is internal to the unit. The worst path of
+``path_l8`` runs inside its selector (a stage's order register to a metric
+output register), and its hold paths start at the ``split_pen0`` input. The
+worst paths of ``enc_rows`` run from ``head_slot`` to the ``rd_en`` output
+(setup) and from ``rd_leaves`` to a parity flag register (hold), with 2,266
+hold buffers (25,484 cells before placement). The worst WC setup path of
 ``enc_crc`` runs from its job's payload length register to the parity
 register, and its hold paths start at input ports. The worst setup path of
 ``sched_queue`` runs from a macro's read row register to the ``head_start``
