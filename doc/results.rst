@@ -1418,7 +1418,7 @@ the same rule with the run given on the command line (for example
      - part of the block
    * - ``regs``
      - fsl_regs, ENGINES 2, DEC_N_MAX 512
-     - 5,399
+     - 4,558
      - whole unit
    * - ``llr_buf``
      - fsl_llr_buf, 24 macros
@@ -1644,7 +1644,8 @@ and beside the DMA run that the kernel stopped (see Failed runs), and
 for ``llr_buf``, whose 24 macros at 27 % utilisation make a large die.
 
 The ``regs`` row is of the RTL with the decode result credit hold of late
-reservations. ``sched_launch``'s row is of the RTL before that change and
+reservations (5,399 cells before placement in the flow's own synthesis, where
+the table of runs gives the ``make synth`` count of the RTL before it). ``sched_launch``'s row is of the RTL before that change and
 before its start test and occasion query were registered a cycle ahead, and
 its run on the present RTL had not finished when this was written.
 
