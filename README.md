@@ -144,7 +144,11 @@ each step and ends with a `N passed, N failed` line over the six steps.
 
 Every figure comes from the make target named beside it. The details of each
 run, the frame error rate curves, the formal runs, synthesis, the gate-level
-checks and the layout runs are in `doc/results.rst`.
+checks and the layout runs are in `doc/results.rst`. The synthesis and
+gate-level figures and the layout row of `sched_launch` were measured before
+the last changes to the engine's strobe registers, the scheduler's load-start
+list and credits and the occasion buffer's input stage, and have not been
+measured again.
 
 | figure | value | target | measured by |
 |---|---|---|---|
@@ -164,7 +168,7 @@ checks and the layout runs are in `doc/results.rst`.
 | worst setup slack before placement at 480 MHz, UE and gNB tops | +21 ps, +68 ps | 0 | `make synth-top` |
 | reduced UE netlist (one engine, N 128, L = 2): loopback case with a decode record and an encode stream | pass | pass | `make gates-top` |
 | reduced UE netlist from X, every control output known after reset | pass | pass | `make gates-x` |
-| layout runs with every net routed, no DRC and no negative slack at both corners | `regs`, `enc_crc`, `sched_queue`, `sched_admit`, `sched_launch`, `enc_xform` | every run of `PNR_RUNS` | `make pnr` |
+| layout runs with every net routed, no DRC and no negative slack at both corners | `regs`, `enc_crc`, `sched_queue`, `sched_admit`, `sched_launch`, `enc_xform`, `path_l8`, `llr_buf`, `enc_rows` | every run of `PNR_RUNS` | `make pnr` |
 
 ## Known issues
 
@@ -172,7 +176,6 @@ Each line gives the issue and its reason. `doc/results.rst` gives the runs
 behind them.
 
 - `make pnr` has not run its list to the end: of its 18 runs `regs`, `enc_crc`, `sched_queue`, `sched_admit`, `sched_launch` and `enc_xform` have clean rows. The first run of `dma` stopped in global routing on congestion (`GRT-0116`, seven macros at 40 % utilisation) and has not been run again, and the rest were not finished, because a run of 10,000 to 25,000 cells takes one to three hours on the shared machine.
-- `llr_buf` failed its layout twice, in detailed placement and then in clock tree synthesis (`RSZ-0060`, hold repair out of buffers at -114.6 ps), because its input port wrote straight into its 24 macros. Its best figures, after detailed placement, are +564.2 ps of WC setup and -2.6 ps of BC hold slack. The input is now registered before the macros, and `llr_buf` has not been laid out or synthesized since.
 - The SDC's 20 ps minimum input delay is taken against a clock that reaches a unit's own sinks 130 to 200 ps later after clock tree synthesis, so unit layouts fill their input paths with hold buffers (6,108 in `sched_queue` for 908 cells of logic), because the input delay does not include the launching block's clock latency.
 - `fsl_pe`, `fsl_sched_record`, `fsl_enc_cache` and `fsl_enc_back` have no layout run, because each is a single module past 40,000 cells at every legal parameter set (`fsl_pe` is 70,595 cells at N = 32, L = 2) and must first be split into sub-modules. `fsl_psum`, `fsl_sched_latency` and the UE build's `fsl_ratercv` have reduced-size runs in `PNR_RUNS` that have not run yet.
 - `make gates-top` runs one case on the netlist in a two-state simulator that starts every flop and macro word at a random value, so an unknown left by reset is seen only by `make gates-x`, which runs 600 cycles without traffic.
