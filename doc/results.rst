@@ -1034,7 +1034,10 @@ runs made with the current flow. The runs of ``fsl_crc``, ``fsl_sched``,
 ``fsl_dma``, the gNB rate recovery and the construction unit at DEC_N_MAX 1024
 were made while the machine carried a load average of 15 to 28 on eight
 cores, and the ``fsl_llr_buf`` run at about 7, so their wall times are longer
-than on an idle machine:
+than on an idle machine. The runs of the table are of the RTL before the
+per-path F and G strobe registers of the engine, the registered start test and
+the credit hold of the scheduler and the input stage of the occasion buffer,
+and were not made again on the present RTL:
 
 .. list-table::
    :header-rows: 1
@@ -1254,7 +1257,9 @@ Gate level
 ----------
 
 ``make gates`` checks the synthesized netlist of a reduced UE build with one
-engine, ``DEC_N_MAX`` 128 and list size 2. The scheduler, encoder, rate
+engine, ``DEC_N_MAX`` 128 and list size 2. The runs below are of the RTL
+before the changes named under Synthesis and static timing, and were not
+made again. The scheduler, encoder, rate
 recovery, DMA, registers and occasion buffer are those of the shipped UE
 build. The full UE top is 1.9 million cells (``make synth-top``), too large
 to simulate here. N = 128 is the smallest code of a DCI (AL1, E = 108), so no smaller
