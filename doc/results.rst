@@ -1630,6 +1630,19 @@ extracted parasitics:
      - 0
      - 141 min
      - ``make pnr``
+   * - ``dma``
+     - 34,635
+     - 7
+     - 5,459
+     - 27 %
+     - 325.9
+     - 74.1
+     - 870.4
+     - 3.8
+     - 0
+     - 0
+     - 80 min
+     - ``make pnr``
 
 Cells are the placed standard cells with tap cells, buffers and hold buffers,
 and without fill cells. Utilisation is that of the placed cells and macros in
@@ -1768,10 +1781,20 @@ utilisation). The first run of ``sched_admit`` stopped in clock tree
 synthesis on a wrong hold budget setting (400 %, past the resizer's limit of
 100 %), not on the design, and its second run is the row. The first run of
 ``dma`` stopped in global routing on congestion (``GRT-0116``, its seven
-macros at 40 % utilisation) and has not been run again. ``path_l8`` was in
-detailed routing when this was written, and the other
-runs of ``PNR_RUNS``, the reduced runs ``ratercv_n256``, ``psum_l8_n64`` and
-``sched_latency_n256`` among them, were not started. Before ``make pnr``,
+macros at 40 % utilisation). Its second run, at 20 %, passed global routing
+and was stopped by the kernel's out-of-memory killer in detailed routing, at
+10.7 GB with two other layout runs and unit builds beside it, and its third
+run, the row, held 11.7 GB in detailed routing. It has 15,565 hold buffers
+(13,412 cells before placement in the flow's synthesis). Its worst hold paths
+run from the record stage register to the result queue's macros, and its
+worst setup path from ``rst`` to the queue's output buffer. The first run of
+``ratercv_n1024`` stopped in macro placement (``MPL-0065``, its 34 macros and
+their halos did not fit in a core at 40 % utilisation), as the first run of
+``sched_queue`` did, and ``syn/config.mk`` now gives it 20 %, with which it has
+not run. ``sched_launch`` and ``construct_n512`` were running on the present
+RTL when this was written, and the other runs of ``PNR_RUNS``, the reduced
+runs ``ratercv_n256``, ``psum_l8_n64`` and ``sched_latency_n256`` among them,
+were not started. Before ``make pnr``,
 ``fsl_path`` at list size 4 had been taken through layout by hand.
 
 The SDC's 20 ps minimum input delay is taken against a clock that reaches the

@@ -73,6 +73,7 @@ export POST_FINAL_REPORT_TCL = $(FSL_ROOT)/syn/pnr_final.tcl
 # a larger die where the macros and their halos fill most of it
 FSL_UTILIZATION_llr_buf     := 25
 FSL_UTILIZATION_dma         := 20
+FSL_UTILIZATION_ratercv_n1024 := 20
 FSL_UTILIZATION_sched_queue := 15
 export CORE_UTILIZATION = $(or $(FSL_UTILIZATION_$(FSL_UNIT)),40)
 export PLACE_DENSITY    = 0.60
