@@ -110,12 +110,9 @@ figures are equal. Files below 100% are ``fsl_sched_parse.v`` (lines 74 to 89,
 the body of a constant function), ``fsl_regs_ring.v`` (84.8% of lines, 76.7%
 of branches), ``fsl_regs.v``, ``fsl_dec_seq.v`` (the branch for a schedule that
 starts with ``END``, which no legal construction writes), ``fsl_sched_latency.v``
-and one arm in ``fsl_pe.v``. In the six-core CI run below, each build (62 files)
-had 4,255 of 4,272 lines (99.6%) and 2,002 of 2,018 branches (99.2%). Every
-cover point was hit except ``c_irq_by_timer`` (hit since by ``top_irq_timer``)
-and ``c_payload_read_decode_queue_full`` (hit since by
-``top_enc_payload_read_decode_queue_full``, checked on the coverage data of
-that case's own run). ``make coverage`` reports a cover point listed in
+and one arm in ``fsl_pe.v``. In the CI run below, each build (62 files) had 4,308 of 4,321 lines
+(99.7%) and 2,028 of 2,041 branches (99.4%) after the exclusions, and every
+cover point of the test plans was hit. ``make coverage`` reports a cover point listed in
 ``dv/tests/known_failures.txt`` (a line that starts with ``cover``) without
 failing, as ``make test-top`` does for a listed case.
 
@@ -131,81 +128,59 @@ ends in read-out and done and an upset LLR of -128 still gives a legal
 ``f``. The third is the ``default`` arm of the state register of
 ``fsl_sched_latency.v``, which returns to idle. New ``make test-dec`` and
 ``make test-top`` runs with those assertions passed every case on the same
-RTL as the six-core run. Their data merged with that run's (the unit benches
+RTL as an earlier six-core CI run. Their data merged with that run's (the unit benches
 were not run again) gives each build 4,254 of 4,267 lines (99.7%) and 2,000
 of 2,013 branches (99.4%) with the exclusions, with all three files at 100%.
 
 CI run time
 -----------
 
-Two clean clones ran ``bash .ci/run``, each with an empty home directory, on
-the shared machine while up to three layout runs used its other cores: one
-restricted to two cores (``taskset -c 0,1``, so ``JOBS`` = 2) and one to the
-six others (``taskset -c 2-7``, ``JOBS`` = 6), which it shared with the layout
-runs, so its times say little about six free cores. The two-core run was of a
-commit before the case ``top_late_reserve_list_full_ue`` (a listed known
-failure that stops within about 26,000 cycles) and two reworks of the random
-case generator that leave its cases unchanged. The six-core run was of the
-final code. Every step of both runs passed. The steps, as ``make ci`` printed
-them:
+A clean clone ran ``bash .ci/run`` with an empty home directory, restricted
+to two cores (``taskset -c 0,1``, so ``JOBS`` = 2), on the shared machine while
+two layout runs and proofs or top-level stress cases used its other six
+cores (one-minute load averages of 5 to 9 on the eight cores). Every step
+passed. The steps, as ``make ci`` printed them:
 
 .. list-table::
    :header-rows: 1
 
    * - step
-     - two cores, wall (s)
-     - two cores, CPU (s)
-     - six shared cores, wall (s)
-     - six shared cores, CPU (s)
+     - wall (s)
+     - CPU (s)
    * - lint
-     - 130
-     - 243
-     - 142
-     - 268
+     - 105
+     - 205
    * - test
-     - 2,490
-     - 4,761
-     - 2,548
-     - 5,297
-   * - of which ``test-top`` (74 and 75 cases)
-     - 1,435
-     - 2,817
-     - 1,379
-     - 3,051
+     - 1,596
+     - 3,086
+   * - of which ``test-top`` (80 cases)
+     - 818
+     - 1,621
    * - of which ``test-dec``
-     - 589
-     - 1,172
-     - 654
-     - 1,373
+     - 475
+     - 945
    * - elab
-     - 541
-     - 1,058
-     - 332
-     - 1,007
+     - 330
+     - 646
    * - coverage
-     - 5
-     - 3
-     - 3
-     - 3
+     - 2
+     - 2
    * - formal
-     - 890
-     - 1,627
-     - 590
-     - 1,712
+     - 562
+     - 1,109
    * - mutants
-     - 969
-     - 1,684
-     - 401
-     - 1,713
+     - 469
+     - 854
    * - ``.ci/run`` in all
-     - 5,052 (84.2 minutes)
-     -
-     - 4,045 (67.4 minutes)
+     - 3,081 (51.4 minutes)
      -
 
-The two-core run meets the limit of 100 minutes. Coverage in both runs was
-4,254 of 4,267 lines (99.7%) and 2,000 of 2,013 branches (99.4%) per build,
-with every cover point of the test plans hit.
+The run meets the limit of 100 minutes on two cores. An earlier two-core run,
+on the machine at load averages of 10 to 17, took 84.2 minutes, so the time
+depends much on what else runs. The aim of 30 minutes on eight cores has no
+measurement on eight free cores. Coverage was 4,308 of 4,321 lines (99.7%)
+and 2,028 of 2,041 branches (99.4%) per build, with every cover point of the
+test plans hit.
 
 Reference model
 ---------------

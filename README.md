@@ -197,4 +197,4 @@ behind them.
 - A RAW code at N <= 64 whose root is a node cannot be decoded. RAW is refused at the top level, and the engine bench's `a_no_root_node` flags such a schedule, but the engine does not refuse it at its input.
 - In RAW mode (engine tests only) the payload output carries the first 192 information bits, so a RAW test with more information bits compares those only.
 - Testbench lint leaves Verilator's style warnings off (declaration initializers, blocking assignments in clocked bench processes, several checkers in one file, unread fields of watched buses). The RTL is linted with them on.
-- The aim of 30 minutes for `.ci/run` on eight cores has no measurement on free cores. It took 84.2 minutes on two cores (the limit is 100) and 67.4 minutes on six cores shared with layout runs, and the compilation of the coverage-instrumented benches is most of the test step.
+- The aim of 30 minutes for `.ci/run` on eight cores has no measurement on eight free cores. It took 51.4 minutes on two cores (the limit is 100) beside two layout runs, and 84.2 minutes in an earlier two-core run on a busier machine, and the compilation of the coverage-instrumented benches is most of the test step.
