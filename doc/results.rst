@@ -1541,17 +1541,17 @@ extracted parasitics:
      - 86 min
      - ``make pnr``
    * - ``sched_launch``
-     - 23,822
+     - 24,723
      - 7
-     - 4,465
-     - 48 %
-     - 294.7
-     - 12.5
-     - 864.9
-     - 5.6
+     - 4,523
+     - 47 %
+     - 98.0
+     - 15.4
+     - 835.8
+     - 7.6
      - 0
      - 0
-     - 158 min
+     - 57 min
      - ``make pnr``
    * - ``enc_xform``
      - 14,393
@@ -1636,11 +1636,14 @@ and beside the DMA run that the kernel stopped (see Failed runs), and
 ``sched_queue``, ``sched_launch``, ``path_l8`` and ``enc_rows``, and 10.8 GB
 for ``llr_buf``, whose 24 macros at 27 % utilisation make a large die.
 
-The ``regs`` row is of the RTL with the decode result credit hold of late
-reservations (5,399 cells before placement in the flow's own synthesis, where
-the table of runs gives the ``make synth`` count of the RTL before it). ``sched_launch``'s row is of the RTL before that change and
-before its start test and occasion query were registered a cycle ahead, and
-its run on the present RTL had not finished when this was written.
+The ``regs`` and ``sched_launch`` rows are of the RTL with the decode result
+credit hold of late reservations, and ``sched_launch`` also with its start
+test and occasion query registered a cycle ahead (5,399 and 14,466 cells
+before placement in the flow's own synthesis, where the table of runs gives the
+``make synth`` counts of the RTL before). Before these changes ``sched_launch``
+had 294.7 ps of WC setup slack, with its worst path ending at the ``rr_start``
+output. Its worst WC setup path now ends at the registered start test
+(98.0 ps), whose compare follows the pending queue's next-head multiplexer.
 
 The worst paths of ``regs`` run from ``s_axil_wdata`` to the encode ring's
 producer index (WC setup) and to the completion ring's size (WC hold), and
@@ -1657,11 +1660,9 @@ register, and its hold paths start at input ports. The worst setup path of
 output and its hold paths start at ``rst``. Of its 13,533 cells, 6,108 are
 hold buffers that clock tree synthesis placed between its input ports and
 the 18 macros that they write (908 cells before placement), in chains of
-``BUFx2`` cells of about 12.6 ps each at the fast corner. The worst setup path
-of ``sched_launch`` ends at the ``rr_start`` output, its WC hold path runs from
-the ``occ_query_buffer`` input to the ``rr_buffer`` output, and its BC hold path
-from the pending queue's write pointer to a macro's write address. It has
-7,076 hold buffers (13,174 cells before placement). The worst WC setup path
+``BUFx2`` cells of about 12.6 ps each at the fast corner. The WC and BC hold
+paths of ``sched_launch`` run from the ``occ_query_buffer`` input to the
+``rr_buffer`` output, and it has 7,008 hold buffers. The worst WC setup path
 of ``sched_admit`` runs from a done-time register of its third stage to the
 ``commit_done`` output and its WC hold path is internal (``s1_engine_done`` to
 ``s2_engine_done``). It has 2,014 hold buffers (10,838 cells before placement).
@@ -1776,6 +1777,6 @@ The SDC's 20 ps minimum input delay is taken against a clock that reaches the
 unit's own sinks about 130 to 200 ps later once the clock tree is built
 (``enc_crc`` and ``sched_queue`` runs), so every path from an input port needs
 hold buffers in a unit layout. ``sched_queue`` has 6,108 of them for 908
-cells of logic, ``sched_launch`` 7,076 for 13,174 and ``sched_admit`` 2,014
+cells of logic, ``sched_launch`` 7,008 for 14,466 and ``sched_admit`` 2,014
 for 10,838. An input delay that includes the launching block's own clock
 latency would remove most of them.

@@ -144,11 +144,10 @@ each step and ends with a `N passed, N failed` line over the six steps.
 
 Every figure comes from the make target named beside it. The details of each
 run, the frame error rate curves, the formal runs, synthesis, the gate-level
-checks and the layout runs are in `doc/results.rst`. The synthesis and
-gate-level figures and the layout row of `sched_launch` were measured before
-the last changes to the engine's strobe registers, the scheduler's load-start
-list and credits and the occasion buffer's input stage, and have not been
-measured again.
+checks and the layout runs are in `doc/results.rst`. The synthesis figures
+were measured before the last changes to the engine's strobe registers, the
+scheduler's load-start list and credits and the occasion buffer's input
+stage, and have not been measured again.
 
 | figure | value | target | measured by |
 |---|---|---|---|
@@ -175,7 +174,7 @@ measured again.
 Each line gives the issue and its reason. `doc/results.rst` gives the runs
 behind them.
 
-- `make pnr` has not run its list to the end: of its 18 runs, `regs`, `enc_crc`, `sched_queue`, `sched_admit`, `sched_launch`, `enc_xform`, `path_l8`, `llr_buf`, `enc_rows` and `dma` have clean rows, but the `sched_launch` row is of the RTL before its registered start test and the credit hold, and its run on the present RTL had not finished. `ratercv_n1024` stopped in macro placement at 40 % utilisation (`MPL-0065`) and has not run at the 20 % that `syn/config.mk` now gives it, and `construct_n512`, `ratercv_n256`, `crc_l2`, `psum_l8_n64`, `sched_latency_n256`, `construct_n1024` and `crc_l4` have no finished run, because a run of 15,000 to 35,000 cells takes one to two and a half hours and 5 to 12 GB, so no more than two fit beside each other on the shared machine.
+- `make pnr` has not run its list to the end: of its 18 runs, `regs`, `enc_crc`, `sched_queue`, `sched_admit`, `sched_launch`, `enc_xform`, `path_l8`, `llr_buf`, `enc_rows` and `dma` have clean rows. `ratercv_n1024` stopped in macro placement at 40 % utilisation (`MPL-0065`) and has not run at the 20 % that `syn/config.mk` now gives it, and `construct_n512`, `ratercv_n256`, `crc_l2`, `psum_l8_n64`, `sched_latency_n256`, `construct_n1024` and `crc_l4` have no finished run, because a run of 15,000 to 35,000 cells takes one to two and a half hours and 5 to 12 GB, so no more than two fit beside each other on the shared machine.
 - The SDC's 20 ps minimum input delay is taken against a clock that reaches a unit's own sinks 130 to 200 ps later after clock tree synthesis, so unit layouts fill their input paths with hold buffers (6,108 in `sched_queue` for 908 cells of logic), because the input delay does not include the launching block's clock latency.
 - `fsl_pe`, `fsl_sched_record`, `fsl_enc_cache` and `fsl_enc_back` have no layout run, because each is a single module past 40,000 cells at every legal parameter set (`fsl_pe` is 70,595 cells at N = 32, L = 2) and must first be split into sub-modules. `fsl_psum`, `fsl_sched_latency` and the UE build's `fsl_ratercv` have reduced-size runs in `PNR_RUNS` that have not run yet.
 - `make gates-top` runs one case on the netlist in a two-state simulator that starts every flop and macro word at a random value, so an unknown left by reset is seen only by `make gates-x`, which runs 600 cycles without traffic.
