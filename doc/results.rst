@@ -1767,10 +1767,9 @@ worst setup path from ``rst`` to the queue's output buffer. The first run of
 ``ratercv_n1024`` stopped in macro placement (``MPL-0065``, its 34 macros and
 their halos did not fit in a core at 40 % utilisation), as the first run of
 ``sched_queue`` did, and ``syn/config.mk`` now gives it 20 %, with which it has
-not run. ``sched_launch`` and ``construct_n512`` were running on the present
-RTL when this was written, and the other runs of ``PNR_RUNS``, the reduced
-runs ``ratercv_n256``, ``psum_l8_n64`` and ``sched_latency_n256`` among them,
-were not started. Before ``make pnr``,
+not run. ``construct_n512`` and ``ratercv_n256`` were running when this was
+written, and the other runs of ``PNR_RUNS``, the reduced runs ``psum_l8_n64``
+and ``sched_latency_n256`` among them, were not started. Before ``make pnr``,
 ``fsl_path`` at list size 4 had been taken through layout by hand.
 
 The SDC's 20 ps minimum input delay is taken against a clock that reaches the
