@@ -144,10 +144,11 @@ each step and ends with a `N passed, N failed` line over the six steps.
 
 Every figure comes from the make target named beside it. The details of each
 run, the frame error rate curves, the formal runs, synthesis, the gate-level
-checks and the layout runs are in `doc/results.rst`. The synthesis and
-gate-level figures were measured before the last changes to the engine's
-strobe registers, the scheduler's load-start list and credits and the
-occasion buffer's input stage, and have not been measured again.
+checks and the layout runs are in `doc/results.rst`. The synthesis figures
+were measured before the last changes to the engine's strobe registers, the
+scheduler's load-start list and credits and the occasion buffer's input
+stage, and have not been measured again. `make gates` passed on the present
+RTL.
 
 | figure | value | target | measured by |
 |---|---|---|---|
