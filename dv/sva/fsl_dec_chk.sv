@@ -262,18 +262,32 @@ module fsl_dec_seq_chk #(
   a_run_state :
   assert property (@(posedge clk) disable iff (rst) instr_active |-> (state_reg == 2'd1));
 
+  // the running instruction as the sequencer decodes it in its own cycle
+  int run_stage;
+  int run_beat_count;
+  bit run_fg;
+  bit run_src_chan;
+  bit run_src_sram;
+
+  always_comb begin
+    run_stage = int'(instr_reg[7:4]);
+    run_beat_count = beats(run_stage);
+    run_fg = (state_reg == 2'd1) && (instr_reg[3:0] == `FSL_OP_F || instr_reg[3:0] == `FSL_OP_G);
+    run_src_chan = (run_stage == int'(n_log));
+    run_src_sram = (run_stage >= 7) && !run_src_chan;
+  end
+
   // stage RAM controls as a decode of the running instruction and step would give them
   // in their own cycle: {ce, we, address}
   function automatic logic [SRAM_AW+1:0] same_cycle_sram();
-    int s = int'(instr_reg[7:4]);
-    int n = int'(n_log);
+    int s = run_stage;
     int step = int'(step_reg);
     int phase = int'(phase_reg);
     int beat = int'(beat_reg);
-    int beat_count = beats(s);
-    bit fg = (state_reg == 2'd1) && (instr_reg[3:0] == `FSL_OP_F || instr_reg[3:0] == `FSL_OP_G);
-    bit src_chan = (s == n);
-    bit src_sram = (s >= 7) && !src_chan;
+    int beat_count = run_beat_count;
+    bit fg = run_fg;
+    bit src_chan = run_src_chan;
+    bit src_sram = run_src_sram;
     bit read = fg && src_sram && beat < beat_count && phase != 2;
     bit write = fg && s >= 8 && ((src_sram && ((phase == 2 && beat != 0 && beat < beat_count) ||
                                                (beat == beat_count && phase == 1))) ||
@@ -307,15 +321,13 @@ module fsl_dec_seq_chk #(
   // F and G strobes as a decode of the running instruction and step would give them in
   // their own cycle: {load_reg, load_upper, load_lower, compute, use_chan, done}
   function automatic logic [5:0] same_cycle_fg();
-    int s = int'(instr_reg[7:4]);
-    int n = int'(n_log);
     int step = int'(step_reg);
     int phase = int'(phase_reg);
     int beat = int'(beat_reg);
-    int beat_count = beats(s);
-    bit fg = (state_reg == 2'd1) && (instr_reg[3:0] == `FSL_OP_F || instr_reg[3:0] == `FSL_OP_G);
-    bit src_chan = (s == n);
-    bit src_sram = (s >= 7) && !src_chan;
+    int beat_count = run_beat_count;
+    bit fg = run_fg;
+    bit src_chan = run_src_chan;
+    bit src_sram = run_src_sram;
     bit src_reg = !src_chan && !src_sram;
     bit in_range = beat < beat_count;
     bit load_reg = fg && src_reg && step == 0;
@@ -323,7 +335,7 @@ module fsl_dec_seq_chk #(
     bit load_lower = fg && src_sram && phase == 2 && in_range;
     bit compute = fg && ((src_reg && step == 1) || (src_chan && step >= 1 && step <= beat_count) ||
                          (src_sram && phase == 0 && beat != 0));
-    bit last = fg && step == cost(instr_reg, n) - 1;
+    bit last = fg && step == cost(instr_reg, int'(n_log)) - 1;
     return {load_reg, load_upper, load_lower, compute, src_chan, last};
   endfunction
 
