@@ -182,6 +182,7 @@ behind them.
 - Only the reduced UE build (one engine, `DEC_N_MAX` 128, L = 2) is checked at gate level. The shipped netlists (1.1 and 1.9 million cells) are too large to simulate here, and the gate-level bench runs without the bound checkers, which read RTL signals.
 - The scheduler's "predicted completion equals the actual one" is proved unbounded in two parts that meet at the commit of a job (`fsl_sched_decide-prove`, `fsl_sched_issue-prove`), but only at small sizes: durations and budgets below 16 cycles, strobes at most 16 cycles apart, a two-entry load-start queue built as registers, and the latency unit's figures assumed. The `fsl_sched` glue between the parts is checked from reset only to depth 12, because the whole-scheduler runs do not finish.
 - The whole-path ring proofs (`fsl_ring-prove`, `fsl_ring_enc-prove`) have not finished, so the fetch unit's contract, on which the unbounded completion-side proofs rest, is checked from reset to depth 17 only (two descriptors of each ring). The completion-side proofs also rest on folding record bits that are only ever written with zero, and the encode order rule is proved against a stand-in of the encoder, not the encoder's own record order.
+- The decode result credit that a late job's reservation holds, and with it the bound of the scheduler's load-start list, is checked in simulation only (`fsl_top_credit_chk` and `a_pending_room` in every top-level case), because no proof covers it: the ring proofs tie the hold inputs to zero and the launch proof keeps a two-entry list.
 - The lazy-copy proof runs at N = 32, where no stage bank is held in SRAM, so the SRAM banks' ownership is checked in simulation only (the engine bench's ownership shadow).
 - The UE top's worst flop-to-flop path had +116 ps before placement against the 200 ps aimed for runs without wires, from a scheduler register through `rr_start` into rate recovery, because the load-start queue's start test and occasion lookup came after its head multiplexer in the same cycle. Both now start from registers loaded a cycle early from the queue's next head. The scheduler's own run (`make build/synth/sched/summary.txt`, part of `make synth-job`) went from +441 to +794 ps on the paths from a register to `rr_start`, but the tops have not been synthesized again, so the +116 ps is of the old RTL. Both tops' worst paths start at `symbol_strobe` (+21 and +68 ps with a 400 ps input delay).
 - The sequencer's F and G strobes are registered once per path, as the stage RAM controls are, so each copy drives the enables of one path of `fsl_pe` only. The `op` and `stage` fields of the running instruction still reach every path from one register each (in the last `make synth-dec` runs the worst path of both engines started at the stage register), and no engine has been laid out, so the fan-out after placement is not measured.
