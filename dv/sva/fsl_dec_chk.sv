@@ -264,6 +264,9 @@ module fsl_dec_seq_chk #(
 
   // the running instruction as the sequencer decodes it in its own cycle
   int run_stage;
+  int run_step;
+  int run_phase;
+  int run_beat;
   int run_beat_count;
   bit run_fg;
   bit run_src_chan;
@@ -271,6 +274,9 @@ module fsl_dec_seq_chk #(
 
   always_comb begin
     run_stage = int'(instr_reg[7:4]);
+    run_step = int'(step_reg);
+    run_phase = int'(phase_reg);
+    run_beat = int'(beat_reg);
     run_beat_count = beats(run_stage);
     run_fg = (state_reg == 2'd1) && (instr_reg[3:0] == `FSL_OP_F || instr_reg[3:0] == `FSL_OP_G);
     run_src_chan = (run_stage == int'(n_log));
@@ -280,20 +286,14 @@ module fsl_dec_seq_chk #(
   // stage RAM controls as a decode of the running instruction and step would give them
   // in their own cycle: {ce, we, address}
   function automatic logic [SRAM_AW+1:0] same_cycle_sram();
-    int s = run_stage;
-    int step = int'(step_reg);
-    int phase = int'(phase_reg);
-    int beat = int'(beat_reg);
-    int beat_count = run_beat_count;
-    bit fg = run_fg;
-    bit src_chan = run_src_chan;
-    bit src_sram = run_src_sram;
-    bit read = fg && src_sram && beat < beat_count && phase != 2;
-    bit write = fg && s >= 8 && ((src_sram && ((phase == 2 && beat != 0 && beat < beat_count) ||
-                                               (beat == beat_count && phase == 1))) ||
-                                 (src_chan && step >= 2 && step <= beat_count + 1));
-    int read_addr = (1 << (s - 6)) - 2 + (phase % 2 == 1 ? beat_count : 0) + beat;
-    int write_addr = (1 << (s - 7)) - 2 + (src_chan ? step - 2 : beat - 1);
+    bit read = run_fg && run_src_sram && run_beat < run_beat_count && run_phase != 2;
+    bit write = run_fg && run_stage >= 8 &&
+        ((run_src_sram && ((run_phase == 2 && run_beat != 0 && run_beat < run_beat_count) ||
+                           (run_beat == run_beat_count && run_phase == 1))) ||
+         (run_src_chan && run_step >= 2 && run_step <= run_beat_count + 1));
+    int read_addr = (1 << (run_stage - 6)) - 2 + (run_phase % 2 == 1 ? run_beat_count : 0) +
+        run_beat;
+    int write_addr = (1 << (run_stage - 7)) - 2 + (run_src_chan ? run_step - 2 : run_beat - 1);
     return {read || write, write, SRAM_AW'(write ? write_addr : read_addr)};
   endfunction
 
@@ -321,22 +321,16 @@ module fsl_dec_seq_chk #(
   // F and G strobes as a decode of the running instruction and step would give them in
   // their own cycle: {load_reg, load_upper, load_lower, compute, use_chan, done}
   function automatic logic [5:0] same_cycle_fg();
-    int step = int'(step_reg);
-    int phase = int'(phase_reg);
-    int beat = int'(beat_reg);
-    int beat_count = run_beat_count;
-    bit fg = run_fg;
-    bit src_chan = run_src_chan;
-    bit src_sram = run_src_sram;
-    bit src_reg = !src_chan && !src_sram;
-    bit in_range = beat < beat_count;
-    bit load_reg = fg && src_reg && step == 0;
-    bit load_upper = fg && src_sram && phase == 1 && in_range;
-    bit load_lower = fg && src_sram && phase == 2 && in_range;
-    bit compute = fg && ((src_reg && step == 1) || (src_chan && step >= 1 && step <= beat_count) ||
-                         (src_sram && phase == 0 && beat != 0));
-    bit last = fg && step == cost(instr_reg, int'(n_log)) - 1;
-    return {load_reg, load_upper, load_lower, compute, src_chan, last};
+    bit src_reg = !run_src_chan && !run_src_sram;
+    bit in_range = run_beat < run_beat_count;
+    bit load_reg = run_fg && src_reg && run_step == 0;
+    bit load_upper = run_fg && run_src_sram && run_phase == 1 && in_range;
+    bit load_lower = run_fg && run_src_sram && run_phase == 2 && in_range;
+    bit compute = run_fg && ((src_reg && run_step == 1) ||
+                             (run_src_chan && run_step >= 1 && run_step <= run_beat_count) ||
+                             (run_src_sram && run_phase == 0 && run_beat != 0));
+    bit last = run_fg && run_step == cost(instr_reg, int'(n_log)) - 1;
+    return {load_reg, load_upper, load_lower, compute, run_src_chan, last};
   endfunction
 
   wire [5:0] fg_expected = same_cycle_fg();
