@@ -6,6 +6,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+COUNTS = ("unrouted", "hold_buffers")
 
 
 class ReportError(Exception):
@@ -32,19 +33,23 @@ def read_metric(path, key):
 
 
 def read_corners(path):
-    slacks, unrouted = {}, None
+    slacks, trees, counts = {}, {}, {}
     for line in read_text(path).splitlines():
         words = line.split()
         if len(words) == 5 and words[0] in CORNERS and words[1] in CHECKS:
             slacks[words[0], words[1]] = (float(words[2]), words[3], words[4])
-        elif len(words) == 2 and words[0] == "unrouted" and words[1].isdigit():
-            unrouted = int(words[1])
+        elif len(words) == 4 and words[0] in CORNERS and words[1] == "latency":
+            trees[words[0]] = (float(words[2]), float(words[3]))
+        elif len(words) == 2 and words[0] in COUNTS and words[1].isdigit():
+            counts[words[0]] = int(words[1])
         else:
             raise ReportError(f"{path}: cannot parse {line!r}")
     missing = [f"{c} {k}" for c in CORNERS for k in CHECKS if (c, k) not in slacks]
-    if missing or unrouted is None:
-        raise ReportError(f"{path}: no {', '.join(missing) or 'unrouted count'}")
-    return slacks, unrouted
+    missing += [f"{c} latency" for c in CORNERS if c not in trees]
+    missing += [name for name in COUNTS if name not in counts]
+    if missing:
+        raise ReportError(f"{path}: no {', '.join(missing)}")
+    return slacks, trees, counts
 
 
 def read_drc(path):
@@ -79,7 +84,8 @@ def run_row(build, run):
     macros = read_metric(final, "finish__design__instance__count__macros")
     area = read_metric(final, "finish__design__instance__area")
     utilisation = read_metric(final, "finish__design__instance__utilization")
-    slacks, unrouted = read_corners(reports / "6_corners.rpt")
+    slacks, trees, counts = read_corners(reports / "6_corners.rpt")
+    unrouted = counts["unrouted"]
     drc = read_drc(reports / "5_route_drc.rpt")
     router_drc = read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
     if router_drc != drc:
@@ -87,6 +93,8 @@ def run_row(build, run):
     seconds, load_start, load_end = read_wall(top / "wall.txt")
     row = [run, f"{cells:,}", str(macros), f"{area:,.0f}", f"{100 * utilisation:.0f} %"]
     row += [f"{slacks[c, k][0]:.1f}" for c in CORNERS for k in CHECKS]
+    row += [f"{counts['hold_buffers']:,}"]
+    row += [f"{trees[c][0]:.0f} to {trees[c][1]:.0f}" for c in CORNERS]
     row += [str(drc), str(unrouted), f"{seconds / 60:.0f} min", f"{load_start} / {load_end}"]
     failures = [f"{c} {k} slack {slacks[c, k][0]:.1f} ps, {slacks[c, k][1]} -> {slacks[c, k][2]}"
                 for c in CORNERS for k in CHECKS if slacks[c, k][0] < 0]
@@ -104,6 +112,7 @@ def main():
         return 1
     header = ["run", "cells", "macros", "area (um2)", "utilisation",
               "WC setup (ps)", "WC hold (ps)", "BC setup (ps)", "BC hold (ps)",
+              "hold buffers", "WC clock tree (ps)", "BC clock tree (ps)",
               "DRC", "unrouted", "wall time", "load at start / end"]
     lines = ["| " + " | ".join(header) + " |", "|" + "---|" * len(header)]
     failed = False

@@ -63,11 +63,7 @@ export GDS_ALLOW_EMPTY  = fake.*
 # every channel at least 6 um of rows wide.
 export MACRO_PLACE_HALO = 5 5
 
-# hold buffer budget of the clock tree step, in percent of the instances (see syn/pnr_cts.tcl)
-export FSL_HOLD_BUFFER_PERCENT = 100
-export PRE_CTS_TCL             = $(FSL_ROOT)/syn/pnr_cts.tcl
-
-# worst slack per corner and the unrouted net count, for make pnr
+# worst slack, clock insertion delay per corner, hold buffers and unrouted nets, for make pnr
 export POST_FINAL_REPORT_TCL = $(FSL_ROOT)/syn/pnr_final.tcl
 
 # a larger die where the macros and their halos fill most of it
