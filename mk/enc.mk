@@ -3,6 +3,9 @@ ENC_F         := rtl/fsl_enc.f
 ENC_RTL       := $(shell sed -n 's|^\(rtl/.*\.v\)$$|\1|p' $(ENC_F)) rtl/fsl_defs.vh
 ENC_TB        := dv/sva/fsl_fifo_chk.sv dv/sva/fsl_enc_chk.sv dv/tb/tb_enc.sv
 ENC_BACK_TB   := dv/tb/tb_enc_back.sv
+ENC_BACK_RTL  := rtl/job/fsl_ratercv_rows.v rtl/enc/fsl_enc_back_fill.v rtl/enc/fsl_enc_back_select.v \
+                 rtl/enc/fsl_enc_back_uci.v rtl/enc/fsl_enc_back_uci_read.v \
+                 rtl/enc/fsl_enc_back_stream.v rtl/enc/fsl_enc_back.v
 ENC_MODEL     := dv/tb/tb_enc_expect.py $(wildcard dv/model/fslmodel/*.py)
 ENC_SEEDS     := 1 2
 ENC_VFLAGS    := --binary --quiet-build -j 2 --timing --assert --x-assign unique --x-initial unique \
@@ -11,10 +14,10 @@ ENC_VFLAGS    := --binary --quiet-build -j 2 --timing --assert --x-assign unique
 .PHONY: test-enc test-enc-back test-enc-unit
 
 # lint of the RTL belongs to the lint target; every flop starts from a random value per seed
-$(ENC_DIR)/back/Vtb_enc_back: rtl/job/fsl_ratercv_rows.v rtl/enc/fsl_enc_back.v rtl/fsl_defs.vh $(ENC_BACK_TB)
+$(ENC_DIR)/back/Vtb_enc_back: $(ENC_BACK_RTL) rtl/fsl_defs.vh $(ENC_BACK_TB)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(ENC_VFLAGS) --top-module tb_enc_back -Mdir $(@D) +incdir+rtl \
-	  rtl/job/fsl_ratercv_rows.v rtl/enc/fsl_enc_back.v $(ENC_BACK_TB) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+	  $(ENC_BACK_RTL) $(ENC_BACK_TB) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
 $(ENC_DIR)/unit/Vtb_enc: $(ENC_RTL) $(ENC_TB) $(ENC_F)
 	@mkdir -p $(@D)

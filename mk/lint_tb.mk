@@ -38,8 +38,7 @@ lint-tb-dec:
 
 lint-tb-enc:
 	@$(call lint_tb,tb_enc,--top-module tb_enc -f $(ENC_F) $(ENC_TB))
-	@$(call lint_tb,tb_enc_back,--top-module tb_enc_back +incdir+rtl rtl/job/fsl_ratercv_rows.v \
-	  rtl/enc/fsl_enc_back.v $(ENC_BACK_TB))
+	@$(call lint_tb,tb_enc_back,--top-module tb_enc_back +incdir+rtl $(ENC_BACK_RTL) $(ENC_BACK_TB))
 
 lint-tb-enc-front:
 	@$(call lint_tb,tb_enc_front,--top-module tb_enc_front -f $(ENC_FRONT_F) $(ENC_FRONT_TB))

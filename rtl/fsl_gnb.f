@@ -29,6 +29,11 @@ rtl/enc/fsl_enc_cache.v
 rtl/enc/fsl_enc_rows.v
 rtl/enc/fsl_enc_xform.v
 rtl/enc/fsl_enc_front.v
+rtl/enc/fsl_enc_back_fill.v
+rtl/enc/fsl_enc_back_select.v
+rtl/enc/fsl_enc_back_uci.v
+rtl/enc/fsl_enc_back_uci_read.v
+rtl/enc/fsl_enc_back_stream.v
 rtl/enc/fsl_enc_back.v
 rtl/enc/fsl_enc.v
 rtl/job/fsl_regs_ring.v
