@@ -12,6 +12,7 @@ rtl/dec/fsl_construct_class.v
 rtl/dec/fsl_construct_dfs.v
 rtl/dec/fsl_construct.v
 rtl/enc/fsl_enc_crc.v
+rtl/enc/fsl_enc_cache_store.v
 rtl/enc/fsl_enc_cache.v
 rtl/enc/fsl_enc_rows.v
 rtl/enc/fsl_enc_xform.v

@@ -25,6 +25,7 @@ rtl/dec/fsl_dec_chbuf.v
 rtl/dec/fsl_dec_seq.v
 rtl/dec/fsl_dec.v
 rtl/enc/fsl_enc_crc.v
+rtl/enc/fsl_enc_cache_store.v
 rtl/enc/fsl_enc_cache.v
 rtl/enc/fsl_enc_rows.v
 rtl/enc/fsl_enc_xform.v

@@ -178,7 +178,7 @@ bind fsl_enc_front fsl_enc_front_chk u_fsl_enc_front_chk (
     .cw_n_log       (cw_n_log),
     .cw_kind        (cw_kind),
     .queue_count    (queue_count),
-    .hit_vector     (u_cache.hit_vector),
+    .hit_vector     (u_cache.u_store.hit_vector),
     .construct_done (u_cache.cons_done),
     .construct_legal(u_cache.cons_legal),
     .meta_valid     (meta_valid),
