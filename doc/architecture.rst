@@ -1393,6 +1393,12 @@ c that an information leaf carries. fsl_construct writes eight leaves per
 cycle, so seven of its words wait in a staging register and the row is
 written with the eighth, or with the fourth for N = 32.
 
+fsl_enc_cache contains two instances: fsl_construct and fsl_enc_cache_store,
+which holds the slot keys, ready flags and user counts, the lookup and victim
+choice, the staging register and the nine register files. fsl_construct's
+start, busy, n_log, k and leaf-map write ports are wired straight to the
+store, so the store can be laid out without the construction unit.
+
 A job that matches a slot's key at the admit stage is a hit, even when that
 slot is still being built. On a miss the job takes a slot that no queued job
 uses (an empty one first, then in round-robin order) and starts
@@ -1521,6 +1527,29 @@ selecting its bit of y directly, and an 80-bit packer turns the segments into
 Each beat goes through one output register, so back-pressure on
 ``m_axis_enc`` stops only the back end, and the fill register and the front
 end stop behind it.
+
+fsl_enc_back is split along this pipeline into five modules. The split adds
+no register, so every cycle figure of the back end is that of the single
+module.
+
+.. list-table:: Encoder back end modules
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - fsl_enc_back_fill
+     - Fill register, the job fields that wait with it, the transfer decision
+       and the sub-block interleaver.
+   * - fsl_enc_back_select
+     - Stream register y, the bit-selection offset and mask, and the word
+       pointers and rotate of the word-aligned beats.
+   * - fsl_enc_back_uci
+     - Triangle setup and walk, the row start table, and the 80-bit packer.
+   * - fsl_enc_back_uci_read
+     - The 16 lanes that read their cells of y and the segment register.
+   * - fsl_enc_back_stream
+     - Stream busy flag, beat counter, job tag and the output register.
 
 
 Reference model

@@ -1115,13 +1115,55 @@ and were not made again on the present RTL:
      - 776
      - 
      - ``make synth-enc``
-   * - fsl_enc_back
-     - 56,744
+   * - fsl_enc_back, whole (was 56,744 cells as one module)
+     - 56,405
      - 3,695
      - 0
-     - 984
-     - 
-     - ``make synth-enc``
+     - 981
+     - 5 min
+     - ``make build/synth/enc_back/summary.txt`` (a run of ``make synth-enc``)
+   * - fsl_enc_cache_store, SLOTS 8, SLOT_W 3, USERS_W 2
+     - 4,862
+     - 796
+     - 9
+     - 799
+     - under 2 min
+     - ``make build/synth/enc_cache_store/summary.txt`` (a run of ``make synth-enc``)
+   * - fsl_enc_back_fill
+     - 7,990
+     - 1,066
+     - 0
+     - 931
+     - under 2 min
+     - ``make build/synth/enc_back_fill/summary.txt`` (a run of ``make synth-enc``)
+   * - fsl_enc_back_select
+     - 9,134
+     - 1,066
+     - 0
+     - 980
+     - under 2 min
+     - ``make build/synth/enc_back_select/summary.txt`` (a run of ``make synth-enc``)
+   * - fsl_enc_back_uci
+     - 8,917
+     - 1,431
+     - 0
+     - 797
+     - under 2 min
+     - ``make build/synth/enc_back_uci/summary.txt`` (a run of ``make synth-enc``)
+   * - fsl_enc_back_uci_read
+     - 32,861
+     - 16
+     - 0
+     - 945
+     - under 2 min
+     - ``make build/synth/enc_back_uci_read/summary.txt`` (a run of ``make synth-enc``)
+   * - fsl_enc_back_stream
+     - 569
+     - 116
+     - 0
+     - 1,016
+     - under 2 min
+     - ``make build/synth/enc_back_stream/summary.txt`` (a run of ``make synth-enc``)
 
 The full-size runs below are of the current RTL. The engines were built as
 parts of ``make synth-top`` (the same runs as ``make synth-dec``), two at a time
@@ -1400,6 +1442,10 @@ the same rule with the run given on the command line (for example
      - module and parameters
      - cells before placement
      - part of the block
+   * - ``enc_back_stream``
+     - fsl_enc_back_stream
+     - 569
+     - stream stage of fsl_enc_back
    * - ``regs``
      - fsl_regs, ENGINES 2, DEC_N_MAX 512
      - 4,558
@@ -1408,14 +1454,30 @@ the same rule with the run given on the command line (for example
      - fsl_llr_buf, 24 macros
      - 4,352
      - whole unit
+   * - ``enc_cache_store``
+     - fsl_enc_cache_store, SLOTS 8, SLOT_W 3, USERS_W 2, 9 macros
+     - 4,862
+     - leaf-map cache of fsl_enc_front without its fsl_construct
    * - ``sched_queue``
      - fsl_sched_queue, 18 macros
      - 908
      - job queue of fsl_sched
+   * - ``enc_back_fill``
+     - fsl_enc_back_fill
+     - 7,990
+     - fill register and sub-block interleaver of fsl_enc_back
    * - ``enc_crc``
      - fsl_enc_crc
      - 8,176
      - CRC attachment of fsl_enc_front
+   * - ``enc_back_uci``
+     - fsl_enc_back_uci
+     - 8,917
+     - coded-bit interleaver control and packer of fsl_enc_back
+   * - ``enc_back_select``
+     - fsl_enc_back_select
+     - 9,134
+     - bit selection of fsl_enc_back
    * - ``sched_admit``
      - fsl_sched_admit, ENGINES 2, ENGINE_W 1, CYCLE_W 32
      - 10,838
@@ -1452,6 +1514,10 @@ the same rule with the run given on the command line (for example
      - fsl_ratercv, ENGINES 2, DEC_N_MAX 256, ENGINE_W 1, CH_AW 4
      - 30,861
      - UE build at reduced N
+   * - ``enc_back_uci_read``
+     - fsl_enc_back_uci_read
+     - 32,861
+     - coded-bit interleaver lanes of fsl_enc_back
    * - ``crc_l2``
      - fsl_crc, LIST_SIZE 2, DEC_UPLINK 0, 3 macros
      - 33,376
@@ -1681,6 +1747,17 @@ the 64 processing elements' width, fsl_sched_latency its own fsl_construct and
 its cache, and fsl_ratercv both engines, although its RAMs, of 4,096 bits or
 less at N = 256, are flops there and not macros.
 
+The encoder's leaf-map cache and back end are laid out as their sub-modules.
+fsl_enc_cache is fsl_construct (the ``construct_n1024`` run) beside
+fsl_enc_cache_store (``enc_cache_store``), whose leaf map at the SLOTS 8 of
+fsl_enc_front is nine fakeregfile_128x64 macros. At SLOTS 4, which no build
+uses, a bank has 4,096 bits, which the RAM wrapper keeps in flops because it
+takes a macro only above 4,096 bits, and fsl_enc_cache with its fsl_construct
+was 250,773 cells there. fsl_enc_back, 56,405 cells flattened, is laid out as
+its five modules (``enc_back_fill``, ``enc_back_select``, ``enc_back_uci``,
+``enc_back_uci_read`` and ``enc_back_stream``). None of these six runs has
+been started.
+
 Some parts cannot be laid out whole at any legal parameter set and must first
 be split into sub-modules. Their cells before placement were counted with the
 same ``make synth`` rule:
@@ -1718,17 +1795,9 @@ same ``make synth`` rule:
      - 42,214
      - 6,643
      - 0
-   * - fsl_enc_cache, alone
-     - SLOTS 4, SLOT_W 2, USERS_W 2
-     - 250,773
-     - 43,697
-     - 0
 
 fsl_pe is past 40,000 cells at its smallest sizes. fsl_sched_record keeps its
-16 entries of 390-bit records at every source count. fsl_enc_cache builds its
-own fsl_construct at N = 1,024 (38,097 cells as ``construct_n1024``) next to a
-leaf map of 9 banks of 64-bit words, 18,432 bits of flops even at SLOTS 2.
-fsl_enc_back (56,744 cells in ``make synth``) has no parameters. The engine's
+16 entries of 390-bit records at every source count. The engine's
 sequencer and channel buffer and the scheduler's parser, timer and engine
 trackers have no run either. The engine is covered only by its ``path_l8``,
 ``psum_l8_n64``, ``crc_l2`` and ``crc_l4`` runs.

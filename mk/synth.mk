@@ -30,7 +30,13 @@ SYNTH_RUN_sched_gnb       := fsl_gnb fsl_sched ENGINES=1 DEC_N_MAX=1024 DEC_UPLI
 SYNTH_RUN_ratercv_n512    := fsl_ue fsl_ratercv ENGINES=2 DEC_N_MAX=512 ENGINE_W=1 CH_AW=5
 SYNTH_RUN_ratercv_n1024   := fsl_ue fsl_ratercv ENGINES=1 DEC_N_MAX=1024 DEC_UPLINK=1 ENGINE_W=1 CH_AW=6
 SYNTH_RUN_enc_front       := fsl_enc_front fsl_enc_front
+SYNTH_RUN_enc_cache_store := fsl_enc_front fsl_enc_cache_store SLOTS=8 SLOT_W=3 USERS_W=2
 SYNTH_RUN_enc_back        := fsl_enc fsl_enc_back
+SYNTH_RUN_enc_back_fill   := fsl_enc fsl_enc_back_fill
+SYNTH_RUN_enc_back_select := fsl_enc fsl_enc_back_select
+SYNTH_RUN_enc_back_uci    := fsl_enc fsl_enc_back_uci
+SYNTH_RUN_enc_back_uci_read := fsl_enc fsl_enc_back_uci_read
+SYNTH_RUN_enc_back_stream := fsl_enc fsl_enc_back_stream
 SYNTH_RUN_enc             := fsl_enc fsl_enc
 
 SYNTH_UNIT_construct := construct_n512 construct_n1024
@@ -39,7 +45,8 @@ SYNTH_UNIT_crc       := crc_l8_down crc_l8_up
 SYNTH_UNIT_pe        := pe_n512_l8
 SYNTH_UNIT_dec       := dec_n512_l8 dec_n1024_l8_up
 SYNTH_UNIT_job       := regs dma llr_buf sched sched_gnb ratercv_n512 ratercv_n1024
-SYNTH_UNIT_enc       := enc_front enc_back enc
+SYNTH_UNIT_enc       := enc_front enc_cache_store enc_back enc_back_fill enc_back_select enc_back_uci \
+                        enc_back_uci_read enc_back_stream enc
 
 # the whole block: one run per "// top:" line of each build's file list
 SYNTH_TOP_LINES := $(shell for build in ue gnb; do \
