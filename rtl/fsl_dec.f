@@ -8,6 +8,8 @@ rtl/common/fsl_ram_1r1w.v
 rtl/common/fsl_fifo.v
 rtl/dec/fsl_dec_seq.v
 rtl/dec/fsl_dec_chbuf.v
+rtl/dec/fsl_pe_path.v
+rtl/dec/fsl_pe_node.v
 rtl/dec/fsl_pe.v
 rtl/dec/fsl_psum.v
 rtl/dec/fsl_path_sel.v

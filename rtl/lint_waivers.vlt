@@ -5,6 +5,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/fsl_ram_1r1w.v" -match "*row_rdat
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dec/fsl_dec.v" -match "*'res_valid'*" // read only by the bound checker fsl_dec_chk, which asserts it equals done
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dec/fsl_dec.v" -match "*'res_check_error'*" // read only by the bound checker fsl_dec_chk, which asserts it never rises
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dec/fsl_pe.v" -match "*'n_log'*" // read only by the bound checker fsl_pe_chk, which tells the root stage from the others
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dec/fsl_pe_path.v" -match "*'rst'*" // read only by the bound checker fsl_pe_path_chk, which disables its assertions in reset; the path holds no control state
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dec/fsl_pe_path.v" -match "*'node_load'*" // read only by the bound checker fsl_pe_path_chk, which compares the node registers with the own stage registers on every node load
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dec/fsl_dec_seq.v" -match "*'head'[31:29]*" // schedule word bits 31:29 are reserved and always zero
 lint_off -rule UNUSEDSIGNAL -file "*rtl/enc/fsl_enc_cache.v" -match "*'cons_*" // the encoder uses the leaf map and N only; the latency figures, status and crc length of fsl_construct serve the decoder
 lint_off -rule UNUSEDSIGNAL -file "*rtl/enc/fsl_enc_cache.v" -match "*'sch_wr_*" // the encoder does not use the node schedule that fsl_construct writes for the decoder

@@ -22,20 +22,11 @@ module fsl_pe_chk #(
     input logic [LIST_SIZE*$clog2(LIST_SIZE)-1:0] sel_parent,
     input logic [$clog2(DEC_N_MAX)*$clog2(LIST_SIZE)-1:0] ptr_row[LIST_SIZE],
     input logic [LIST_SIZE-1:0] read_bank[LIST_SIZE],
-    input logic [`FSL_NODE_LOG_MAX-1:0] read_stage[LIST_SIZE],
-    input logic [LIST_SIZE*127*`FSL_LLR_W-1:0] stage_llr,
-    input logic [`FSL_PE_COUNT*`FSL_LLR_W-1:0] node_llr[LIST_SIZE],
-    input logic [`FSL_PE_COUNT-1:0] node_valid,
-    input logic fg_use_chan,
-    input logic [`FSL_PE_COUNT*`FSL_LLR_W-1:0] ch_upper,
-    input logic [`FSL_PE_COUNT*`FSL_LLR_W-1:0] ch_lower,
-    input logic [`FSL_PE_COUNT*`FSL_LLR_W-1:0] operand_upper[LIST_SIZE],
-    input logic [`FSL_PE_COUNT*`FSL_LLR_W-1:0] operand_lower[LIST_SIZE]
+    input logic [`FSL_PE_COUNT-1:0] node_valid
 );
 
   localparam int SLOT_W = $clog2(LIST_SIZE);
   localparam int N_LOG_MAX = $clog2(DEC_N_MAX);
-  localparam int LLR_W = `FSL_LLR_W;
 
   // stage held at an sram word: stage s >= 7 starts at word 2^(s-6) - 2
   function automatic int addr_stage(int address);
@@ -105,18 +96,6 @@ module fsl_pe_chk #(
   wire stage_fetch = fg_load_reg || sram_read;
   wire [`FSL_PE_COUNT-1:0] stage_valid = (stage >= 4'd6) ? '1 : ~('1 << (7'd1 << stage));
 
-  // own-bank llrs of the running stage, element e
-  function automatic logic [LLR_W-1:0] own_llr(int slot, int element);
-    return stage_llr[(slot*127+(1<<int'(stage))-1+element)*LLR_W+:LLR_W];
-  endfunction
-
-  function automatic int node_llr_miss(int slot);
-    for (int e = 0; e < `FSL_PE_COUNT; e++) begin
-      if (stage_valid[e] && node_llr[slot][e*LLR_W+:LLR_W] != own_llr(slot, e)) return e;
-    end
-    return -1;
-  endfunction
-
   a_node_valid :
   assert property (@(posedge clk) disable iff (rst) node_load |-> node_valid == stage_valid);
 
@@ -126,41 +105,6 @@ module fsl_pe_chk #(
         stage_fetch && int'(stage) < N_LOG_MAX |->
         read_bank[l] == LIST_SIZE'(1) << ptr_row[l][int'(stage)*SLOT_W+:SLOT_W])
     else $error("slot %0d reads bank one-hot %b at stage %0d", l, read_bank[l], stage);
-
-    a_read_stage_predicted :
-    assert property (@(posedge clk) disable iff (rst)
-        fg_load_reg |-> read_stage[l] == `FSL_NODE_LOG_MAX'(1) << (stage - 4'd1))
-    else $error("slot %0d reads stage one-hot %b at stage %0d", l, read_stage[l], stage);
-
-    a_node_llr_own :
-    assert property (@(posedge clk) disable iff (rst) node_load |-> node_llr_miss(l) < 0)
-    else
-      $error(
-          "slot %0d node register %0d differs from its own stage %0d", l, node_llr_miss(l), stage
-      );
-  end
-
-  // F(s) and G(s) use the first 2^(s-1) lanes, all 64 from stage 7 on. Their operands
-  // there are channel, f and g LLRs, all in [-127, +127], so the clamp of f_op for a
-  // magnitude of 128 is never taken.
-  localparam logic [LLR_W-1:0] LLR_MIN = {1'b1, {(LLR_W - 1) {1'b0}}};
-  wire [`FSL_PE_COUNT-1:0] fg_lanes = (stage >= 4'd7) ? '1 : ~('1 << (7'd1 << (stage - 4'd1)));
-
-  function automatic int operand_min_lane(int slot);
-    for (int e = 0; e < `FSL_PE_COUNT; e++) begin
-      logic [LLR_W-1:0] upper = fg_use_chan ? ch_upper[e*LLR_W+:LLR_W] :
-          operand_upper[slot][e*LLR_W+:LLR_W];
-      logic [LLR_W-1:0] lower = fg_use_chan ? ch_lower[e*LLR_W+:LLR_W] :
-          operand_lower[slot][e*LLR_W+:LLR_W];
-      if (fg_lanes[e] && (upper == LLR_MIN || lower == LLR_MIN)) return e;
-    end
-    return -1;
-  endfunction
-
-  for (genvar l = 0; l < LIST_SIZE; l++) begin : g_operand
-    a_operand_range :
-    assert property (@(posedge clk) disable iff (rst) fg_compute |-> operand_min_lane(l) < 0)
-    else $error("slot %0d lane %0d operand is -128 at stage %0d", l, operand_min_lane(l), stage);
   end
 
   // node registers hold only f and g results, so the root is always split by F
@@ -196,15 +140,7 @@ bind fsl_pe fsl_pe_chk #(
     .sel_parent(sel_parent),
     .ptr_row(ptr_row),
     .read_bank(read_bank_reg),
-    .read_stage(read_stage_reg),
-    .stage_llr(stage_llr),
-    .node_llr(node_llr),
-    .node_valid(node_valid_reg),
-    .fg_use_chan(fg_use_chan[0]),
-    .ch_upper(ch_upper),
-    .ch_lower(ch_lower),
-    .operand_upper(operand_upper),
-    .operand_lower(operand_lower)
+    .node_valid(node_valid_reg)
 );
 
 // ownership shadow: every f or g writes stage s - 1 of each slot's own bank and every

@@ -60,15 +60,9 @@ module fsl_pe #(
   localparam LLR_W = `FSL_LLR_W;
   localparam VEC_W = PE * LLR_W;
   localparam MAG_W = 8;
-  localparam REG_LLRS = 127;
   localparam PEN_W = `FSL_PEN_W;
-  localparam SRAM_DEPTH = (DEC_N_MAX >= 256) ? DEC_N_MAX / 64 - 2 : 0;
   localparam PTR_W = N_LOG_MAX * SLOT_W;
-  localparam GROUPS = 8;
-  localparam GROUP_W = 11;
   localparam K_W = 7;
-  localparam READ_STAGES = `FSL_NODE_LOG_MAX;
-  localparam WRITE_PARTS = (N_LOG_MAX > `FSL_NODE_LOG_MAX) ? N_LOG_MAX : `FSL_NODE_LOG_MAX + 1;
 
   function automatic [MAG_W-1:0] mag_of;
     input [LLR_W-1:0] value;
@@ -77,75 +71,40 @@ module fsl_pe #(
     end
   endfunction
 
-  // min-sum f, magnitude capped at the llr maximum
-  function automatic [LLR_W-1:0] f_op;
-    input [LLR_W-1:0] a;
-    input [LLR_W-1:0] b;
-    reg [MAG_W-1:0] mag_a;
-    reg [MAG_W-1:0] mag_b;
-    reg [MAG_W-1:0] low;
-    begin
-      mag_a = mag_of(a);
-      mag_b = mag_of(b);
-      low   = (mag_a < mag_b) ? mag_a : mag_b;
-      if (low > `FSL_LLR_MAX) low = `FSL_LLR_MAX;
-      f_op = (a[LLR_W-1] ^ b[LLR_W-1]) ? (~low + 1'b1) : low;
-    end
-  endfunction
-
-  function automatic [LLR_W-1:0] g_op;
-    input [LLR_W-1:0] a;
-    input [LLR_W-1:0] b;
-    input bit_u;
-    reg signed [LLR_W+1:0] wide_a;
-    reg signed [LLR_W+1:0] wide_b;
-    reg signed [LLR_W+1:0] sum;
-    begin
-      wide_a = {{2{a[LLR_W-1]}}, a};
-      wide_b = {{2{b[LLR_W-1]}}, b};
-      sum = bit_u ? (wide_b - wide_a) : (wide_b + wide_a);
-      if (sum > $signed(10'sd127)) g_op = 8'sd127;
-      else if (sum < $signed(-10'sd127)) g_op = -8'sd127;
-      else g_op = sum[LLR_W-1:0];
-    end
-  endfunction
-
-  // per-slot state
-  // packed, so that synthesis never takes the stage registers for a memory
-  reg [L*REG_LLRS*LLR_W-1:0] stage_llr;
+  // cross-path state
   reg [PTR_W-1:0] ptr_row[0:L-1];
-  reg [VEC_W-1:0] operand_upper[0:L-1];
-  reg [VEC_W-1:0] operand_lower[0:L-1];
-  reg [VEC_W-1:0] node_llr[0:L-1];
   reg [PE-1:0] node_valid_reg;
-  reg [PE*MAG_W-1:0] node_mag[0:L-1];
-  reg [PE-1:0] node_h[0:L-1];
-  reg [MAG_W-1:0] node_min_abs_reg[0:L-1];
-  reg [5:0] node_min_pos_reg[0:L-1];
-  reg node_par_reg[0:L-1];
   reg [SLOT_W-1:0] node_ptr[0:L-1];
   reg parity_flag[0:L-1];
-  reg [GROUP_W-1:0] red_neg[0:L-1][0:GROUPS-1];
-  reg [GROUP_W-1:0] red_pos[0:L-1][0:GROUPS-1];
-  reg [8:0] red_min[0:L-1][0:GROUPS-1];
-  reg [2:0] red_idx[0:L-1][0:GROUPS-1];
-  reg [GROUPS-1:0] red_par[0:L-1];
   reg [K_W-1:0] split_count_reg;
   reg node_step1_reg;
 
+  // path outputs
+  wire [VEC_W-1:0] view_upper[0:L-1];
+  wire [VEC_W-1:0] view_lower[0:L-1];
   wire [L*VEC_W-1:0] sram_rdata;
+  wire [N_LOG_MAX-1:0] write_stage[0:L-1];
+  wire [VEC_W-1:0] node_llr[0:L-1];
+  wire [2*MAG_W-1:0] node_mag[0:L-1];
+  wire [PE-1:0] node_h[0:L-1];
+  wire [PEN_W-1:0] sum_neg[0:L-1];
+  wire [PEN_W-1:0] sum_pos[0:L-1];
+  wire [8:0] min_abs[0:L-1];
+  wire parity[0:L-1];
+  wire [MAG_W-1:0] stored_min_abs[0:L-1];
+  wire [5:0] stored_min_pos[0:L-1];
+  wire stored_parity[0:L-1];
 
   // read selects, registered one cycle ahead of the read. A register-source F or G
   // reads on its first step, so its selects are predicted from the instruction before:
   // after F or G at stage s the next reader is F(s - 1) on the slot's own bank, and after
   // any other instruction it is G(s + 1) through the pointer rows, which no selection
   // changes on the last step of an instruction. A source in the stage banks is read from
-  // the second step on, with the selects of the running stage.
+  // the second step on, with the selects of the running stage. Each path registers its
+  // own stage selects from the same rule.
   wire is_fg_op = (op == `FSL_OP_F) || (op == `FSL_OP_G);
 
   reg [L-1:0] read_bank_reg[0:L-1];
-  reg [READ_STAGES-1:0] read_stage_reg[0:L-1];
-  reg [WRITE_PARTS-1:0] write_stage_reg[0:L-1];
 
   always @(posedge clk) begin : b_select
     integer slot;
@@ -162,38 +121,6 @@ module fsl_pe #(
       end
       for (part = 0; part < L; part = part + 1) begin
         read_bank_reg[slot][part] <= (bank == part[SLOT_W-1:0]);
-      end
-      for (part = 0; part < READ_STAGES; part = part + 1) begin
-        read_stage_reg[slot][part] <= ({28'd0, read_stage_next} == part + 1);
-      end
-      for (part = 0; part < WRITE_PARTS; part = part + 1) begin
-        write_stage_reg[slot][part] <= ({28'd0, stage} == part + 1);
-      end
-    end
-  end
-
-  // upper and lower halves of the source stage in each bank
-  reg [VEC_W-1:0] view_upper[0:L-1];
-  reg [VEC_W-1:0] view_lower[0:L-1];
-
-  always @* begin : b_view
-    integer bank;
-    integer view_stage;
-    integer element;
-    integer half;
-    for (bank = 0; bank < L; bank = bank + 1) begin
-      view_upper[bank] = {VEC_W{1'b0}};
-      view_lower[bank] = {VEC_W{1'b0}};
-      for (view_stage = 1; view_stage <= READ_STAGES; view_stage = view_stage + 1) begin
-        half = 1 << (view_stage - 1);
-        for (element = 0; element < half; element = element + 1) begin
-          view_upper[bank][element*LLR_W+:LLR_W] = view_upper[bank][element*LLR_W+:LLR_W] |
-              ({LLR_W{read_stage_reg[bank][view_stage-1]}} &
-               stage_llr[(bank*REG_LLRS+(1<<view_stage)-1+element)*LLR_W+:LLR_W]);
-          view_lower[bank][element*LLR_W+:LLR_W] = view_lower[bank][element*LLR_W+:LLR_W] |
-              ({LLR_W{read_stage_reg[bank][view_stage-1]}} &
-               stage_llr[(bank*REG_LLRS+(1<<view_stage)-1+half+element)*LLR_W+:LLR_W]);
-        end
       end
     end
   end
@@ -219,59 +146,72 @@ module fsl_pe #(
     end
   end
 
-  // node registers: a node takes the llrs that the f or g just before it wrote into
-  // its own bank, so those results are kept here as well. The root is never a node.
+  // paths
+  genvar path;
+  generate
+    for (path = 0; path < L; path = path + 1) begin : g_path
+      fsl_pe_path #(
+          .DEC_N_MAX(DEC_N_MAX),
+          .SRAM_AW  (SRAM_AW)
+      ) u_path (
+          .clk(clk),
+          .rst(rst),
+          .op(op),
+          .stage(stage),
+          .fg_load_reg(fg_load_reg[path]),
+          .fg_load_upper(fg_load_upper[path]),
+          .fg_load_lower(fg_load_lower[path]),
+          .fg_compute(fg_compute[path]),
+          .fg_use_chan(fg_use_chan[path]),
+          .fg_done(fg_done[path]),
+          .sram_ce(sram_ce[path]),
+          .sram_we(sram_we[path]),
+          .sram_addr(sram_addr[path*SRAM_AW+:SRAM_AW]),
+          .ch_upper(ch_upper),
+          .ch_lower(ch_lower),
+          .beta(beta[path*PE+:PE]),
+          .node_load(node_load),
+          .xbar_upper(xbar_upper[path]),
+          .xbar_lower(xbar_lower[path]),
+          .xbar_sram(xbar_sram[path]),
+          .view_upper(view_upper[path]),
+          .view_lower(view_lower[path]),
+          .sram_rdata(sram_rdata[path*VEC_W+:VEC_W]),
+          .write_stage(write_stage[path]),
+          .node_llr(node_llr[path])
+      );
+
+      fsl_pe_node u_node (
+          .clk(clk),
+          .op(op),
+          .node_load(node_load),
+          .node_step1(node_step1_reg),
+          .sel_valid(sel_valid),
+          .node_llr(node_llr[path]),
+          .node_valid(node_valid_reg),
+          .node_mag_low(node_mag[path]),
+          .node_hard(node_h[path]),
+          .sum_neg(sum_neg[path]),
+          .sum_pos(sum_pos[path]),
+          .min_abs(min_abs[path]),
+          .parity(parity[path]),
+          .node_min_abs(stored_min_abs[path]),
+          .node_min_pos(stored_min_pos[path]),
+          .node_parity(stored_parity[path])
+      );
+    end
+  endgenerate
+
+  // lanes that the next node reads, taken from the f or g that fills the node registers
   wire dest_reg = (stage <= 4'd7);
   wire [PE-1:0] dest_valid = (stage >= 4'd7) ? {PE{1'b1}} :
       ~({PE{1'b1}} << (7'd1 << (stage - 4'd1)));
-  reg [VEC_W-1:0] node_in[0:L-1];
-  wire [PE-1:0] node_valid = node_valid_reg;
 
-  always @* begin : b_node_in
-    integer slot;
-    for (slot = 0; slot < L; slot = slot + 1) begin
-      node_in[slot] = node_llr[slot];
-    end
-  end
-
-  // node reductions, second half, as balanced trees with the lower index winning a tie
-  reg [PEN_W-1:0] sum_neg[0:L-1];
-  reg [PEN_W-1:0] sum_pos[0:L-1];
-  reg [8:0] min_abs[0:L-1];
-  reg [5:0] min_pos[0:L-1];
-  reg parity[0:L-1];
-
-  always @* begin : b_reduce
-    integer slot;
-    integer group;
-    integer node;
-    reg [PEN_W-1:0] tree_neg[1:2*GROUPS-1];
-    reg [PEN_W-1:0] tree_pos[1:2*GROUPS-1];
-    reg [8:0] tree_min[1:2*GROUPS-1];
-    reg [5:0] tree_pos_min[1:2*GROUPS-1];
-    for (slot = 0; slot < L; slot = slot + 1) begin
-      for (group = 0; group < GROUPS; group = group + 1) begin
-        tree_neg[GROUPS+group] = {{(PEN_W - GROUP_W) {1'b0}}, red_neg[slot][group]};
-        tree_pos[GROUPS+group] = {{(PEN_W - GROUP_W) {1'b0}}, red_pos[slot][group]};
-        tree_min[GROUPS+group] = red_min[slot][group];
-        tree_pos_min[GROUPS+group] = {group[2:0], red_idx[slot][group]};
-      end
-      for (node = GROUPS - 1; node >= 1; node = node - 1) begin
-        tree_neg[node] = tree_neg[2*node] + tree_neg[2*node+1];
-        tree_pos[node] = tree_pos[2*node] + tree_pos[2*node+1];
-        if (tree_min[2*node+1] < tree_min[2*node]) begin
-          tree_min[node] = tree_min[2*node+1];
-          tree_pos_min[node] = tree_pos_min[2*node+1];
-        end else begin
-          tree_min[node] = tree_min[2*node];
-          tree_pos_min[node] = tree_pos_min[2*node];
-        end
-      end
-      sum_neg[slot] = tree_neg[1];
-      sum_pos[slot] = tree_pos[1];
-      min_abs[slot] = tree_min[1];
-      min_pos[slot] = tree_pos_min[1];
-      parity[slot]  = ^red_par[slot];
+  always @(posedge clk) begin
+    if (rst) begin
+      node_valid_reg <= {PE{1'b0}};
+    end else if (fg_compute[0] && dest_reg) begin
+      node_valid_reg <= dest_valid;
     end
   end
 
@@ -291,10 +231,10 @@ module fsl_pe #(
     reg second;
     for (slot = 0; slot < L; slot = slot + 1) begin
       src = node_ptr[slot];
-      second = (op == `FSL_OP_SPC) && ({1'b0, split_count_reg} >= {2'b0, node_min_pos_reg[src]});
+      second = (op == `FSL_OP_SPC) && ({1'b0, split_count_reg} >= {2'b0, stored_min_pos[src]});
       if (node_load) begin
-        pen_mag[slot] = mag_of(node_in[slot][LLR_W-1:0]);
-        pen_h[slot]   = node_in[slot][LLR_W-1];
+        pen_mag[slot] = mag_of(node_llr[slot][LLR_W-1:0]);
+        pen_h[slot]   = node_llr[slot][LLR_W-1];
       end else if (second) begin
         pen_mag[slot] = node_mag[src][MAG_W+:MAG_W];
         pen_h[slot]   = node_h[src][1];
@@ -303,13 +243,13 @@ module fsl_pe #(
         pen_h[slot]   = node_h[src][0];
       end
       pen_pos[slot] = node_load ? 6'd0 : split_count_reg[5:0] + {5'd0, second};
-      pen_min_pos[slot] = node_min_pos_reg[src];
+      pen_min_pos[slot] = stored_min_pos[src];
       pen_flip[slot] = {{(PEN_W - MAG_W) {1'b0}}, pen_mag[slot]};
       if (op == `FSL_OP_SPC) begin
         if (parity_flag[slot]) begin
-          pen_flip[slot] = pen_flip[slot] + {{(PEN_W - MAG_W) {1'b0}}, node_min_abs_reg[src]};
+          pen_flip[slot] = pen_flip[slot] + {{(PEN_W - MAG_W) {1'b0}}, stored_min_abs[src]};
         end else begin
-          pen_flip[slot] = pen_flip[slot] - {{(PEN_W - MAG_W) {1'b0}}, node_min_abs_reg[src]};
+          pen_flip[slot] = pen_flip[slot] - {{(PEN_W - MAG_W) {1'b0}}, stored_min_abs[src]};
         end
       end
       if (op == `FSL_OP_REP) begin
@@ -329,188 +269,6 @@ module fsl_pe #(
               {{(PEN_W - MAG_W) {1'b0}}, node_mag[slot][0+:MAG_W]} : {PEN_W{1'b0}};
         end
       endcase
-    end
-  end
-
-  // processing elements
-  reg [VEC_W-1:0] pe_out[0:L-1];
-
-  always @* begin : b_pe
-    integer slot;
-    integer element;
-    reg [LLR_W-1:0] in_a;
-    reg [LLR_W-1:0] in_b;
-    for (slot = 0; slot < L; slot = slot + 1) begin
-      for (element = 0; element < PE; element = element + 1) begin
-        in_a = fg_use_chan[slot] ? ch_upper[element*LLR_W+:LLR_W] :
-            operand_upper[slot][element*LLR_W+:LLR_W];
-        in_b = fg_use_chan[slot] ? ch_lower[element*LLR_W+:LLR_W] :
-            operand_lower[slot][element*LLR_W+:LLR_W];
-        if (op == `FSL_OP_G) begin
-          pe_out[slot][element*LLR_W+:LLR_W] = g_op(in_a, in_b, beta[slot*PE+element]);
-        end else begin
-          pe_out[slot][element*LLR_W+:LLR_W] = f_op(in_a, in_b);
-        end
-      end
-    end
-  end
-
-  // operands, stage registers, node registers and results
-  always @(posedge clk) begin : b_stage_write
-    integer slot;
-    integer element;
-    integer write_stage;
-    for (slot = 0; slot < L; slot = slot + 1) begin
-      if (fg_load_reg[slot]) begin
-        operand_upper[slot] <= xbar_upper[slot];
-        operand_lower[slot] <= xbar_lower[slot];
-      end else if (fg_load_upper[slot]) begin
-        operand_upper[slot] <= xbar_sram[slot];
-      end else if (fg_load_lower[slot]) begin
-        operand_lower[slot] <= xbar_sram[slot];
-      end
-
-      // a compute never falls on the first step, so the write stage is already registered
-      if (fg_compute[slot]) begin
-        for (write_stage = 0; write_stage <= `FSL_NODE_LOG_MAX; write_stage = write_stage + 1) begin
-          if (write_stage_reg[slot][write_stage]) begin
-            for (element = 0; element < (1 << write_stage); element = element + 1) begin
-              stage_llr[(slot*REG_LLRS+(1<<write_stage)-1+element)*LLR_W+:LLR_W] <=
-                  pe_out[slot][element*LLR_W+:LLR_W];
-            end
-          end
-        end
-      end
-
-      if (fg_compute[slot] && dest_reg) begin
-        node_llr[slot] <= pe_out[slot];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      node_valid_reg <= {PE{1'b0}};
-    end else if (fg_compute[0] && dest_reg) begin
-      node_valid_reg <= dest_valid;
-    end
-  end
-
-  // per-path stage banks for stages of 128 llrs and more
-  genvar path;
-  generate
-    if (SRAM_DEPTH > 0) begin : g_banks
-      for (path = 0; path < L; path = path + 1) begin : g_bank
-        reg [VEC_W-1:0] result;
-
-        always @(posedge clk) begin
-          if (fg_compute[path] && !dest_reg) begin
-            result <= pe_out[path];
-          end
-        end
-
-        fsl_ram_sp #(
-            .WIDTH(VEC_W),
-            .DEPTH(SRAM_DEPTH)
-        ) u_bank (
-            .clk(clk),
-            .ce(sram_ce[path]),
-            .we(sram_we[path]),
-            .addr(sram_addr[path*SRAM_AW+:$clog2(SRAM_DEPTH)]),
-            .wdata(result),
-            .rdata(sram_rdata[path*VEC_W+:VEC_W])
-        );
-      end
-    end else begin : g_no_banks
-      wire unused_sram = (^sram_ce) ^ (^sram_we) ^ (^sram_addr);
-
-      assign sram_rdata = {L * VEC_W{1'b0}};
-    end
-  endgenerate
-
-  // first-level reductions over groups of eight node llrs
-  reg [GROUP_W-1:0] group_neg[0:L-1][0:GROUPS-1];
-  reg [GROUP_W-1:0] group_pos[0:L-1][0:GROUPS-1];
-  reg [8:0] group_min[0:L-1][0:GROUPS-1];
-  reg [2:0] group_idx[0:L-1][0:GROUPS-1];
-  reg group_par[0:L-1][0:GROUPS-1];
-
-  always @* begin : b_group
-    integer slot;
-    integer group;
-    integer lane;
-    integer node;
-    reg [LLR_W-1:0] value;
-    reg [GROUP_W-1:0] tree_neg[1:15];
-    reg [GROUP_W-1:0] tree_pos[1:15];
-    reg [8:0] tree_min[1:15];
-    reg [2:0] tree_idx[1:15];
-    reg tree_par[1:15];
-    for (slot = 0; slot < L; slot = slot + 1) begin
-      for (group = 0; group < GROUPS; group = group + 1) begin
-        for (lane = 0; lane < 8; lane = lane + 1) begin
-          value = node_in[slot][(group*8+lane)*LLR_W+:LLR_W];
-          tree_neg[8+lane] = {GROUP_W{1'b0}};
-          tree_pos[8+lane] = {GROUP_W{1'b0}};
-          tree_min[8+lane] = 9'h1ff;
-          tree_par[8+lane] = 1'b0;
-          if (node_valid[group*8+lane]) begin
-            if (value[LLR_W-1]) tree_neg[8+lane] = {{(GROUP_W - MAG_W) {1'b0}}, mag_of(value)};
-            else tree_pos[8+lane] = {{(GROUP_W - MAG_W) {1'b0}}, mag_of(value)};
-            tree_min[8+lane] = {1'b0, mag_of(value)};
-            tree_par[8+lane] = value[LLR_W-1];
-          end
-          tree_idx[8+lane] = lane[2:0];
-        end
-        for (node = 7; node >= 1; node = node - 1) begin
-          tree_neg[node] = tree_neg[2*node] + tree_neg[2*node+1];
-          tree_pos[node] = tree_pos[2*node] + tree_pos[2*node+1];
-          tree_par[node] = tree_par[2*node] ^ tree_par[2*node+1];
-          if (tree_min[2*node+1] < tree_min[2*node]) begin
-            tree_min[node] = tree_min[2*node+1];
-            tree_idx[node] = tree_idx[2*node+1];
-          end else begin
-            tree_min[node] = tree_min[2*node];
-            tree_idx[node] = tree_idx[2*node];
-          end
-        end
-        group_neg[slot][group] = tree_neg[1];
-        group_pos[slot][group] = tree_pos[1];
-        group_min[slot][group] = tree_min[1];
-        group_idx[slot][group] = tree_idx[1];
-        group_par[slot][group] = tree_par[1];
-      end
-    end
-  end
-
-  // node registers and first-level reduction registers
-  always @(posedge clk) begin : b_node
-    integer slot;
-    integer group;
-    integer element;
-    for (slot = 0; slot < L; slot = slot + 1) begin
-      if (node_load) begin
-        for (group = 0; group < GROUPS; group = group + 1) begin
-          red_neg[slot][group] <= group_neg[slot][group];
-          red_pos[slot][group] <= group_pos[slot][group];
-          red_min[slot][group] <= group_min[slot][group];
-          red_idx[slot][group] <= group_idx[slot][group];
-          red_par[slot][group] <= group_par[slot][group];
-        end
-        for (element = 0; element < PE; element = element + 1) begin
-          node_mag[slot][element*MAG_W+:MAG_W] <= mag_of(node_in[slot][element*LLR_W+:LLR_W]);
-          node_h[slot][element] <= node_in[slot][element*LLR_W+LLR_W-1];
-        end
-      end else if (sel_valid && ((op == `FSL_OP_R1) || (op == `FSL_OP_SPC))) begin
-        node_mag[slot] <= node_mag[slot] >> MAG_W;
-        node_h[slot]   <= node_h[slot] >> 1;
-      end
-
-      if (node_step1_reg) begin
-        node_min_abs_reg[slot] <= min_abs[slot][MAG_W-1:0];
-        node_min_pos_reg[slot] <= min_pos[slot];
-        node_par_reg[slot] <= parity[slot];
-      end
     end
   end
 
@@ -560,7 +318,7 @@ module fsl_pe #(
           ptr_row[slot] <= ptr_row[parent];
         end else if (fg_done[slot]) begin
           for (part = 0; part < N_LOG_MAX; part = part + 1) begin
-            if (write_stage_reg[slot][part]) ptr_row[slot][part*SLOT_W+:SLOT_W] <= slot[SLOT_W-1:0];
+            if (write_stage[slot][part]) ptr_row[slot][part*SLOT_W+:SLOT_W] <= slot[SLOT_W-1:0];
           end
         end
 
@@ -571,7 +329,7 @@ module fsl_pe #(
         end
 
         if (x_init_node) begin
-          parity_flag[slot] <= !node_par_reg[slot];
+          parity_flag[slot] <= !stored_parity[slot];
         end else if (sel_valid) begin
           parity_flag[slot] <= parity_flag[parent] ^ (sel_branch[slot] != split_hard[parent]);
         end
@@ -600,8 +358,8 @@ module fsl_pe #(
   generate
     for (out_slot = 0; out_slot < L; out_slot = out_slot + 1) begin : g_node_out
       assign node_hard[out_slot*PE+:PE] = node_h[out_slot];
-      assign node_parity[out_slot] = node_par_reg[out_slot];
-      assign node_min_pos[out_slot*6+:6] = node_min_pos_reg[out_slot];
+      assign node_parity[out_slot] = stored_parity[out_slot];
+      assign node_min_pos[out_slot*6+:6] = stored_min_pos[out_slot];
     end
   endgenerate
 
