@@ -24,6 +24,8 @@ FSL_RUN_sched_launch    := fsl_ue fsl_sched_launch
 FSL_RUN_sched_latency_n256 := fsl_ue fsl_sched_latency DEC_N_MAX 256
 FSL_RUN_psum_l8_n64     := fsl_dec fsl_psum LIST_SIZE 8 DEC_N_MAX 64
 FSL_RUN_ratercv_n256    := fsl_ue fsl_ratercv ENGINES 2 DEC_N_MAX 256 ENGINE_W 1 CH_AW 4
+FSL_RUN_pe_node         := fsl_dec fsl_pe_node
+FSL_RUN_pe_path_n1024   := fsl_dec fsl_pe_path DEC_N_MAX 1024 SRAM_AW 4
 FSL_RUN                 = $(or $(FSL_RUN_$(FSL_UNIT)),$(error FSL_UNIT $(FSL_UNIT) is not a unit build))
 
 export PLATFORM           = asap7
