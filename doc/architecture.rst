@@ -123,9 +123,10 @@ Units
        below.
      - ``ENGINES``
    * - fsl_pe
-     - 64 min-sum processing elements per path, stage LLR banks and their
-       pointer rows, lazy-copy read crossbar, node registers with their node
-       pointers, node reductions.
+     - Stage pointer rows, lazy-copy read crossbar, node pointers, split
+       penalties and metric deltas. Per path one fsl_pe_path (64 min-sum
+       processing elements, operand and stage registers, stage bank) and one
+       fsl_pe_node (node registers, node reductions).
      - per engine
    * - fsl_psum
      - Left and right partial sums per path, the pointer table of the left
@@ -184,14 +185,14 @@ Memories
      - The shadow half is written by fsl_ratercv, the active half read by
        fsl_pe.
    * - Stage LLRs of 128 or more
-     - fsl_pe
+     - fsl_pe_path
      - One ``fsl_ram_sp`` per path of N/64 - 2 words of 512 bits for
        ``DEC_N_MAX`` = N >= 256, none below
      - Single port. At N = 1,024 a path's 7,168 bits map to twelve 32 x 46
        macros. At N = 512 (3,072 bits) and N = 256 (1,024 bits) they are
        below the wrapper's threshold and are kept in flops.
    * - Stage LLRs of 64 or fewer
-     - fsl_pe
+     - fsl_pe_path
      - 127 x 8 bits per path
      - Registers.
    * - Left partial sums
@@ -652,9 +653,11 @@ selection on its last step, so the rows read on that step are the ones of
 G's first step. The writes that C and the nodes make on their last step go to
 the pointer table of fsl_psum, which G reads on its own load steps (see Write
 timing). An operand from the single-port banks is loaded from the second step
-on, with the selects of the running instruction. The bound checker of fsl_pe
-asserts that the registered selects equal those of the running stage and
-pointer rows on every read.
+on, with the selects of the running instruction. fsl_pe registers the bank
+selects of every path and each fsl_pe_path its own stage selects, both from
+the same instruction. The bound checkers of fsl_pe and fsl_pe_path assert
+that the registered selects equal those of the running stage and pointer rows
+on every read.
 
 Each path's stage bank has its own chip enable, write enable and address
 registers, and each path of fsl_pe has its own copy of the six F and G
@@ -791,7 +794,7 @@ with the right child's codeword after the right subtree's selections, each
 of which copies the table from the parent. When the source is the channel
 buffer, G(n) takes its LLRs from the channel word that all slots share, with
 no slot select, and its partial-sum bits through ``ptr[l][n-1]`` as above.
-The stage selects that fsl_pe registers for G(n) are not used.
+The bank and stage selects registered for G(n) are not used.
 
 Stage RAM port schedule
 -----------------------

@@ -341,10 +341,11 @@ case, or says why there is none.
      - high
      - Documented in the architecture, Write timing, with the step of every
        write per instruction. Both sequences read values written one edge
-       before. The checker of ``fsl_pe`` asserts on every read that the
-       registered selects equal what the running stage and pointer rows
-       give, and every engine case compares each decision with the model.
-     - ``fsl_pe_chk`` in ``make test-dec``.
+       before. The checkers of ``fsl_pe`` and ``fsl_pe_path`` assert on
+       every read that the registered selects equal what the running stage
+       and pointer rows give, and every engine case compares each decision
+       with the model.
+     - ``fsl_pe_chk`` and ``fsl_pe_path_chk`` in ``make test-dec``.
    * - Same review. The single-port stage RAM is busy on every cycle at
        three cycles a beat, and the text gives no cycle-by-cycle port
        schedule for the last beat of F(8) followed by F(7) at N >= 512.

@@ -119,7 +119,7 @@ failing, as ``make test-top`` does for a listed case.
 Three branches that no case reaches were excluded after that run, each with
 its reason in ``dv/coverage_waivers.txt``. The sequencer's branch for a
 schedule that starts with ``END`` and the clamp of ``f`` for a magnitude of 128
-in ``fsl_pe.v`` cannot be reached by any code, because the root always emits
+in ``fsl_pe_path.v`` cannot be reached by any code, because the root always emits
 an instruction ahead of ``END`` and every engine LLR lies in [-127, +127].
 The bound checkers assert both in every engine and top-level case
 (``a_first_not_end``, ``a_operand_range`` and ``a_channel_range``). The two
@@ -1432,6 +1432,10 @@ the same rule with the run given on the command line (for example
      - fsl_enc_xform
      - 13,744
      - butterfly of fsl_enc_front
+   * - ``pe_node``
+     - fsl_pe_node
+     - 14,642
+     - node registers and reductions of one path of fsl_pe
    * - ``path_l8``
      - fsl_path, LIST_SIZE 8
      - 15,228
@@ -1456,6 +1460,10 @@ the same rule with the run given on the command line (for example
      - fsl_crc, LIST_SIZE 2, DEC_UPLINK 0, 3 macros
      - 33,376
      - reduced list size
+   * - ``pe_path_n1024``
+     - fsl_pe_path, DEC_N_MAX 1024, SRAM_AW 4, 12 macros
+     - 34,717
+     - one path of fsl_pe, gNB engine
    * - ``psum_l8_n64``
      - fsl_psum, LIST_SIZE 8, DEC_N_MAX 64
      - 35,359
@@ -1698,10 +1706,10 @@ same ``make synth`` rule:
      - 93,347
      - 13,007
      - 27
-   * - fsl_pe (one module)
+   * - fsl_pe with its fsl_pe_path and fsl_pe_node per path
      - DEC_N_MAX 32, LIST_SIZE 2
-     - 70,595
-     - 6,005
+     - 72,614
+     - 6,011
      - 0
    * - fsl_sched_record, the record merge
      - ENGINES 2, ENC_SOURCES 3
@@ -1724,13 +1732,29 @@ same ``make synth`` rule:
      - 43,697
      - 0
 
-fsl_pe is past 40,000 cells at its smallest sizes. fsl_sched_record keeps its
-16 entries of 390-bit records at every source count. fsl_enc_cache builds its
-own fsl_construct at N = 1,024 (38,097 cells as ``construct_n1024``) next to a
-leaf map of 9 banks of 64-bit words, 18,432 bits of flops even at SLOTS 2.
-fsl_enc_back (56,744 cells in ``make synth``) has no parameters. The engine's
-sequencer and channel buffer and the scheduler's parser, timer and engine
-trackers have no run either. The engine is covered only by its ``path_l8``,
+fsl_pe holds the pointer rows, the read crossbar, the node pointers and the
+split penalties, and one fsl_pe_path (processing elements, operand and stage
+registers, stage bank) and one fsl_pe_node (node registers and reductions) per
+path. The layout flow has no black boxes, so a run of fsl_pe contains at least
+two paths and stays past 40,000 cells. Its row was measured with
+``make build/synth/pe_n32_l2/summary.txt SYNTH_RUN_pe_n32_l2="fsl_dec fsl_pe LIST_SIZE=2 DEC_N_MAX=32 SRAM_AW=1"``.
+The paths and nodes have layout runs of their own instead, ``pe_path_n1024``
+and ``pe_node`` above, which have not run yet. Their counts come from their
+runs of ``make synth-pe``, each made alone
+(``make build/synth/<run>/summary.txt``), and ``pe_n512_l8`` of that target
+was not run again. fsl_pe_node has no parameters. A path has its stage bank
+from DEC_N_MAX 256 on. At 256 the bank's 1,024 bits are flops and the path has
+40,560 cells (``pe_path_n256`` of ``make synth-pe``), while at 1,024 the bank
+is twelve macros, so ``pe_path_n1024`` is the smallest path run that keeps the
+bank and fits.
+
+fsl_sched_record keeps its 16 entries of 390-bit records at every source
+count. fsl_enc_cache builds its own fsl_construct at N = 1,024 (38,097 cells
+as ``construct_n1024``) next to a leaf map of 9 banks of 64-bit words, 18,432
+bits of flops even at SLOTS 2. fsl_enc_back (56,744 cells in ``make synth``)
+has no parameters. The engine's sequencer and channel buffer and the
+scheduler's parser, timer and engine trackers have no run either. The engine
+is covered only by its ``path_l8``, ``pe_node``, ``pe_path_n1024``,
 ``psum_l8_n64``, ``crc_l2`` and ``crc_l4`` runs.
 
 Failed runs
