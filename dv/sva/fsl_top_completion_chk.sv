@@ -18,9 +18,9 @@ module fsl_top_completion_chk #(
   localparam int ENGINE_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
   localparam logic [31:0] MASK = (CYCLE_W >= 32) ? 32'hffff_ffff : ((32'd1 << CYCLE_W) - 32'd1);
 
-  // own cycle count and the tick of every slot_time seen
+  // own cycle count and the strobe cycles of every slot_time seen
   int unsigned now;
-  int unsigned tick_of[int unsigned];
+  int unsigned tick_of[int unsigned][$];
   int unsigned done_at[ENGINES][$];
 
   wire [3:0] status = dec_rec_data[3:0];
@@ -42,7 +42,11 @@ module fsl_top_completion_chk #(
     if (engine_record && int'(engine) < ENGINES && done_at[engine_index].size() != 0 &&
         tick_of.exists(tick_slot)) begin
       known = 1'b1;
-      expected = (done_at[engine_index][0] - tick_of[tick_slot]) & MASK;
+      expected = (done_at[engine_index][0] - tick_of[tick_slot][$]) & MASK;
+      // a repeated slot_time leaves several strobes that can be the tick
+      foreach (tick_of[tick_slot][i])
+      if (((done_at[engine_index][0] - tick_of[tick_slot][i]) & MASK) == observed)
+        expected = observed;
     end
   end
 
@@ -53,7 +57,7 @@ module fsl_top_completion_chk #(
       for (int e = 0; e < ENGINES; e++) done_at[e].delete();
     end else begin
       now <= now + 1;
-      if (symbol_strobe) tick_of[slot_time] = now;
+      if (symbol_strobe) tick_of[slot_time].push_back(now);
       if (engine_record && int'(engine) < ENGINES && done_at[engine_index].size() != 0) begin
         void'(done_at[engine_index].pop_front());
       end
