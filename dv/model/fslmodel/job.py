@@ -841,6 +841,42 @@ def credit_bound(decisions, index, answer, credits=DEC_CREDITS):
     return returns[index - credits]
 
 
+# interrupt coalescing
+
+IRQ_TIMER_MAX = (1 << 16) - 1
+
+
+def coalescing_timer(strobes, pending, writes, cycle):
+    """Value of the completion coalescing timer at the end of cycle.
+
+    strobes: strobe cycles; pending: (cycle, count) steps of (CPL_PROD - CPL_CONS) mod 2^16,
+    each count holding from its cycle on and zero before the first; writes: cycles of
+    CPL_CONS writes with all four strobes, legal or not. The timer counts a strobe while
+    pending is not zero, saturates at 2^16 - 1, and is cleared while pending is zero and by a
+    write, which also wins over a strobe on its cycle."""
+    steps = sorted(pending)
+    events = sorted(set(c for c in strobes if c <= cycle) | set(c for c in writes if c <= cycle)
+                    | set(c for c, _ in steps if c <= cycle))
+    timer = 0
+    for now in events:
+        count = 0
+        for at, value in steps:
+            if at <= now:
+                count = value
+        if count == 0 or now in writes:
+            timer = 0
+        elif now in strobes:
+            timer = min(timer + 1, IRQ_TIMER_MAX)
+    return timer
+
+
+def cpl_interrupt(pending, timer, irq_count, irq_timeout):
+    """IRQ_STATUS.CPL: the count or the time-out condition of the coalescing holds."""
+    by_count = irq_count != 0 and pending >= irq_count
+    by_time = irq_timeout != 0 and timer >= irq_timeout
+    return by_count or by_time
+
+
 # occasion buffers
 
 @dataclass

@@ -897,3 +897,41 @@ def test_encode_cases_are_consistent(tmp_path):
         with open(os.path.join(directory, "cfg.txt")) as cfg:
             assert "encode 1\n" in cfg.read()
     assert against_py3gpp >= 5
+
+
+# interrupt coalescing timer
+
+def test_coalescing_timer_counts_strobes_only_while_records_are_pending():
+    strobes = [100, 200, 300, 400, 500]
+    assert job.coalescing_timer(strobes, [(250, 1)], [], 450) == 2
+    assert job.coalescing_timer(strobes, [(250, 1)], [], 299) == 0
+    assert job.coalescing_timer(strobes, [], [], 600) == 0
+
+
+def test_coalescing_timer_counts_strobes_on_consecutive_cycles():
+    assert job.coalescing_timer([10, 11, 12], [(5, 2)], [], 12) == 3
+    assert job.coalescing_timer([10, 11, 12], [(5, 2)], [], 11) == 2
+
+
+def test_coalescing_timer_is_cleared_by_a_consumer_write_and_by_no_pending():
+    strobes = [100, 200, 300, 400]
+    # a write that leaves a record pending clears the timer, which then counts again
+    assert job.coalescing_timer(strobes, [(50, 1)], [250], 450) == 2
+    # a write on a strobe cycle wins, so that strobe is not counted
+    assert job.coalescing_timer(strobes, [(50, 1)], [200], 450) == 2
+    # pending back to zero clears it, and strobes are not counted until a record is pending
+    assert job.coalescing_timer(strobes, [(50, 1), (250, 0), (350, 1)], [], 450) == 1
+
+
+def test_coalescing_timer_saturates():
+    strobes = list(range(1, job.IRQ_TIMER_MAX + 10))
+    assert job.coalescing_timer(strobes, [(0, 1)], [], strobes[-1]) == job.IRQ_TIMER_MAX
+
+
+def test_cpl_interrupt_conditions_at_their_thresholds():
+    assert not job.cpl_interrupt(1, 2, 0, 3)
+    assert job.cpl_interrupt(1, 3, 0, 3)
+    assert job.cpl_interrupt(4, 0, 4, 0)
+    assert not job.cpl_interrupt(3, 0, 4, 0)
+    # zero disables either condition
+    assert not job.cpl_interrupt(5, 10, 0, 0)
