@@ -2053,6 +2053,444 @@ CASES += [occ_last_beat_before_load_ue, occ_last_beat_on_load_ue]
 GNB_CASES += [occ_last_beat_before_load_gnb, occ_last_beat_on_load_gnb]
 
 
+# the radio timer at its cycle boundaries
+
+TIMER_GAP = 20000
+REG_SLOT_TIME = 0x0C0
+REG_STROBE_CYCLE = 0x0C4
+STATUS_STROBE_SEEN = 1 << 5
+
+
+def timer_job(start, tag, budget=BIG_BUDGET, first=0, last=False):
+    return dci(40, 1, first, 8, start=start, budget=budget, occasion=1, tag=tag, last=last)
+
+
+def timer_case(name, seed, build, probe_first=2):
+    """A case of one occasion that every timer job decodes, one of them transmitted."""
+    case = TopCase(name, seed, build)
+    one_occasion(case, timer_job(1, 0, first=probe_first), present=100)
+    return case
+
+
+def by_index(case, phase=0):
+    return {r.index: r for r in case.records(phase)}
+
+
+def timer_head_on_tick(name, seed, build):
+    """Jobs of a cached configuration whose held read puts them at the head of the queue one
+    cycle before their tick, on it, and one cycle after it. The first two are decided on the
+    tick and admitted, the third is LATE and reserves."""
+    case = timer_case(name, seed, build)
+    warm = timer_job(1, 0x7C00 + 16 * seed, budget=0)
+    case.strobe(2000, 1)
+    case.submit([warm], 300, ready=(300, 1900))
+    offsets = (-1, 0, 1)
+    ticks = []
+    for number, offset in enumerate(offsets):
+        slot = 2 + number
+        tick = 2000 + TIMER_GAP * (number + 1)
+        ticks.append(tick)
+        case.strobe(tick, slot)
+        ready = tick + offset
+        desc = timer_job(slot, 0x7C01 + 16 * seed + number, first=2 * number,
+                         last=number == len(offsets) - 1)
+        case.submit([desc], tick - 2000, ready=[(ready, ready)], holds={0: ready - HELD_READY})
+    case.consume(1 + len(offsets))
+    case.finish()
+    case.solve()
+    records = by_index(case)
+    assert records[0].status == job.DEADLINE
+    for number, offset in enumerate(offsets):
+        d = records[1 + number].decision
+        assert d.r == ticks[number] + offset and d.scheduled == ticks[number]
+        if offset <= 0:
+            assert d.admitted and d.decision == ticks[number] and d.tick == ticks[number]
+        else:
+            assert d.status == job.LATE and d.decision == ticks[number] + 1
+            assert d.reserved is not None and d.reserved[0] == ticks[number]
+    return case
+
+
+def timer_term_strobe(name, seed, build):
+    """Two jobs of slot X on their tick T fill the engines, and a third job waits for the next
+    slot on its schedule term c = T + 2 C_SCH. The strobe of that slot comes one cycle before
+    c, on c and one cycle after it, which makes the job's tick c - 1, c and c + 1 while it is
+    decided on c, c and c + 1. In two more rounds a third job of slot X meets a strobe of the
+    next slot on c, which it counts (LATE on schedule on c), and one cycle after c, which it
+    does not (admitted on c with tick T)."""
+    case = timer_case(name, seed, build)
+    tag = iter(range(0x7D00 + 16 * seed, 0x7D00 + 16 * seed + 16))
+    descs = []
+    expect = []
+    slot = 1
+    tick = 4000
+    for offset in (-1, 0, 1):
+        case.strobe(tick, slot)
+        term = tick + 2 * job.C_SCH
+        case.strobe(term + offset, slot + 1)
+        descs += [timer_job(slot, next(tag)), timer_job(slot, next(tag), first=2),
+                  timer_job(slot + 1, next(tag), first=4)]
+        expect.append(("next", term, term + offset, max(term, term + offset)))
+        slot += 2
+        tick += TIMER_GAP
+    for offset in (0, 1):
+        case.strobe(tick, slot)
+        term = tick + 2 * job.C_SCH
+        case.strobe(term + offset, slot + 1)
+        descs += [timer_job(slot, next(tag)), timer_job(slot, next(tag), first=2),
+                  timer_job(slot, next(tag), first=4)]
+        expect.append(("same", term, None if offset == 0 else tick, term))
+        slot += 2
+        tick += TIMER_GAP
+    descs[-1].last_of_occasion = True
+    case.submit(descs, 300)
+    case.consume(len(descs))
+    case.finish()
+    case.solve()
+    records = by_index(case)
+    for number, (kind, term, tick_k, decided) in enumerate(expect):
+        d = records[3 * number + 2].decision
+        assert d.scheduled == decided and d.decision == decided and not d.late
+        if tick_k is None:
+            assert d.status == job.LATE
+        else:
+            assert d.admitted and d.tick == tick_k
+    return case
+
+
+def timer_consecutive(name, seed, build):
+    """Strobes on two consecutive cycles. Round 1: of two jobs of slot X, the first is
+    admitted with tick T and the second, on its term, sees the strobe of X + 1 and is refused
+    LATE, and the job of slot X + 1 behind them takes T + 1 as its tick. Round 2: a job waiting for
+    the second of the pair is decided on it, not on the first. Round 3: a held job of slot X
+    reaches the head on the cycle of the second strobe, so it is LATE and reserves with
+    tick T, and the job of the second strobe behind it is admitted with tick T + 1. The
+    strobe registers are read after each pair."""
+    case = timer_case(name, seed, build)
+    tag = iter(range(0x7E00 + 16 * seed, 0x7E00 + 16 * seed + 16))
+    first_round = [timer_job(1, next(tag)), timer_job(1, next(tag), first=2),
+                   timer_job(2, next(tag), first=4)]
+    second_round = [timer_job(4, next(tag), first=6)]
+    third_round = [timer_job(5, next(tag)), timer_job(6, next(tag), first=2, last=True)]
+    ticks = (4000, 4000 + TIMER_GAP, 4000 + 2 * TIMER_GAP)
+    for slot, tick in ((1, ticks[0]), (3, ticks[1]), (5, ticks[2])):
+        case.strobe(tick, slot)
+        case.strobe(tick + 1, slot + 1)
+    case.submit(first_round + second_round, 300)
+    case.wait(ticks[0] + 1000)
+    case.expect_reg(REG_SLOT_TIME, 2)
+    case.expect_reg(REG_STROBE_CYCLE, ticks[0] + 1)
+    case.expect_reg(REG_STATUS, STATUS_STROBE_SEEN, STATUS_STROBE_SEEN)
+    ready = ticks[2] + 1
+    case.submit(third_round, ticks[2] - 2000, ready=held_windows(2, 0, ready, None),
+                holds={0: ready - HELD_READY})
+    case.consume(6)
+    case.expect_reg(REG_SLOT_TIME, 6)
+    case.expect_reg(REG_STROBE_CYCLE, ticks[2] + 1)
+    case.finish()
+    case.solve()
+    records = by_index(case)
+    assert records[0].decision.tick == ticks[0]
+    # the second strobe is the latest on the term of the second job of slot X
+    assert records[1].status == job.LATE and records[1].decision.decision == ticks[0] + job.C_SCH
+    assert not records[1].decision.late
+    assert records[2].decision.admitted and records[2].decision.tick == ticks[0] + 1
+    assert records[3].decision.admitted and records[3].decision.decision == ticks[1] + 1
+    assert records[3].decision.tick == ticks[1] + 1
+    late = records[4].decision
+    assert late.status == job.LATE and late.late and late.r == ticks[2] + 1
+    assert late.reserved is not None and late.reserved[0] == ticks[2]
+    behind = records[5].decision
+    assert behind.admitted and behind.tick == ticks[2] + 1 and not behind.late
+    return case
+
+
+def timer_kept_strobes(name, seed, build):
+    """A held job of slot X reaches the head R cycles after its tick, with strobes of X + 1
+    and X + 2 between. In round 1 the strobe of X + 3 falls on R itself and is not counted,
+    so the job's strobes are kept: it reserves and leaves s + C_SCH as the schedule term, and
+    the job of X + 3 behind it is late on that strobe and refused LATE. In round 2 that strobe
+    falls one cycle before R, which makes three strobes between: nothing is reserved, the
+    term becomes d + C_SCH, and the job behind is on schedule and admitted with that strobe
+    as its tick."""
+    case = timer_case(name, seed, build)
+    warm = timer_job(1, 0x7F00 + 16 * seed, budget=0)
+    case.strobe(2000, 1)
+    case.submit([warm], 300, ready=(300, 1900))
+    rounds = []
+    for number, third in enumerate((0, -1)):
+        slot = 2 + 5 * number
+        tick = 2000 + TIMER_GAP * (number + 1)
+        ready = tick + 300
+        for step, cycle in enumerate((tick, tick + 100, tick + 200, ready + third)):
+            case.strobe(cycle, slot + step)
+        case.strobe(tick + 2000, slot + 4)
+        pair = [timer_job(slot, 0x7F01 + 16 * seed + 3 * number),
+                timer_job(slot + 3, 0x7F02 + 16 * seed + 3 * number, first=2),
+                timer_job(slot + 4, 0x7F03 + 16 * seed + 3 * number, first=4,
+                          last=number == 1)]
+        case.submit(pair, tick - 2000, ready=held_windows(3, 0, ready, None),
+                    holds={0: ready - HELD_READY})
+        rounds.append((tick, ready, third))
+    case.consume(7)
+    case.finish()
+    case.solve()
+    records = by_index(case)
+    for number, (tick, ready, third) in enumerate(rounds):
+        late, behind, after = (records[1 + 3 * number + k].decision for k in range(3))
+        assert late.status == job.LATE and late.r == ready and late.scheduled == tick
+        if third == 0:
+            assert not late.strobes_lost and late.reserved is not None
+            assert behind.status == job.LATE and behind.late and behind.scheduled == ready
+        else:
+            assert late.strobes_lost and late.reserved is None
+            assert behind.admitted and not behind.late and behind.tick == ready - 1
+            assert behind.scheduled == late.decision + job.C_SCH
+        assert after.admitted and after.tick == tick + 2000
+    return case
+
+
+def timer_slot_steps(name, seed, build):
+    """slot_time values that do not step by one. Round 1: X is strobed twice, and the second
+    job of slot X, decided on its schedule term after the repeat, takes the repeat as its
+    tick. Round 2: slot_time steps back after Y is strobed, so the second job of slot Y no
+    longer sees its slot, waits for the next strobe, which carries Y + 1, and is refused LATE
+    on that strobe's cycle; the job of Y + 1 behind it is admitted. Round 3: slot_time skips
+    Z + 1, whose job is refused LATE on the strobe of Z + 2. The strobe registers follow the
+    latest strobe."""
+    case = timer_case(name, seed, build)
+    tag = iter(range(0x7A80 + 16 * seed, 0x7A80 + 16 * seed + 16))
+    ticks = (4000, 4000 + TIMER_GAP, 4000 + 2 * TIMER_GAP)
+    case.strobe(ticks[0], 3)
+    case.strobe(ticks[0] + 20, 3)
+    case.strobe(ticks[1], 8)
+    case.strobe(ticks[1] + 20, 5)
+    case.strobe(ticks[1] + 5000, 9)
+    case.strobe(ticks[2], 12)
+    case.strobe(ticks[2] + 5000, 14)
+    descs = [timer_job(3, next(tag)), timer_job(3, next(tag), first=2),
+             timer_job(8, next(tag), first=4), timer_job(8, next(tag), first=6),
+             timer_job(9, next(tag)),
+             timer_job(12, next(tag), first=2), timer_job(13, next(tag), first=4),
+             timer_job(14, next(tag), first=6, last=True)]
+    case.submit(descs, 300)
+    case.wait(ticks[0] + 1000)
+    case.expect_reg(REG_SLOT_TIME, 3)
+    case.expect_reg(REG_STROBE_CYCLE, ticks[0] + 20)
+    case.wait(ticks[1] + 1000)
+    case.expect_reg(REG_SLOT_TIME, 5)
+    case.expect_reg(REG_STROBE_CYCLE, ticks[1] + 20)
+    case.consume(len(descs))
+    case.finish()
+    case.solve()
+    records = by_index(case)
+    assert records[0].decision.tick == ticks[0]
+    assert records[1].decision.admitted and records[1].decision.tick == ticks[0] + 20
+    assert records[2].decision.admitted and records[2].decision.tick == ticks[1]
+    assert records[3].status == job.LATE and records[3].decision.decision == ticks[1] + 5000
+    assert not records[3].decision.late
+    assert records[4].decision.admitted and records[4].decision.tick == ticks[1] + 5000
+    assert records[5].decision.admitted and records[5].decision.tick == ticks[2]
+    assert records[6].status == job.LATE and records[6].decision.decision == ticks[2] + 5000
+    assert records[7].decision.admitted and records[7].decision.tick == ticks[2] + 5000
+    return case
+
+
+def timer_deadline_on_term(name, seed, build, exact=None):
+    """The third job of a tick waits for the next slot, whose strobe falls on its schedule
+    term, and its budget is exactly its done - tick in round 1 (admitted) and one cycle less
+    in round 2 (refused DEADLINE on the strobe cycle). The budgets come from a first pass with
+    large budgets."""
+    case = timer_case(name, seed, build)
+    tag = iter(range(0x7B80 + 16 * seed, 0x7B80 + 16 * seed + 8))
+    descs = []
+    terms = []
+    for number in range(2):
+        slot = 1 + 2 * number
+        tick = 4000 + TIMER_GAP * number
+        term = tick + 2 * job.C_SCH
+        case.strobe(tick, slot)
+        case.strobe(term, slot + 1)
+        budget = BIG_BUDGET if exact is None else exact - number
+        descs += [timer_job(slot, next(tag)), timer_job(slot, next(tag), first=2),
+                  timer_job(slot + 1, next(tag), budget=budget, first=4, last=number == 1)]
+        terms.append(term)
+    case.submit(descs, 300)
+    case.consume(len(descs))
+    case.finish()
+    case.solve()
+    records = by_index(case)
+    if exact is None:
+        predicted = {records[2].record.predicted, records[5].record.predicted}
+        assert len(predicted) == 1
+        return timer_deadline_on_term(name, seed, build, predicted.pop())
+    assert records[2].decision.admitted and records[2].record.predicted == exact
+    refused = records[5]
+    assert refused.status == job.DEADLINE and refused.decision.decision == terms[1]
+    assert refused.decision.tick == terms[1] and refused.record.predicted == exact
+    return case
+
+
+def timer_done_slot(name, seed, build):
+    """Strobes on the production cycle of a record, and one cycle either side of it: an
+    admitted job's done, and a DEADLINE refusal's d + D_ADM. DONE_SLOT counts a strobe on the
+    production cycle."""
+    case = timer_case(name, seed, build)
+    tag = iter(range(0x7B40 + 16 * seed, 0x7B40 + 16 * seed + 8))
+    latency = idle_latency(timer_job(1, 0))
+    descs = []
+    produced = []
+    slot = 1
+    for number, offset in enumerate((-1, 0, 1)):
+        tick = 4000 + TIMER_GAP * number
+        case.strobe(tick, slot)
+        case.strobe(tick + latency + offset, slot + 1)
+        descs.append(timer_job(slot, next(tag), first=2 * number))
+        produced.append((tick + latency, offset, slot))
+        slot += 2
+    for number, offset in enumerate((-1, 0, 1)):
+        tick = 4000 + TIMER_GAP * (3 + number)
+        case.strobe(tick, slot)
+        case.strobe(tick + job.D_ADM + offset, slot + 1)
+        descs.append(timer_job(slot, next(tag), budget=0))
+        produced.append((tick + job.D_ADM, offset, slot))
+        slot += 2
+    descs[2].last_of_occasion = True
+    case.submit(descs, 300)
+    case.consume(len(descs))
+    case.finish()
+    case.solve()
+    records = by_index(case)
+    for k, (cycle, offset, slot) in enumerate(produced):
+        assert records[k].decision.produced == cycle
+        assert records[k].record.done_slot == (slot if offset > 0 else slot + 1)
+        assert records[k].status == (job.DEADLINE if k >= 3 else job.FOUND if k == 1
+                                     else records[k].status)
+    return case
+
+
+ERROR_DOORBELL = 1 << 3
+IRQ_TIMEOUT_STROBES = 3
+# no strobe falls this close to a record write, a consumer write or a register read
+IRQ_MARGIN = 500
+
+
+def timer_irq_strobes(name, seed, build):
+    """The completion interrupt from the strobe time-out alone (IRQ_COUNT 0, IRQ_TIMEOUT 3).
+    Strobes before the first record are not counted. With a record pending, IRQ_STATUS.CPL
+    is clear after two strobes and set after the third, a consumer write that consumes
+    nothing clears the timer, and strobes on consecutive cycles count one each. Consuming
+    the record clears the timer, strobes without a pending record are not counted, and an
+    illegal consumer write (DOORBELL) clears it as a legal one does."""
+    case = TopCase(name, seed, build, allowed_errors=ERROR_DOORBELL,
+                   required_errors=ERROR_DOORBELL)
+    first = timer_job(3, 0x7A40 + seed)
+    second = timer_job(11, 0x7A41 + seed, first=2, last=True)
+    one_occasion(case, first, present=100, irq_count=0)
+    case.write(topcase.REG_IRQ_TIMEOUT, IRQ_TIMEOUT_STROBES)
+    case.expect_reg(topcase.REG_IRQ_TIMEOUT, IRQ_TIMEOUT_STROBES)
+    strobes = [(1000, 1), (3000, 2), (5000, 3), (8000, 4), (10000, 5), (12000, 6), (12001, 7),
+               (14000, 8), (17000, 9), (19000, 10), (21000, 11), (24000, 12), (26000, 13),
+               (28000, 14), (30000, 15), (32000, 16)]
+    for cycle, slot in strobes:
+        case.strobe(cycle, slot)
+    case.submit([first, second], 300)
+    case.solve()
+    answer = topcase.RECORD_BEATS + case.cfg.get("write_latency_max", 4) + \
+        topcase.RECORD_ANSWER_MARGIN
+    produced = sorted(r.decision.produced for r in case.records(0))
+    # the bench consumes the first record right after the read at 15000
+    consumed = 15000 + IRQ_MARGIN // 2
+    pending = [(produced[0] + answer, 1), (consumed, 0), (produced[1] + answer, 1)]
+    writes = [11400, consumed, 27200]
+    reads = [11000, 13000, 15000, 16000, 23000, 27000, 31000, 33000]
+    quiet = [(p - answer, p) for p, _ in pending[::2]] + [(c, c) for c in writes + reads]
+    for cycle, _ in strobes:
+        assert all(cycle < low - IRQ_MARGIN or cycle > high + IRQ_MARGIN for low, high in quiet), \
+            (cycle, quiet)
+    expected = []
+    for read in reads:
+        outstanding = ([0] + [value for at, value in pending if at <= read])[-1]
+        timer = job.coalescing_timer([c for c, _ in strobes], pending, writes, read)
+        expected.append(int(job.cpl_interrupt(outstanding, timer, 0, IRQ_TIMEOUT_STROBES)))
+    assert expected == [0, 0, 1, 0, 0, 0, 0, 1], expected
+    # a consumer write that consumes nothing, and one past the producer that is ignored
+    script = {11400: 0, 27200: 5}
+    for read, value in zip(reads, expected):
+        for cycle in sorted(script):
+            if cycle < read:
+                case.wait(cycle)
+                case.write(topcase.REG_CPL_CONS, script.pop(cycle))
+        case.wait(read)
+        case.expect_reg(topcase.REG_IRQ_STATUS, value, topcase.IRQ_CPL)
+        if read == 15000:
+            case.consume(1)
+    case.consume(2)
+    case.finish()
+    return case
+
+
+ENC_HELD_HEAD = 5
+
+
+def timer_enc_tick_on_head(name, seed, build):
+    """Encode jobs whose held descriptor read puts them at the head on cycle h, each with
+    its own tick: a strobe on h with LATEST_START 2 starts on h + 2; a strobe on h - 1 with
+    LATEST_START 2 is refused LATE on h + 2, and with LATEST_START 3 starts on its latest
+    start; a strobe on h + 1 with LATEST_START 2 starts on h + 3. A job's descriptor enters
+    the empty queue two cycles after its second beat, and is at the head two cycles later."""
+    case = encode_case(name, seed, build=build)
+    rounds = ((0, 2), (-1, 2), (-1, 3), (1, 2))
+    expect = []
+    for number, (offset, latest) in enumerate(rounds):
+        slot = 3 + number
+        head = 6000 + 8000 * number
+        tick = head + offset
+        case.strobe(tick, slot)
+        address = topcase.ENC_BASE + 64 * (case.enc_producer % (1 << case.enc_size_log))
+        case.fw.append(f"J h {address:x} {head - ENC_HELD_HEAD}")
+        case.submit_encode([plain(case, 0, 40, 216, slot, 0xEB00 + 16 * seed + number,
+                                  rnti=UE_RNTI, latest=latest)], head - 3000, ready=(head, head))
+        refused = tick + latest < head + job.ENC_START_DELAY
+        expect.append((job.LATE, max(tick + latest + 1, head + 1)) if refused else
+                      (job.DONE, max(tick, head) + job.ENC_START_DELAY))
+    case.consume_encode(len(rounds))
+    case.finish_encode()
+    case.finish()
+    case.solve()
+    for result, (status, cycle) in zip(case.enc_phases[0].results, expect):
+        assert result.record.status == status
+        if status == job.DONE:
+            assert result.start == (cycle - job.ENC_START_DELAY, cycle - job.ENC_START_DELAY)
+        else:
+            assert result.produced == (cycle, cycle)
+    assert [r.record.status for r in case.enc_phases[0].results] == \
+        [job.DONE, job.LATE, job.DONE, job.DONE]
+    return case
+
+
+TIMER_BUILDS = (("ue", job.UE_BUILD), ("gnb", GNB))
+TIMER_SCENARIOS = (("head_on_tick", timer_head_on_tick), ("term_strobe", timer_term_strobe),
+                   ("consecutive", timer_consecutive), ("kept_strobes", timer_kept_strobes),
+                   ("slot_steps", timer_slot_steps), ("deadline_on_term", timer_deadline_on_term),
+                   ("done_slot", timer_done_slot), ("irq_strobes", timer_irq_strobes),
+                   ("enc_tick_on_head", timer_enc_tick_on_head))
+
+
+def timer_scenario(number, kind, builder, build_name, build):
+    def make():
+        return builder(f"top_timer_{kind}_{build_name}", 100 + 2 * number + (build_name == "gnb"),
+                       build)
+    make.__name__ = f"timer_{kind}_{build_name}"
+    return make
+
+
+for _number, (_kind, _builder) in enumerate(TIMER_SCENARIOS):
+    for _build_name, _build in TIMER_BUILDS:
+        (GNB_CASES if _build_name == "gnb" else CASES).append(
+            timer_scenario(_number, _kind, _builder, _build_name, _build))
+
+
 def status_summary(phases, enc_phases=()):
     """Count of each record status over a case's decode and encode phases, for the log."""
     statuses = {}
