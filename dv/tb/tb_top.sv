@@ -107,6 +107,8 @@ module tb_top;
   localparam bit [11:0] REG_CPL_PROD = 12'h08C;
   localparam bit [11:0] REG_CPL_CONS = 12'h090;
   localparam bit [31:0] ERROR_TIMING = 32'h20;
+  // an encode job seen at its tick presents its payload read two cycles later at the earliest
+  localparam longint ENC_START_DELAY = 2;
 
   // ports
   logic clk;
@@ -1359,9 +1361,9 @@ module tb_top;
       end else begin
         longint start = enc_request_cycle[address] - tick;
         expected[223:192] = 32'(start);
-        if (start < 0 || start > enc_expect_latest[slot])
-          fail($sformatf("encode job %h started %0d cycles from its tick, latest start %0d", tag,
-                         start, enc_expect_latest[slot]));
+        if (start < ENC_START_DELAY || start > enc_expect_latest[slot])
+          fail($sformatf("encode job %h started %0d cycles from its tick, earliest %0d, latest %0d",
+                         tag, start, ENC_START_DELAY, enc_expect_latest[slot]));
       end
       if (expected[3:0] == 4'd8 && enc_last_cycle.exists(tag)) produced = enc_last_cycle[tag];
       if (expected[3:0] == 4'd9 && enc_response_cycle.exists(address))
