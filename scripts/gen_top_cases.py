@@ -2469,12 +2469,55 @@ def timer_enc_tick_on_head(name, seed, build):
     return case
 
 
+def timer_strobe_after_reset(name, seed, build):
+    """A strobe on the first cycle after reset counts: it is the held strobe, so a job of its
+    slot read later is LATE against tick 0 and reserves, and the strobe registers show it.
+    After a reset in mid-case they read their reset values until the next strobe."""
+    case = TopCase(name, seed, build)
+    tag = iter(range(0x7A60 + 16 * seed, 0x7A60 + 16 * seed + 8))
+    first = [timer_job(5, next(tag)), timer_job(6, next(tag), first=2, last=True)]
+    one_occasion(case, first[1], present=100)
+    case.strobe(0, 5)
+    case.strobe(4000, 6)
+    case.submit(first, 300)
+    case.wait(3800)
+    case.expect_reg(REG_SLOT_TIME, 5)
+    case.expect_reg(REG_STROBE_CYCLE, 0)
+    case.expect_reg(REG_STATUS, STATUS_STROBE_SEEN, STATUS_STROBE_SEEN)
+    case.consume(2)
+    case.reset(5)
+
+    # first cycle after reset
+    case.expect_reg(REG_SLOT_TIME, 0)
+    case.expect_reg(REG_STROBE_CYCLE, 0)
+    case.expect_reg(REG_STATUS, 0, STATUS_STROBE_SEEN)
+    again = timer_job(7, next(tag), first=2, last=True)
+    one_occasion(case, again, present=100)
+    case.strobe(5000, 7)
+    case.submit([again], 300)
+    case.wait(6000)
+    case.expect_reg(REG_SLOT_TIME, 7)
+    case.expect_reg(REG_STROBE_CYCLE, 5000)
+    case.expect_reg(REG_STATUS, STATUS_STROBE_SEEN, STATUS_STROBE_SEEN)
+    case.consume(1)
+    case.finish()
+    case.solve()
+    records = by_index(case)
+    late = records[0].decision
+    assert late.status == job.LATE and late.late and late.scheduled == 0
+    assert late.reserved is not None and late.reserved[0] == 0 and records[0].record.done_slot == 5
+    assert records[1].decision.admitted and records[1].decision.tick == 4000
+    assert case.records(1)[0].decision.admitted and case.records(1)[0].decision.tick == 5000
+    return case
+
+
 TIMER_BUILDS = (("ue", job.UE_BUILD), ("gnb", GNB))
 TIMER_SCENARIOS = (("head_on_tick", timer_head_on_tick), ("term_strobe", timer_term_strobe),
                    ("consecutive", timer_consecutive), ("kept_strobes", timer_kept_strobes),
                    ("slot_steps", timer_slot_steps), ("deadline_on_term", timer_deadline_on_term),
                    ("done_slot", timer_done_slot), ("irq_strobes", timer_irq_strobes),
-                   ("enc_tick_on_head", timer_enc_tick_on_head))
+                   ("enc_tick_on_head", timer_enc_tick_on_head),
+                   ("strobe_after_reset", timer_strobe_after_reset))
 
 
 def timer_scenario(number, kind, builder, build_name, build):
