@@ -77,6 +77,15 @@ one per cycle through a sixteen-entry buffer. fsl_dma writes each record and
 keeps two in its write path, one waiting for or past its address handshake
 while the one before it sends its data.
 
+The buffer has no back-pressure, so its depth (parameter ``DEPTH`` of
+fsl_sched_record, 16 in both builds) is a bound that the scheduler relies on:
+sixteen entries hold the encoder's records of jobs already past its queue head
+finishing together with a run of refusals. ``DEPTH`` can be any power of two
+from the bank count (four banks up to four sources, eight up to eight) upwards.
+A smaller depth is legal only where the sources never leave more than
+``DEPTH`` records waiting, which the scheduler does not guarantee, so it serves
+only the record merge's reduced layout run and no build.
+
 Encode jobs queue in fsl_enc, start at their tick, fetch their payload through
 fsl_dma and stream coded bits on ``m_axis_enc``.
 

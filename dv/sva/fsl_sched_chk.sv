@@ -659,14 +659,18 @@ bind fsl_sched_launch fsl_sched_launch_chk #(
 );
 
 // record merger and engine trackers never overflow
-module fsl_sched_record_chk (
+module fsl_sched_record_chk #(
+    parameter int DEPTH = 16
+) (
     input logic clk,
     input logic rst,
-    input logic [4:0] held
+    input logic [$clog2(DEPTH):0] held
 );
 
+  localparam int HELD_W = $clog2(DEPTH) + 1;
+
   a_record_room :
-  assert property (@(posedge clk) disable iff (rst) held <= 5'd16);
+  assert property (@(posedge clk) disable iff (rst) held <= HELD_W'(DEPTH));
 
 endmodule
 
@@ -693,7 +697,9 @@ module fsl_sched_engine_chk #(
 
 endmodule
 
-bind fsl_sched_record fsl_sched_record_chk u_fsl_sched_record_chk (
+bind fsl_sched_record fsl_sched_record_chk #(
+    .DEPTH(DEPTH)
+) u_fsl_sched_record_chk (
     .clk (clk),
     .rst (rst),
     .held(held)

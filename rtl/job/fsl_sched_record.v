@@ -3,6 +3,7 @@
 module fsl_sched_record #(
     parameter ENGINES     = 2,
     parameter ENC_SOURCES = 3,
+    parameter DEPTH       = 16,
     parameter SOURCES     = ENGINES + 1 + ENC_SOURCES
 ) (
     input clk,
@@ -32,19 +33,20 @@ module fsl_sched_record #(
   // Up to ENGINES + 4 records arrive on one cycle and one leaves. Sixteen entries cover
   // the encoder's jobs already past its head finishing together with a run of refusals.
   // Records of one cycle take consecutive places, so with at least as many banks as
-  // sources each bank takes one write a cycle at most.
-  localparam DEPTH = 16;
-  localparam PTR_W = 4;
+  // sources each bank takes one write a cycle at most. A smaller DEPTH is only for unit
+  // builds whose sources never hold more than DEPTH records.
+  localparam PTR_W = $clog2(DEPTH);
   localparam BANK_W = (SOURCES <= 4) ? 2 : 3;
   localparam BANKS = 1 << BANK_W;
-  localparam ROW_W = PTR_W - BANK_W;
   localparam ROWS = DEPTH / BANKS;
+  localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam FIELDS_W = 1 + `FSL_STATUS_W + 2 + `FSL_RNTI_IDX_W + 2 + 16 + `FSL_PM_W + 32 * 5 +
       `FSL_A_MAX;
 
   reg [PTR_W:0] write_ptr_reg;
   reg [PTR_W:0] read_ptr_reg;
   reg [PTR_W-1:0] place[0:SOURCES-1];
+  reg [PTR_W-1:0] place_row[0:SOURCES-1];
   reg [FIELDS_W-1:0] fields[0:SOURCES-1];
   reg bank_write[0:BANKS-1];
   reg [ROW_W-1:0] bank_row[0:BANKS-1];
@@ -54,6 +56,7 @@ module fsl_sched_record #(
   integer s;
 
   wire [PTR_W:0] held = write_ptr_reg - read_ptr_reg;
+  wire [ROW_W-1:0] read_row;
 
   always @(*) begin
     for (s = 0; s < SOURCES; s = s + 1) begin
@@ -83,6 +86,7 @@ module fsl_sched_record #(
     arrivals = {(PTR_W + 1) {1'b0}};
     for (s = 0; s < SOURCES; s = s + 1) begin
       place[s] = write_ptr_reg[PTR_W-1:0] + arrivals[PTR_W-1:0];
+      place_row[s] = place[s] >> BANK_W;
       arrivals = arrivals + {{PTR_W{1'b0}}, src_valid[s]};
     end
   end
@@ -96,7 +100,7 @@ module fsl_sched_record #(
       for (s = 0; s < SOURCES; s = s + 1) begin
         if (src_valid[s] && (place[s][BANK_W-1:0] == b[BANK_W-1:0])) begin
           bank_write[b] = 1'b1;
-          bank_row[b]   = bank_row[b] | place[s][PTR_W-1:BANK_W];
+          bank_row[b]   = bank_row[b] | place_row[s][ROW_W-1:0];
           bank_data[b]  = bank_data[b] | fields[s];
         end
       end
@@ -110,6 +114,17 @@ module fsl_sched_record #(
       fsl_sched_record_sources_over_eight u_unsupported ();
     end
 
+    // every bank needs a row
+    if ((DEPTH < BANKS) || ((1 << PTR_W) != DEPTH)) begin : g_bad_depth
+      fsl_sched_record_depth_unsupported u_unsupported ();
+    end
+
+    if (ROWS > 1) begin : g_rows
+      assign read_row = read_ptr_reg[PTR_W-1:BANK_W];
+    end else begin : g_one_row
+      assign read_row = 1'b0;
+    end
+
     for (g = 0; g < BANKS; g = g + 1) begin : g_bank
       reg [FIELDS_W-1:0] entry_reg[0:ROWS-1];
 
@@ -119,7 +134,7 @@ module fsl_sched_record #(
         end
       end
 
-      assign bank_head[g] = entry_reg[read_ptr_reg[PTR_W-1:BANK_W]];
+      assign bank_head[g] = entry_reg[read_row];
     end
   endgenerate
 
