@@ -1123,6 +1123,52 @@ and were not made again on the present RTL:
      - 
      - ``make synth-enc``
 
+The unit runs that were added for layout are of the current RTL. Each took
+about a minute or less:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cells
+     - flops
+     - macros
+     - worst setup slack (ps)
+     - measured by
+   * - ``dec_seq_n512_l8``, fsl_dec_seq of a UE engine
+     - 1,640
+     - 212
+     - 0
+     - 373
+     - ``make synth-dec``
+   * - ``dec_chbuf_n256``, fsl_dec_chbuf at DEC_N_MAX 256
+     - 24,476
+     - 6,145
+     - 0
+     - 1,232
+     - ``make synth-dec``
+   * - ``sched_timer``, fsl_sched_timer
+     - 2,126
+     - 552
+     - 0
+     - 1,094
+     - ``make synth-job``
+   * - ``sched_engine``, fsl_sched_engine
+     - 3,811
+     - 606
+     - 0
+     - 741
+     - ``make synth-job``
+   * - ``sched_record_d8``, fsl_sched_record at DEPTH 8
+     - 30,174
+     - 3,528
+     - 0
+     - 1,091
+     - ``make synth-job``
+
+The worst setup path of ``dec_seq_n512_l8`` runs from the ``n_log`` input to
+the ``fold_next`` output through 18 cells, so it carries both port delays.
+
 The full-size runs below are of the current RTL. The engines were built as
 parts of ``make synth-top`` (the same runs as ``make synth-dec``), two at a time
 with the scheduler, rate-recovery and construction parts beside them, while
@@ -1412,6 +1458,18 @@ the same rule with the run given on the command line (for example
      - fsl_sched_queue, 18 macros
      - 908
      - job queue of fsl_sched
+   * - ``dec_seq_n512_l8``
+     - fsl_dec_seq, SCH_AW 9, SRAM_AW 3, BANKS 8, LM_AW 6, CH_WORD_AW 2
+     - 1,640
+     - sequencer of a UE engine
+   * - ``sched_timer``
+     - fsl_sched_timer, CYCLE_W 32, N_STROBE 4, C_SCH 32
+     - 2,126
+     - cycle counter and strobe times of fsl_sched
+   * - ``sched_engine``
+     - fsl_sched_engine, CYCLE_W 32
+     - 3,811
+     - one engine tracker of fsl_sched
    * - ``enc_crc``
      - fsl_enc_crc
      - 8,176
@@ -1436,6 +1494,10 @@ the same rule with the run given on the command line (for example
      - fsl_path, LIST_SIZE 8
      - 15,228
      - whole unit
+   * - ``dec_chbuf_n256``
+     - fsl_dec_chbuf, DEC_N_MAX 256, CH_AW 4, WORD_AW 1
+     - 24,476
+     - channel buffer of an engine at reduced N
    * - ``enc_rows``
      - fsl_enc_rows, SLOTS 8, SLOT_W 3
      - 25,825
@@ -1444,6 +1506,10 @@ the same rule with the run given on the command line (for example
      - fsl_ratercv, ENGINES 1, DEC_N_MAX 1024, DEC_UPLINK 1, ENGINE_W 1, CH_AW 6, 34 macros
      - 29,473
      - whole unit, gNB build
+   * - ``sched_record_d8``
+     - fsl_sched_record, ENGINES 2, ENC_SOURCES 3, DEPTH 8
+     - 30,174
+     - record merge of fsl_sched at reduced depth
    * - ``construct_n512``
      - fsl_construct, DEC_N_MAX 512, SCH_DEPTH 384
      - 30,733
@@ -1681,6 +1747,25 @@ the 64 processing elements' width, fsl_sched_latency its own fsl_construct and
 its cache, and fsl_ratercv both engines, although its RAMs, of 4,096 bits or
 less at N = 256, are flops there and not macros.
 
+The record merge and the engine's channel buffer are past 40,000 cells as
+shipped, too. fsl_sched_record is 47,412 cells with the UE build's six sources
+and its 16 entries of 390-bit records
+(``make build/synth/q_record_d16/summary.txt SYNTH_RUN_q_record_d16="fsl_ue fsl_sched_record ENGINES=2 ENC_SOURCES=3"``).
+Its run ``sched_record_d8`` keeps the six sources and the eight banks with one
+row each (``DEPTH`` 8). That depth is legal for the module alone and is used
+by no build, because the scheduler needs all sixteen entries (see the
+architecture's dataflow section), so a checker or proof that assumes sixteen
+entries does not apply to the run. fsl_dec_chbuf is 46,627 cells at DEC_N_MAX
+512, because its sixteen single-port arrays of four 128-bit words are below
+the 4,096-bit macro threshold and are flops
+(``make build/synth/dec_chbuf_n512/summary.txt SYNTH_RUN_dec_chbuf_n512="fsl_dec fsl_dec_chbuf DEC_N_MAX=512 CH_AW=5 WORD_AW=2"``).
+The gNB engine's, at DEC_N_MAX 1024, has eight words per array, all in flops
+as well. ``dec_chbuf_n256`` keeps both buffers, both halves and all four lanes
+at two words per array. The sequencer, the scheduler's timer and its engine
+tracker are laid out whole at shipped parameters (``dec_seq_n512_l8`` with
+those of a UE engine). Their cells before placement come from ``make
+synth-dec`` and ``make synth-job``.
+
 Some parts cannot be laid out whole at any legal parameter set and must first
 be split into sub-modules. Their cells before placement were counted with the
 same ``make synth`` rule:
@@ -1703,35 +1788,29 @@ same ``make synth`` rule:
      - 70,595
      - 6,005
      - 0
-   * - fsl_sched_record, the record merge
-     - ENGINES 2, ENC_SOURCES 3
-     - 46,936
-     - 6,642
-     - 0
-   * - fsl_sched_record
-     - ENGINES 2, ENC_SOURCES 1
-     - 40,692
-     - 6,643
-     - 0
-   * - fsl_sched_record
-     - ENGINES 1, ENC_SOURCES 1
-     - 42,214
-     - 6,643
-     - 0
    * - fsl_enc_cache, alone
      - SLOTS 4, SLOT_W 2, USERS_W 2
      - 250,773
      - 43,697
      - 0
 
-fsl_pe is past 40,000 cells at its smallest sizes. fsl_sched_record keeps its
-16 entries of 390-bit records at every source count. fsl_enc_cache builds its
+fsl_pe is past 40,000 cells at its smallest sizes. fsl_enc_cache builds its
 own fsl_construct at N = 1,024 (38,097 cells as ``construct_n1024``) next to a
 leaf map of 9 banks of 64-bit words, 18,432 bits of flops even at SLOTS 2.
-fsl_enc_back (56,744 cells in ``make synth``) has no parameters. The engine's
-sequencer and channel buffer and the scheduler's parser, timer and engine
-trackers have no run either. The engine is covered only by its ``path_l8``,
-``psum_l8_n64``, ``crc_l2`` and ``crc_l4`` runs.
+fsl_enc_back (56,744 cells in ``make synth``) has no parameters. The engine is
+covered by its ``path_l8``, ``psum_l8_n64``, ``crc_l2``, ``crc_l4``,
+``dec_seq_n512_l8`` and ``dec_chbuf_n256`` runs, and the logic of
+``fsl_dec.v`` itself has no run.
+
+Two parts of fsl_sched have no run. The descriptor parser fsl_sched_parse
+holds no register, and ``syn/sta.tcl`` stops on a design without one
+(``make build/synth/sched_parse/summary.txt SYNTH_RUN_sched_parse="fsl_ue fsl_sched_parse"``
+fails in its sta step after yosys has mapped the parser to 815 cells). No
+layout run of a design without a clock has been tried. The logic of
+``fsl_sched.v`` itself (the descriptor register and the head field registers
+between the queue and the launch unit) has no module of its own, and
+fsl_sched whole is 123,908 cells. Both are timed only before placement, in
+the ``sched`` and ``sched_gnb`` runs of ``make synth-job``.
 
 Failed runs
 ~~~~~~~~~~~
@@ -1773,7 +1852,9 @@ their halos did not fit in a core at 40 % utilisation), as the first run of
 ``sched_queue`` did, and ``syn/config.mk`` now gives it 20 %, with which it has
 not run. ``construct_n512`` and ``ratercv_n256`` were running when this was
 written, and the other runs of ``PNR_RUNS``, the reduced runs ``psum_l8_n64``
-and ``sched_latency_n256`` among them, were not started. Before ``make pnr``,
+and ``sched_latency_n256`` among them, were not started. Neither were
+``dec_seq_n512_l8``, ``sched_timer``, ``sched_engine``, ``dec_chbuf_n256`` and
+``sched_record_d8``, which came later. Before ``make pnr``,
 ``fsl_path`` at list size 4 had been taken through layout by hand.
 
 The SDC's 20 ps minimum input delay is taken against a clock that reaches the

@@ -8,8 +8,9 @@ FLOW_MAKE ?= make
 # Layout runs of syn/config.mk (FSL_RUN_*), smallest first. A run takes up to an hour for
 # 30,000 cells and memory that grows with its size, so the runs go one at a time, outside
 # make ci.
-PNR_RUNS ?= regs llr_buf sched_queue enc_crc sched_admit sched_launch dma enc_xform path_l8 \
-            enc_rows ratercv_n1024 construct_n512 ratercv_n256 crc_l2 psum_l8_n64 \
+PNR_RUNS ?= regs llr_buf sched_queue dec_seq_n512_l8 sched_timer sched_engine enc_crc \
+            sched_admit sched_launch dma enc_xform path_l8 dec_chbuf_n256 enc_rows \
+            ratercv_n1024 sched_record_d8 construct_n512 ratercv_n256 crc_l2 psum_l8_n64 \
             sched_latency_n256 construct_n1024 crc_l4
 
 .PHONY: pnr pnr-report

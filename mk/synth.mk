@@ -22,11 +22,16 @@ SYNTH_RUN_crc_l8_up       := fsl_dec fsl_crc LIST_SIZE=8 DEC_UPLINK=1
 SYNTH_RUN_pe_n512_l8      := fsl_dec fsl_pe LIST_SIZE=8 DEC_N_MAX=512 SRAM_AW=3
 SYNTH_RUN_dec_n512_l8     := fsl_dec fsl_dec DEC_N_MAX=512 LIST_SIZE=8 DEC_UPLINK=0 SCH_DEPTH=384
 SYNTH_RUN_dec_n1024_l8_up := fsl_dec fsl_dec DEC_N_MAX=1024 LIST_SIZE=8 DEC_UPLINK=1 SCH_DEPTH=384
+SYNTH_RUN_dec_seq_n512_l8 := fsl_dec fsl_dec_seq SCH_AW=9 SRAM_AW=3 BANKS=8 LM_AW=6 CH_WORD_AW=2
+SYNTH_RUN_dec_chbuf_n256  := fsl_dec fsl_dec_chbuf DEC_N_MAX=256 CH_AW=4 WORD_AW=1
 SYNTH_RUN_regs            := fsl_ue fsl_regs ENGINES=2 DEC_N_MAX=512
 SYNTH_RUN_dma             := fsl_ue fsl_dma ENCODER=1
 SYNTH_RUN_llr_buf         := fsl_ue fsl_llr_buf
 SYNTH_RUN_sched           := fsl_ue fsl_sched ENGINES=2 DEC_N_MAX=512 ENGINE_W=1 CYCLE_W=32
 SYNTH_RUN_sched_gnb       := fsl_gnb fsl_sched ENGINES=1 DEC_N_MAX=1024 DEC_UPLINK=1 ENGINE_W=1 CYCLE_W=32
+SYNTH_RUN_sched_record_d8 := fsl_ue fsl_sched_record ENGINES=2 ENC_SOURCES=3 DEPTH=8
+SYNTH_RUN_sched_timer     := fsl_ue fsl_sched_timer CYCLE_W=32 N_STROBE=4 C_SCH=32
+SYNTH_RUN_sched_engine    := fsl_ue fsl_sched_engine CYCLE_W=32
 SYNTH_RUN_ratercv_n512    := fsl_ue fsl_ratercv ENGINES=2 DEC_N_MAX=512 ENGINE_W=1 CH_AW=5
 SYNTH_RUN_ratercv_n1024   := fsl_ue fsl_ratercv ENGINES=1 DEC_N_MAX=1024 DEC_UPLINK=1 ENGINE_W=1 CH_AW=6
 SYNTH_RUN_enc_front       := fsl_enc_front fsl_enc_front
@@ -37,8 +42,9 @@ SYNTH_UNIT_construct := construct_n512 construct_n1024
 SYNTH_UNIT_path      := path_l8
 SYNTH_UNIT_crc       := crc_l8_down crc_l8_up
 SYNTH_UNIT_pe        := pe_n512_l8
-SYNTH_UNIT_dec       := dec_n512_l8 dec_n1024_l8_up
-SYNTH_UNIT_job       := regs dma llr_buf sched sched_gnb ratercv_n512 ratercv_n1024
+SYNTH_UNIT_dec       := dec_n512_l8 dec_n1024_l8_up dec_seq_n512_l8 dec_chbuf_n256
+SYNTH_UNIT_job       := regs dma llr_buf sched sched_gnb ratercv_n512 ratercv_n1024 \
+                        sched_timer sched_engine sched_record_d8
 SYNTH_UNIT_enc       := enc_front enc_back enc
 
 # the whole block: one run per "// top:" line of each build's file list

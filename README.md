@@ -175,9 +175,10 @@ RTL.
 Each line gives the issue and its reason. `doc/results.rst` gives the runs
 behind them.
 
-- `make pnr` has not run its list to the end: of its 18 runs, `regs`, `enc_crc`, `sched_queue`, `sched_admit`, `sched_launch`, `enc_xform`, `path_l8`, `llr_buf`, `enc_rows` and `dma` have clean rows. `ratercv_n1024` stopped in macro placement at 40 % utilisation (`MPL-0065`) and has not run at the 20 % that `syn/config.mk` now gives it, and `construct_n512`, `ratercv_n256`, `crc_l2`, `psum_l8_n64`, `sched_latency_n256`, `construct_n1024` and `crc_l4` have no finished run, because a run of 15,000 to 35,000 cells takes one to two and a half hours and 5 to 12 GB, so no more than two fit beside each other on the shared machine.
+- `make pnr` has not run its list to the end: of its 23 runs, `regs`, `enc_crc`, `sched_queue`, `sched_admit`, `sched_launch`, `enc_xform`, `path_l8`, `llr_buf`, `enc_rows` and `dma` have clean rows. `ratercv_n1024` stopped in macro placement at 40 % utilisation (`MPL-0065`) and has not run at the 20 % that `syn/config.mk` now gives it, and `construct_n512`, `ratercv_n256`, `crc_l2`, `psum_l8_n64`, `sched_latency_n256`, `construct_n1024`, `crc_l4`, `dec_seq_n512_l8`, `sched_timer`, `sched_engine`, `dec_chbuf_n256` and `sched_record_d8` have no finished run, because a run of 15,000 to 35,000 cells takes one to two and a half hours and 5 to 12 GB, so no more than two fit beside each other on the shared machine.
 - The SDC's 20 ps minimum input delay is taken against a clock that reaches a unit's own sinks 130 to 200 ps later after clock tree synthesis, so unit layouts fill their input paths with hold buffers (6,108 in `sched_queue` for 908 cells of logic), because the input delay does not include the launching block's clock latency.
-- `fsl_pe`, `fsl_sched_record`, `fsl_enc_cache` and `fsl_enc_back` have no layout run, because each is a single module past 40,000 cells at every legal parameter set (`fsl_pe` is 70,595 cells at N = 32, L = 2) and must first be split into sub-modules. `fsl_psum`, `fsl_sched_latency` and the UE build's `fsl_ratercv` have reduced-size runs in `PNR_RUNS` that have not run yet.
+- `fsl_pe`, `fsl_enc_cache` and `fsl_enc_back` have no layout run, because each is a single module past 40,000 cells at every legal parameter set (`fsl_pe` is 70,595 cells at N = 32, L = 2) and must first be split into sub-modules. `fsl_psum`, `fsl_sched_latency`, the UE build's `fsl_ratercv`, the engine's channel buffer `fsl_dec_chbuf` (46,627 cells at N = 512) and the record merge `fsl_sched_record` (47,412 cells in the UE build) have reduced-size runs in `PNR_RUNS` that have not run yet. The record merge's run is at a depth of 8 entries, which is legal for the module alone but not in the scheduler, which needs 16.
+- The scheduler's descriptor parser `fsl_sched_parse` and the logic of `fsl_sched.v` itself have no layout run and are timed only by `make synth-job`. The parser has no register, and the synthesis timing script stops on a design without one.
 - `make gates-top` runs one case on the netlist in a two-state simulator that starts every flop and macro word at a random value, so an unknown left by reset is seen only by `make gates-x`, which runs 600 cycles without traffic.
 - Only the reduced UE build (one engine, `DEC_N_MAX` 128, L = 2) is checked at gate level. The shipped netlists (1.1 and 1.9 million cells) are too large to simulate here, and the gate-level bench runs without the bound checkers, which read RTL signals.
 - The scheduler's "predicted completion equals the actual one" is proved unbounded in two parts that meet at the commit of a job (`fsl_sched_decide-prove`, `fsl_sched_issue-prove`), but only at small sizes: durations and budgets below 16 cycles, strobes at most 16 cycles apart, a two-entry load-start queue built as registers, and the latency unit's figures assumed. The `fsl_sched` glue between the parts is checked from reset only to depth 12, because the whole-scheduler runs do not finish.
