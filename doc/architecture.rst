@@ -123,10 +123,12 @@ Units
        below.
      - ``ENGINES``
    * - fsl_pe
-     - Stage pointer rows, lazy-copy read crossbar, node pointers, split
-       penalties and metric deltas. Per path one fsl_pe_path (64 min-sum
-       processing elements, operand and stage registers, stage bank) and one
-       fsl_pe_node (node registers, node reductions).
+     - Wiring only. One fsl_pe_cross (stage pointer rows, bank selects,
+       lazy-copy read crossbar, node pointers and lane mask, split penalties,
+       metric deltas, split and update output registers), and per path one
+       fsl_pe_path (64 min-sum processing elements, operand and stage
+       registers, stage bank) and one fsl_pe_node (node registers, node
+       reductions).
      - per engine
    * - fsl_psum
      - Left and right partial sums per path, the pointer table of the left
@@ -653,8 +655,8 @@ selection on its last step, so the rows read on that step are the ones of
 G's first step. The writes that C and the nodes make on their last step go to
 the pointer table of fsl_psum, which G reads on its own load steps (see Write
 timing). An operand from the single-port banks is loaded from the second step
-on, with the selects of the running instruction. fsl_pe registers the bank
-selects of every path and each fsl_pe_path its own stage selects, both from
+on, with the selects of the running instruction. fsl_pe_cross registers the
+bank selects of every path and each fsl_pe_path its own stage selects, both from
 the same instruction. The bound checkers of fsl_pe and fsl_pe_path assert
 that the registered selects equal those of the running stage and pointer rows
 on every read.

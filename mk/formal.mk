@@ -26,7 +26,7 @@ FORMAL_RUNS := $(FORMAL_CI_RUNS) $(FORMAL_DEEP_RUNS)
 
 FORMAL_SOURCES := $(wildcard dv/formal/*.sv dv/formal/*.svh) rtl/fsl_defs.vh \
                   rtl/dec/fsl_path.v rtl/dec/fsl_path_sel.v rtl/dec/fsl_dec_seq.v \
-                  rtl/dec/fsl_pe_path.v rtl/dec/fsl_pe_node.v rtl/dec/fsl_pe.v rtl/dec/fsl_psum.v rtl/common/fsl_ram_sp.v \
+                  rtl/dec/fsl_pe_path.v rtl/dec/fsl_pe_node.v rtl/dec/fsl_pe_cross.v rtl/dec/fsl_pe.v rtl/dec/fsl_psum.v rtl/common/fsl_ram_sp.v \
                   rtl/common/fsl_fifo.v rtl/common/fsl_ram_1r1w.v \
                   $(wildcard rtl/job/fsl_sched*.v rtl/job/fsl_regs*.v rtl/job/fsl_dma*.v)
 

@@ -10,6 +10,7 @@ rtl/dec/fsl_dec_seq.v
 rtl/dec/fsl_dec_chbuf.v
 rtl/dec/fsl_pe_path.v
 rtl/dec/fsl_pe_node.v
+rtl/dec/fsl_pe_cross.v
 rtl/dec/fsl_pe.v
 rtl/dec/fsl_psum.v
 rtl/dec/fsl_path_sel.v

@@ -14,6 +14,7 @@ rtl/dec/fsl_construct_dfs.v
 rtl/dec/fsl_construct.v
 rtl/dec/fsl_pe_path.v
 rtl/dec/fsl_pe_node.v
+rtl/dec/fsl_pe_cross.v
 rtl/dec/fsl_pe.v
 rtl/dec/fsl_psum.v
 rtl/dec/fsl_path_sel.v

@@ -229,7 +229,7 @@ module fsl_lazy_formal #(
 
   always_comb begin
     for (int l = 0; l < L; l++) begin
-      pe_ptr[l] = u_pe.ptr_row[l][track_stage*SLOT_W+:SLOT_W];
+      pe_ptr[l] = u_pe.u_cross.ptr_row[l][track_stage*SLOT_W+:SLOT_W];
       psum_ptr[l] = u_psum.ptr_row[l][track_stage*SLOT_W+:SLOT_W];
     end
   end

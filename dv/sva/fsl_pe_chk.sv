@@ -138,9 +138,9 @@ bind fsl_pe fsl_pe_chk #(
     .node_load(node_load),
     .sel_valid(sel_valid),
     .sel_parent(sel_parent),
-    .ptr_row(ptr_row),
-    .read_bank(read_bank_reg),
-    .node_valid(node_valid_reg)
+    .ptr_row(u_cross.ptr_row),
+    .read_bank(u_cross.read_bank_reg),
+    .node_valid(u_cross.node_valid_reg)
 );
 
 // ownership shadow: every f or g writes stage s - 1 of each slot's own bank and every
@@ -339,7 +339,7 @@ bind fsl_dec fsl_pe_owner_chk #(
     .sel_valid(sel_valid),
     .sel_parent(sel_parent),
     .live(live),
-    .ptr_row(u_pe.ptr_row),
-    .node_ptr(u_pe.node_ptr),
-    .split_count(u_pe.split_count_reg)
+    .ptr_row(u_pe.u_cross.ptr_row),
+    .node_ptr(u_pe.u_cross.node_ptr),
+    .split_count(u_pe.u_cross.split_count_reg)
 );
