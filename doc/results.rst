@@ -1458,6 +1458,10 @@ the same rule with the run given on the command line (for example
      - fsl_enc_cache_store, SLOTS 8, SLOT_W 3, USERS_W 2, 9 macros
      - 4,862
      - leaf-map cache of fsl_enc_front without its fsl_construct
+   * - ``pe_cross_n32_l2``
+     - fsl_pe_cross, LIST_SIZE 2, DEC_N_MAX 32
+     - 5,172
+     - cross-path logic of fsl_pe at reduced list size and N
    * - ``sched_queue``
      - fsl_sched_queue, 18 macros
      - 908
@@ -1502,6 +1506,10 @@ the same rule with the run given on the command line (for example
      - fsl_path, LIST_SIZE 8
      - 15,228
      - whole unit
+   * - ``pe_cross_n512_l4``
+     - fsl_pe_cross, LIST_SIZE 4, DEC_N_MAX 512
+     - 18,747
+     - cross-path logic of fsl_pe at reduced list size
    * - ``enc_rows``
      - fsl_enc_rows, SLOTS 8, SLOT_W 3
      - 25,825
@@ -1804,17 +1812,28 @@ same ``make synth`` rule:
      - 6,643
      - 0
 
-fsl_pe holds the pointer rows, the read crossbar, the node pointers and the
-split penalties, and one fsl_pe_path (processing elements, operand and stage
-registers, stage bank) and one fsl_pe_node (node registers and reductions) per
-path. The layout flow has no black boxes, so a run of fsl_pe contains at least
-two paths and stays past 40,000 cells. Its row was measured with
-``make build/synth/pe_n32_l2/summary.txt SYNTH_RUN_pe_n32_l2="fsl_dec fsl_pe LIST_SIZE=2 DEC_N_MAX=32 SRAM_AW=1"``.
-The paths and nodes have layout runs of their own instead, ``pe_path_n1024``
-and ``pe_node`` above, which have not run yet. Their counts come from their
-runs of ``make synth-pe``, each made alone
+fsl_pe is wiring only. It connects one fsl_pe_cross (pointer rows, bank
+selects, read crossbar, node pointers and lane mask, split penalties, metric
+deltas and the split and update registers) to one fsl_pe_path (processing
+elements, operand and stage registers, stage bank) and one fsl_pe_node (node
+registers and reductions) per path. The layout flow has no black boxes, so a
+run of fsl_pe contains at least two paths and stays past 40,000 cells. Its row
+was measured with
+``make build/synth/pe_n32_l2/summary.txt SYNTH_RUN_pe_n32_l2="fsl_dec fsl_pe LIST_SIZE=2 DEC_N_MAX=32 SRAM_AW=1"``
+before fsl_pe_cross was split off and has not been measured again. Its three
+parts have layout runs of their own instead, ``pe_cross_n32_l2``,
+``pe_cross_n512_l4``, ``pe_node`` and ``pe_path_n1024`` above, which have not
+run yet. Their counts come from their runs of ``make synth-pe``, each made alone
 (``make build/synth/<run>/summary.txt``), and ``pe_n512_l8`` of that target
-was not run again. fsl_pe_node has no parameters. A path has its stage bank
+was not run again.
+
+The read crossbar of fsl_pe_cross grows with the square of the list size. It
+has 5,172 cells at L = 2 and N = 32 (``pe_cross_n32_l2``), the smallest legal
+parameters, 18,747 at L = 4 and N = 512 (``pe_cross_n512_l4``) and 84,162 at
+the shipped L = 8 (``pe_cross_n512_l8``, 826 flops), so the shipped list size
+has no layout run. Its ports, not its cells, set the size of its die
+(6,514 pins at L = 2 and 12,964 at L = 4), which ``syn/config.mk`` gives a
+utilisation of 1.5 %. fsl_pe_node has no parameters. A path has its stage bank
 from DEC_N_MAX 256 on. At 256 the bank's 1,024 bits are flops and the path has
 40,560 cells (``pe_path_n256`` of ``make synth-pe``), while at 1,024 the bank
 is twelve macros, so ``pe_path_n1024`` is the smallest path run that keeps the
@@ -1823,8 +1842,8 @@ bank and fits.
 fsl_sched_record keeps its 16 entries of 390-bit records at every source
 count. The engine's sequencer and channel buffer and the
 scheduler's parser, timer and engine trackers have no run either. The engine
-is covered only by its ``path_l8``, ``pe_node``, ``pe_path_n1024``,
-``psum_l8_n64``, ``crc_l2`` and ``crc_l4`` runs.
+is covered only by its ``path_l8``, ``pe_cross_n32_l2``, ``pe_cross_n512_l4``,
+``pe_node``, ``pe_path_n1024``, ``psum_l8_n64``, ``crc_l2`` and ``crc_l4`` runs.
 
 Failed runs
 ~~~~~~~~~~~

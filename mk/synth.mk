@@ -23,6 +23,9 @@ SYNTH_RUN_pe_n512_l8      := fsl_dec fsl_pe LIST_SIZE=8 DEC_N_MAX=512 SRAM_AW=3
 SYNTH_RUN_pe_path_n256    := fsl_dec fsl_pe_path DEC_N_MAX=256 SRAM_AW=1
 SYNTH_RUN_pe_path_n1024   := fsl_dec fsl_pe_path DEC_N_MAX=1024 SRAM_AW=4
 SYNTH_RUN_pe_node         := fsl_dec fsl_pe_node
+SYNTH_RUN_pe_cross_n32_l2 := fsl_dec fsl_pe_cross LIST_SIZE=2 DEC_N_MAX=32
+SYNTH_RUN_pe_cross_n512_l4 := fsl_dec fsl_pe_cross LIST_SIZE=4 DEC_N_MAX=512
+SYNTH_RUN_pe_cross_n512_l8 := fsl_dec fsl_pe_cross LIST_SIZE=8 DEC_N_MAX=512
 SYNTH_RUN_dec_n512_l8     := fsl_dec fsl_dec DEC_N_MAX=512 LIST_SIZE=8 DEC_UPLINK=0 SCH_DEPTH=384
 SYNTH_RUN_dec_n1024_l8_up := fsl_dec fsl_dec DEC_N_MAX=1024 LIST_SIZE=8 DEC_UPLINK=1 SCH_DEPTH=384
 SYNTH_RUN_regs            := fsl_ue fsl_regs ENGINES=2 DEC_N_MAX=512
@@ -45,7 +48,8 @@ SYNTH_RUN_enc             := fsl_enc fsl_enc
 SYNTH_UNIT_construct := construct_n512 construct_n1024
 SYNTH_UNIT_path      := path_l8
 SYNTH_UNIT_crc       := crc_l8_down crc_l8_up
-SYNTH_UNIT_pe        := pe_n512_l8 pe_path_n256 pe_path_n1024 pe_node
+SYNTH_UNIT_pe        := pe_n512_l8 pe_path_n256 pe_path_n1024 pe_node pe_cross_n32_l2 pe_cross_n512_l4 \
+                        pe_cross_n512_l8
 SYNTH_UNIT_dec       := dec_n512_l8 dec_n1024_l8_up
 SYNTH_UNIT_job       := regs dma llr_buf sched sched_gnb ratercv_n512 ratercv_n1024
 SYNTH_UNIT_enc       := enc_front enc_cache_store enc_back enc_back_fill enc_back_select enc_back_uci \

@@ -32,6 +32,8 @@ FSL_RUN_psum_l8_n64     := fsl_dec fsl_psum LIST_SIZE 8 DEC_N_MAX 64
 FSL_RUN_ratercv_n256    := fsl_ue fsl_ratercv ENGINES 2 DEC_N_MAX 256 ENGINE_W 1 CH_AW 4
 FSL_RUN_pe_node         := fsl_dec fsl_pe_node
 FSL_RUN_pe_path_n1024   := fsl_dec fsl_pe_path DEC_N_MAX 1024 SRAM_AW 4
+FSL_RUN_pe_cross_n32_l2 := fsl_dec fsl_pe_cross LIST_SIZE 2 DEC_N_MAX 32
+FSL_RUN_pe_cross_n512_l4 := fsl_dec fsl_pe_cross LIST_SIZE 4 DEC_N_MAX 512
 FSL_RUN                 = $(or $(FSL_RUN_$(FSL_UNIT)),$(error FSL_UNIT $(FSL_UNIT) is not a unit build))
 
 export PLATFORM           = asap7
@@ -80,5 +82,11 @@ FSL_UTILIZATION_dma         := 20
 FSL_UTILIZATION_ratercv_n1024 := 20
 FSL_UTILIZATION_enc_cache_store := 20
 FSL_UTILIZATION_sched_queue := 15
+# The cross-path runs are sized by their ports (6,514 at L = 2, 12,964 at L = 4), not their
+# cells. Pins two tracks apart on M4 and M5 take 0.096 um of edge each, so the die needs at
+# least 160 and 320 um a side. At 1.5 % it is about 210 and 400 um for the cell areas that
+# make synth-pe reports (647 and 2,372 um2).
+FSL_UTILIZATION_pe_cross_n32_l2 := 1.5
+FSL_UTILIZATION_pe_cross_n512_l4 := 1.5
 export CORE_UTILIZATION = $(or $(FSL_UTILIZATION_$(FSL_UNIT)),40)
 export PLACE_DENSITY    = 0.60

@@ -135,7 +135,7 @@ each step and ends with a `N passed, N failed` line over the six steps.
 | `make mutants` | re-runs every killed row of `dv/mutants.tsv` (deliberate one-line test bugs, each planted only in a copy of the tree, never in the product) against the test named in its row, the rows of one test sharing a copy with each fault behind a switch, and fails if one now survives or if a copy fails its tests with every fault off |
 | `make formal-ci` | the formal step of `make ci`: every unbounded SymbiYosys proof, the bounded ring, completion-side and scheduler checks at the depths in the Formal runs table, and the covers that show those depths reached, `JOBS` runs at a time, one line per run with its result, depth and times |
 | `make formal` | the runs of `make formal-ci` and the deeper runs outside CI: the k-induction and pdr runs of the ring, completion-side and scheduler harnesses, the decision contract's own runs, the deeper bounded runs and the longer covers |
-| `make synth` | synthesis and static timing on ASAP7 (outside CI); `make synth-<unit>` runs one unit's list of runs, for example `make synth-pe` for `fsl_pe` and its path and node modules |
+| `make synth` | synthesis and static timing on ASAP7 (outside CI); `make synth-<unit>` runs one unit's list of runs, for example `make synth-pe` for `fsl_pe` and its parts |
 | `make synth-gates` | the netlist of the reduced UE build that `make gates` checks, from the synthesis flow of `make synth` (outside CI) |
 | `make gates` | gate-level checks of that netlist (outside CI): `gates-top` runs the top-level case `top_gates_loopback` on it in Verilator, and `gates-x` starts it from X in Icarus and checks every control output after reset (see `doc/results.rst`) |
 | `make pnr` | layout of the unit runs in `PNR_RUNS` with the OpenROAD flow on ASAP7, one run after another (outside CI, hours); `make pnr-report` makes the table again from the runs already made (see `doc/results.rst`) |
@@ -177,7 +177,7 @@ behind them.
 
 - `make pnr` has not run its list to the end: of its 20 runs, `regs`, `enc_crc`, `sched_queue`, `sched_admit`, `sched_launch`, `enc_xform`, `path_l8`, `llr_buf`, `enc_rows` and `dma` have clean rows. `ratercv_n1024` stopped in macro placement at 40 % utilisation (`MPL-0065`) and has not run at the 20 % that `syn/config.mk` now gives it, and `pe_node`, `construct_n512`, `ratercv_n256`, `crc_l2`, `pe_path_n1024`, `psum_l8_n64`, `sched_latency_n256`, `construct_n1024` and `crc_l4` have no finished run, because a run of 15,000 to 35,000 cells takes one to two and a half hours and 5 to 12 GB, so no more than two fit beside each other on the shared machine.
 - The SDC's 20 ps minimum input delay is taken against a clock that reaches a unit's own sinks 130 to 200 ps later after clock tree synthesis, so unit layouts fill their input paths with hold buffers (6,108 in `sched_queue` for 908 cells of logic), because the input delay does not include the launching block's clock latency.
-- `fsl_sched_record` has no layout run, because it is a single module past 40,000 cells at every legal parameter set. `fsl_pe` itself has none either, because a layout run includes its path modules (72,614 cells at N = 32, L = 2), so only its leaves `fsl_pe_node` and `fsl_pe_path` (at N = 1,024) are in `PNR_RUNS`. `fsl_psum`, `fsl_sched_latency` and the UE build's `fsl_ratercv` have reduced-size runs in `PNR_RUNS` that have not run yet.
+- `fsl_sched_record` has no layout run, because it is a single module past 40,000 cells at every legal parameter set. `fsl_pe` itself has none either, because a layout run includes its path modules (72,614 cells at N = 32, L = 2), so only its parts are in `PNR_RUNS`: `fsl_pe_node`, `fsl_pe_path` (at N = 1,024) and the cross-path `fsl_pe_cross` at L = 2 and L = 4 (84,162 cells at the shipped L = 8). The `fsl_pe_cross` runs have not been started, and their dies are sized by their 6,514 and 12,964 ports. `fsl_psum`, `fsl_sched_latency` and the UE build's `fsl_ratercv` have reduced-size runs in `PNR_RUNS` that have not run yet.
 - `make gates-top` runs one case on the netlist in a two-state simulator that starts every flop and macro word at a random value, so an unknown left by reset is seen only by `make gates-x`, which runs 600 cycles without traffic.
 - Only the reduced UE build (one engine, `DEC_N_MAX` 128, L = 2) is checked at gate level. The shipped netlists (1.1 and 1.9 million cells) are too large to simulate here, and the gate-level bench runs without the bound checkers, which read RTL signals.
 - The scheduler's "predicted completion equals the actual one" is proved unbounded in two parts that meet at the commit of a job (`fsl_sched_decide-prove`, `fsl_sched_issue-prove`), but only at small sizes: durations and budgets below 16 cycles, strobes at most 16 cycles apart, a two-entry load-start queue built as registers, and the latency unit's figures assumed. The `fsl_sched` glue between the parts is checked from reset only to depth 12, because the whole-scheduler runs do not finish.
