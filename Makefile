@@ -20,6 +20,11 @@ cov_file    = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(1))
 # which takes about half the compile time of Verilator's default -Os and simulates the
 # engine cases as fast.
 BENCH_VFLAGS  := --cc --exe --main --timing $(COV_VFLAGS)
+
+# A bound checker port that names a signal its target lacks would otherwise become an
+# implicit net, which the checker reads as a random value. Every bench makes it an error,
+# placed after the bench's own warning switches so that -Wno-lint does not turn it off.
+BENCH_NO_IMPLICIT := -Wwarn-IMPLICIT -Werror-IMPLICIT
 BENCH_CXX_OPT ?= -O1
 BENCH_COMPILE  = $(MAKE) --no-print-directory -C $(1) -f $(2).mk OPT_FAST=$(BENCH_CXX_OPT) \
                  OPT_GLOBAL=$(BENCH_CXX_OPT)

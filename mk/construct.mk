@@ -12,7 +12,7 @@ $(CONSTRUCT_DIR)/n%/Vtb_construct: $(CONSTRUCT_RTL) $(CONSTRUCT_TB) $(CONSTRUCT_
 	@mkdir -p $(@D)
 	@rm -f $@
 	$(VERILATOR) $(BENCH_VFLAGS) --assert --x-assign unique --x-initial unique \
-	  -Wall -Wno-fatal --top-module tb_construct -GDEC_N_MAX=$* -Mdir $(@D) \
+	  -Wall -Wno-fatal $(BENCH_NO_IMPLICIT) --top-module tb_construct -GDEC_N_MAX=$* -Mdir $(@D) \
 	  -f $(CONSTRUCT_F) $(CONSTRUCT_TB) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 	+@$(call BENCH_COMPILE,$(@D),Vtb_construct) >>$(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 

@@ -14,7 +14,7 @@ DEC_RTL    = $(wildcard rtl/dec/*.v rtl/common/*.v) rtl/fsl_defs.vh
 
 # lint of the RTL belongs to the lint target, so the bench build keeps going on warnings
 DEC_VFLAGS := $(BENCH_VFLAGS) --assert --x-assign unique --x-initial unique \
-              -Wno-fatal -Wno-lint -Wno-style -Irtl -y rtl/dec -y rtl/common
+              -Wno-fatal -Wno-lint -Wno-style $(BENCH_NO_IMPLICIT) -Irtl -y rtl/dec -y rtl/common
 
 # one bench per engine build, named v<DEC_N_MAX>_l<LIST_SIZE>_u<DEC_UPLINK>
 dec_param = $(patsubst $(2)%,%,$(word $(1),$(subst _, ,$(3))))

@@ -9,7 +9,7 @@ ENC_BACK_RTL  := rtl/job/fsl_ratercv_rows.v rtl/enc/fsl_enc_back_fill.v rtl/enc/
 ENC_MODEL     := dv/tb/tb_enc_expect.py $(wildcard dv/model/fslmodel/*.py)
 ENC_SEEDS     := 1 2
 ENC_VFLAGS    := --binary --quiet-build -j 2 --timing --assert --x-assign unique --x-initial unique \
-                 -Wno-fatal -Wno-lint -Wno-style $(COV_VFLAGS)
+                 -Wno-fatal -Wno-lint -Wno-style $(BENCH_NO_IMPLICIT) $(COV_VFLAGS)
 
 .PHONY: test-enc test-enc-back test-enc-unit
 

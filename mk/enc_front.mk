@@ -13,7 +13,7 @@ ENC_FRONT_SEEDS := 1 2
 $(ENC_FRONT_DIR)/Vtb_enc_front: $(ENC_FRONT_RTL) $(ENC_FRONT_TB) $(ENC_FRONT_F)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary --quiet-build -j 2 --assert --x-assign unique --x-initial unique \
-	  -Wall -Wno-fatal $(COV_VFLAGS) --top-module tb_enc_front -Mdir $(@D) \
+	  -Wall -Wno-fatal $(BENCH_NO_IMPLICIT) $(COV_VFLAGS) --top-module tb_enc_front -Mdir $(@D) \
 	  -f $(ENC_FRONT_F) $(ENC_FRONT_TB) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
 # expected codewords come from the reference model

@@ -61,7 +61,7 @@ TB_COMMON_SRCS  := dv/tb/tb_common.sv dv/sva/fsl_fifo_chk.sv dv/sva/fsl_ram_chk.
 $(TB_COMMON_DIR)/Vtb_common: rtl/fsl_common.f $(TB_COMMON_SRCS)
 	@mkdir -p $(TB_COMMON_DIR)
 	@rm -f $@
-	$(VERILATOR) $(BENCH_VFLAGS) --assert --timescale 1ns/1ps \
+	$(VERILATOR) $(BENCH_VFLAGS) --assert --timescale 1ns/1ps $(BENCH_NO_IMPLICIT) \
 	  --x-assign unique --x-initial unique -Mdir $(TB_COMMON_DIR) --top-module tb_common \
 	  -f rtl/fsl_common.f \
 	  dv/sva/fsl_fifo_chk.sv dv/sva/fsl_ram_chk.sv dv/tb/tb_common.sv

@@ -5,7 +5,7 @@ PATH_RTL   := rtl/dec/fsl_path_sel.v rtl/dec/fsl_path.v
 PATH_DV    := dv/sva/fsl_path_chk.sv dv/tb/tb_path.sv
 # the bench and checker index arrays with int, so their unused upper bits are waived
 # here; the RTL alone is linted without waivers by lint-path
-PATH_VFLAGS := $(BENCH_VFLAGS) --assert --x-assign unique --x-initial unique -Irtl -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL
+PATH_VFLAGS := $(BENCH_VFLAGS) --assert --x-assign unique --x-initial unique -Irtl -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL $(BENCH_NO_IMPLICIT)
 
 # one binary per list size, every seed run from it and from its own random flop state
 $(PATH_BUILD)/path_l%/Vtb_path: $(PATH_RTL) $(PATH_DV) rtl/fsl_defs.vh

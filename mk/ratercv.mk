@@ -16,7 +16,7 @@ $(RATERCV_DIR)/%/Vtb_ratercv: $(RATERCV_RTL) $(RATERCV_TB)
 	@mkdir -p $(@D)
 	@rm -f $@
 	$(VERILATOR) $(BENCH_VFLAGS) --assert --x-assign unique --x-initial unique \
-	  -Wall -Wno-fatal --top-module tb_ratercv -Mdir $(@D) \
+	  -Wall -Wno-fatal $(BENCH_NO_IMPLICIT) --top-module tb_ratercv -Mdir $(@D) \
 	  -GDEC_N_MAX=$(word 2,$(subst :, ,$(filter $*:%,$(RATERCV_RUNS)))) \
 	  -GENGINES=$(word 3,$(subst :, ,$(filter $*:%,$(RATERCV_RUNS)))) \
 	  -GDEC_UPLINK=$(word 5,$(subst :, ,$(filter $*:%,$(RATERCV_RUNS)))) \

@@ -8,7 +8,7 @@ TOP_KNOWN  := dv/tests/known_failures.txt
 
 # lint of the RTL belongs to the lint target, so the bench build keeps going on warnings
 TOP_VFLAGS := $(BENCH_VFLAGS) --assert --x-assign unique --x-initial unique \
-              -Wno-fatal -Wno-lint -Wno-style --top-module tb_top
+              -Wno-fatal -Wno-lint -Wno-style $(BENCH_NO_IMPLICIT) --top-module tb_top
 
 # the bench a case needs, <build>_w<counter width>, from its cfg.txt: "build ue" or "build gnb"
 # (ue when absent) and "cycle_w", 32 for the shipped block. A case of a reduced build also
