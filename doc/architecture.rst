@@ -45,7 +45,8 @@ Dataflow
                                        fsl_psum, fsl_path,          |
                                        fsl_crc, sequencer)     fsl_llr_buf
                                                                     ^
-    slot_time, symbol_strobe --> fsl_sched, fsl_regs           s_axis_llr
+    slot_time, symbol_strobe --> timer registers               s_axis_llr
+                                   --> fsl_sched, fsl_enc, fsl_regs
 
 Firmware writes descriptors into a submission ring and writes its doorbell in
 fsl_regs. fsl_dma fetches descriptors in ring order with several reads
@@ -333,6 +334,29 @@ its RAM is read on D (see Decoding by ordinal). A load start may fall on the
 decode start cycle, since the new shadow side is the old active one and its
 writes begin a cycle later. fsl_construct takes a new start on its own done
 cycle, so one load can follow another after exactly T_cons cycles.
+
+Timer inputs
+------------
+
+fsl_top registers ``symbol_strobe`` and ``slot_time`` before any unit sees
+them, with one copy of the strobe and the slot for fsl_sched, one for fsl_enc
+and one copy of the strobe for the coalescing timer in fsl_regs. The strobe
+registers are cleared in reset, and the slot registers load on every cycle.
+Each unit takes the registered pair as its timer input, so the strobe's cycle
+of the interface specification is the cycle on which a unit sees it, and no
+unit logic changes with the register. The start test, the ``LATE`` row of the
+decision table, the tick of a decision, the compare bits of fsl_sched_late,
+the encoder's tick and ``LATE`` tests, ``DONE_SLOT`` and the coalescing timer
+all start from these flops.
+
+The register keeps the logic behind both ports to one flop. Taken straight
+from the ports, the strobe and ``slot_time`` would pass a 32-bit serial
+compare and a decision before reaching the job queue's pop and, through the
+encoder's ``LATE`` test and refusal record, the record merge of fsl_sched.
+Keeping the port cycle as the strobe's cycle instead would need every
+decision that counts the strobe to be taken speculatively and confirmed a
+cycle later, with its pop, schedule term and refusal record put back on the
+cycles that the specification gives them.
 
 Late reservation
 ----------------

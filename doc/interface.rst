@@ -101,7 +101,9 @@ Ports
      - 1
      - One strobe for every cycle on which it is high. The timer pulses it
        for one cycle per OFDM symbol, and successive strobes carry
-       increasing ``slot_time`` values.
+       increasing ``slot_time`` values. The block registers it with
+       ``slot_time`` and takes the strobe one cycle later (see Cycle counter
+       and strobes).
    * - ``irq``
      - out
      - 1
@@ -561,7 +563,8 @@ W1C (write one to clear) and WO (write only, reads return zero).
      - ``STROBE_CYCLE``
      - RO
      - 0
-     - Cycle counter value of the latest strobe.
+     - Cycle of the latest strobe, one after the cycle on which
+       ``symbol_strobe`` was high.
    * - 0x0C8
      - ``CYCLE``
      - RO
@@ -1375,14 +1378,34 @@ Cycle counter and strobes
 
 The block keeps a free-running 32-bit cycle counter. It is zero on the first
 cycle after reset and counts every cycle. All cycle values below are counter
-values, taken modulo 2^32 and compared in serial order. The block holds the
-counter value and ``slot_time`` of the latest strobe (``STROBE_CYCLE``,
-``SLOT_TIME``), with a flag that one has been seen since reset. These change
-at the end of the strobe cycle, so a read on the strobe cycle returns the
-previous strobe. Strobes during reset are ignored.
+values, taken modulo 2^32 and compared in serial order.
 
-A job's start tick, tick_k for the k-th decode job, is the cycle on which
-``symbol_strobe`` is high with ``slot_time`` equal to the job's ``START``.
+``symbol_strobe`` and ``slot_time`` pass through one register at the block's
+edge, so the block takes a strobe on the cycle after the one on which
+``symbol_strobe`` is high. That later cycle is the strobe's cycle everywhere
+in this specification. It is the counter value held for the strobe, the tick
+of a job whose ``START`` the strobe carries, and the cycle meant by every rule
+that counts a strobe on its own cycle. A strobe is ignored when ``rst`` is
+high on the cycle of ``symbol_strobe`` or on the strobe's cycle, so a strobe
+on the last cycle before a reset is lost as well as one during it.
+
+The block holds the cycle and ``slot_time`` of the latest strobe
+(``STROBE_CYCLE``, ``SLOT_TIME``), with a flag that one has been seen since
+reset. These change at the end of the strobe's cycle, so a read whose
+handshake is on the cycle of ``symbol_strobe`` or on the strobe's cycle
+returns the previous strobe.
+
+For example, let ``symbol_strobe`` be high on cycle 1000 with ``slot_time``
+7, and let a decode job with ``START`` 7 have r_k and c_k at or before
+1001. The strobe's cycle is 1001, so a_k = s_k = d_k = 1001. The job leaves
+the queue on 1002, its tick is 1001, its earliest load start is 1005, and
+its record counts ``PREDICTED`` and ``OBSERVED`` from 1001. ``STROBE_CYCLE``
+reads 1001 and ``SLOT_TIME`` 7 from a read handshake on 1002 on. An encode
+job with ``START`` 7 waiting at the head with a free slot presents its
+payload read address on 1003, with ``START_OFFSET`` 2.
+
+A job's start tick, tick_k for the k-th decode job, is the cycle of the
+strobe whose ``slot_time`` equals the job's ``START``.
 Because the latest strobe is held, a job that reaches the head of its queue
 after its strobe still knows its tick. Jobs must be submitted in start-time
 order within each ring, because a queue never lets a later job pass an
@@ -1911,12 +1934,13 @@ Reset
 
 The block has one clock domain and one reset, and the reset applies to the
 whole block. Reset clears every job, queue, credit, ring index, base and size,
-the occasion buffers and watermark, the drop counter, the held strobe, the
-kept strobes, the cycle counter, all free-times, the schedule term and their
-busy and held flags, the coalescing timer, ``ERROR``, and the
-interrupt registers to the reset values of the register map. Every job in
-flight, decode or encode, is abandoned without a record. After reset every
-ring is disabled until firmware programs and enables it.
+the occasion buffers and watermark, the drop counter, the timer input
+register, the held strobe, the kept strobes, the cycle counter, all
+free-times, the schedule term and their busy and held flags, the coalescing
+timer, ``ERROR``, and the interrupt registers to the reset values of the
+register map. Every job in flight, decode or encode, is abandoned without a
+record. After reset every ring is disabled until firmware programs and
+enables it.
 
 While ``rst`` is high no port accepts a transfer. ``s_axil_awready``,
 ``s_axil_wready``, ``s_axil_arready``, ``s_axis_llr_tready``,
@@ -1957,7 +1981,7 @@ the outcome is as follows.
    * - Completion consumer write and a completion producer advance
      - The write is checked against the producer index at the start of the
        cycle, and both take effect.
-   * - Completion consumer write and a strobe
+   * - Completion consumer write on a strobe's cycle
      - The coalescing timer is cleared, and the strobe is not counted.
    * - Records from several sources
      - Decode refusal, then engines by index, then the encoder's refusal,
@@ -1986,10 +2010,11 @@ the outcome is as follows.
        block.
    * - Two engines giving the same done
      - The lower engine index is chosen.
-   * - A strobe and a job reaching the head of its queue
+   * - A strobe's cycle and a job reaching the head of its queue
      - The strobe counts from its own cycle, so a job whose ``START`` equals
        its ``slot_time`` has that cycle as its tick.
-   * - A strobe and a read of ``SLOT_TIME`` or ``STROBE_CYCLE``
+   * - ``symbol_strobe``, or the strobe's cycle after it, and a read of
+       ``SLOT_TIME`` or ``STROBE_CYCLE``
      - The read returns the previous strobe.
    * - Doorbell write and a descriptor read error of the same ring
      - Both take effect. The ring halts with the new producer index.
