@@ -344,10 +344,19 @@ and one copy of the strobe for the coalescing timer in fsl_regs. The strobe
 registers are cleared in reset, and the slot registers load on every cycle.
 Each unit takes the registered pair as its timer input, so the strobe's cycle
 of the interface specification is the cycle on which a unit sees it, and no
-unit logic changes with the register. The start test, the ``LATE`` row of the
-decision table, the tick of a decision, the compare bits of fsl_sched_late,
-the encoder's tick and ``LATE`` tests, ``DONE_SLOT`` and the coalescing timer
-all start from these flops.
+unit logic changes with the register.
+
+The held strobe is kept in fsl_sched_timer, inside fsl_sched, from fsl_sched's
+registered strobe and slot. It holds the cycle and ``slot_time`` of the latest
+strobe and the flag that one has been taken, which fsl_regs returns as
+``STROBE_CYCLE``, ``SLOT_TIME`` and ``STROBE_SEEN``, and the N_STROBE kept
+strobes. The entering strobe that fsl_sched_late compares comes from the same
+pair. fsl_enc combines the held strobe with its own registered copy, which
+carries the same values, so no unit sees the ``slot_time`` port beside a
+registered strobe. The start test, the ``LATE`` row of the decision table, the
+tick of a decision, the compare bits of fsl_sched_late, the held strobe, its
+registers and the strobe history, the encoder's tick and ``LATE`` tests,
+``DONE_SLOT`` and the coalescing timer all start from these flops.
 
 The register keeps the logic behind both ports to one flop. Taken straight
 from the ports, the strobe and ``slot_time`` would pass a 32-bit serial

@@ -101,9 +101,8 @@ Ports
      - 1
      - One strobe for every cycle on which it is high. The timer pulses it
        for one cycle per OFDM symbol, and successive strobes carry
-       increasing ``slot_time`` values. The block registers it with
-       ``slot_time`` and takes the strobe one cycle later (see Cycle counter
-       and strobes).
+       increasing ``slot_time`` values. The cycle on which the block takes
+       a strobe is given under Cycle counter and strobes.
    * - ``irq``
      - out
      - 1
@@ -563,8 +562,7 @@ W1C (write one to clear) and WO (write only, reads return zero).
      - ``STROBE_CYCLE``
      - RO
      - 0
-     - Cycle of the latest strobe, one after the cycle on which
-       ``symbol_strobe`` was high.
+     - Counter value on the cycle of the latest strobe.
    * - 0x0C8
      - ``CYCLE``
      - RO
@@ -634,7 +632,7 @@ W1C (write one to clear) and WO (write only, reads return zero).
        been answered.
    * - [5]
      - ``STROBE_SEEN``
-     - A strobe has arrived since reset.
+     - A strobe has been taken since reset.
 
 .. list-table:: ``ERROR`` fields (sticky, W1C)
    :header-rows: 1
@@ -1195,7 +1193,7 @@ A record is 64 bytes. Bytes that no field covers are written as zero.
      - [31:0]
      - ``DONE_SLOT``
      - ``slot_time`` of the latest strobe on the cycle the record is
-       produced.
+       produced, counting a strobe on that cycle.
    * - 0x18
      - [31:0]
      - ``START_OFFSET``
@@ -1390,19 +1388,10 @@ high on the cycle of ``symbol_strobe`` or on the strobe's cycle, so a strobe
 on the last cycle before a reset is lost as well as one during it.
 
 The block holds the cycle and ``slot_time`` of the latest strobe
-(``STROBE_CYCLE``, ``SLOT_TIME``), with a flag that one has been seen since
-reset. These change at the end of the strobe's cycle, so a read whose
-handshake is on the cycle of ``symbol_strobe`` or on the strobe's cycle
-returns the previous strobe.
-
-For example, let ``symbol_strobe`` be high on cycle 1000 with ``slot_time``
-7, and let a decode job with ``START`` 7 have r_k and c_k at or before
-1001. The strobe's cycle is 1001, so a_k = s_k = d_k = 1001. The job leaves
-the queue on 1002, its tick is 1001, its earliest load start is 1005, and
-its record counts ``PREDICTED`` and ``OBSERVED`` from 1001. ``STROBE_CYCLE``
-reads 1001 and ``SLOT_TIME`` 7 from a read handshake on 1002 on. An encode
-job with ``START`` 7 waiting at the head with a free slot presents its
-payload read address on 1003, with ``START_OFFSET`` 2.
+(``STROBE_CYCLE``, ``SLOT_TIME``), with a flag that one has been taken since
+reset (``STROBE_SEEN``). These change at the end of the strobe's cycle. A
+read returns the latest strobe whose cycle is before the read's handshake
+cycle.
 
 A job's start tick, tick_k for the k-th decode job, is the cycle of the
 strobe whose ``slot_time`` equals the job's ``START``.
@@ -1537,6 +1526,17 @@ interleaved PDCCH candidate takes up to about 60 cycles more, because its LLR
 extent depends on its highest bundle index. A job is at the head of the queue
 with its figure 3 cycles after the later of its own figure and the previous
 job's decision.
+
+For example, let ``symbol_strobe`` be high on cycle 1000 with ``slot_time``
+7, and let a decode job with ``START`` 7 pass its checks and have r_k and c_k
+at or before 1001. The strobe's cycle is 1001, so a_k = s_k = d_k = 1001. The
+job leaves the queue on 1002, its tick is 1001, its earliest load start is
+1005, and its record counts ``PREDICTED`` and ``OBSERVED`` from 1001.
+``STROBE_CYCLE`` reads 1001 and ``SLOT_TIME`` 7 for a read whose handshake is
+on 1002. An encode job with ``START`` 7 that passes its checks and has a
+``LATEST_START`` of 2 or more, waiting at the head with a free payload slot
+and the read address channel free, presents its payload read address on
+1003, with ``START_OFFSET`` 2.
 
 Latency
 -------
@@ -1801,8 +1801,9 @@ jobs ahead of it wait for their last beats.
    * - The descriptor fails its checks.
      - ``BAD_DESCRIPTOR``
      - h_k
-   * - ``START`` is behind the latest strobe's ``slot_time`` on a cycle
-       from h_k on, before the tick is seen.
+   * - ``START`` is behind the ``slot_time`` of the latest strobe on a cycle
+       from h_k on, counting a strobe on that cycle, before the tick is
+       seen.
      - ``LATE``
      - that cycle
    * - The job cannot start by tick + ``LATEST_START``.
@@ -1922,8 +1923,9 @@ errors are never coalesced.
 
 ``CPL`` is coalesced. Let pending be (``CPL_PROD`` - ``CPL_CONS``) mod 2^16.
 A timer counts strobes while pending is not zero. It is cleared when pending
-is zero and on every write to ``CPL_CONS`` with all four strobes, including an
-illegal one that is ignored and sets ``DOORBELL``. It stops at 2^16 - 1.
+is zero and on every write to ``CPL_CONS`` with all four write strobes,
+including an illegal one that is ignored and sets ``DOORBELL``. It stops at
+2^16 - 1.
 ``CPL`` is set while ``IRQ_COUNT`` is not zero and pending is at least
 ``IRQ_COUNT``, or while ``IRQ_TIMEOUT`` is not zero and the timer is at least
 ``IRQ_TIMEOUT``. Firmware clears it by consuming records.
@@ -1934,8 +1936,8 @@ Reset
 
 The block has one clock domain and one reset, and the reset applies to the
 whole block. Reset clears every job, queue, credit, ring index, base and size,
-the occasion buffers and watermark, the drop counter, the timer input
-register, the held strobe, the kept strobes, the cycle counter, all
+the occasion buffers and watermark, the drop counter, the registered
+strobe, the held strobe, the kept strobes, the cycle counter, all
 free-times, the schedule term and their busy and held flags, the coalescing
 timer, ``ERROR``, and the interrupt registers to the reset values of the
 register map. Every job in flight, decode or encode, is abandoned without a
@@ -2013,9 +2015,11 @@ the outcome is as follows.
    * - A strobe's cycle and a job reaching the head of its queue
      - The strobe counts from its own cycle, so a job whose ``START`` equals
        its ``slot_time`` has that cycle as its tick.
-   * - ``symbol_strobe``, or the strobe's cycle after it, and a read of
-       ``SLOT_TIME`` or ``STROBE_CYCLE``
-     - The read returns the previous strobe.
+   * - A strobe's cycle and a read of ``SLOT_TIME``, ``STROBE_CYCLE`` or
+       ``STATUS``
+     - The read does not see that strobe. It returns the latest strobe
+       whose cycle is before the read's handshake cycle, and
+       ``STROBE_SEEN`` as it was before that strobe.
    * - Doorbell write and a descriptor read error of the same ring
      - Both take effect. The ring halts with the new producer index.
    * - ``CTRL`` write clearing a ring's enable and a descriptor read error
