@@ -145,6 +145,30 @@ module fsl_top #(
   wire [31:0] occ_seq;
   wire llr_overflow;
 
+  // timer inputs, one copy per unit
+  reg sched_strobe_reg;
+  reg [31:0] sched_slot_reg;
+  reg enc_strobe_reg;
+  reg [31:0] enc_slot_reg;
+  reg regs_strobe_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sched_strobe_reg <= 1'b0;
+      enc_strobe_reg <= 1'b0;
+      regs_strobe_reg <= 1'b0;
+    end else begin
+      sched_strobe_reg <= symbol_strobe;
+      enc_strobe_reg <= symbol_strobe;
+      regs_strobe_reg <= symbol_strobe;
+    end
+  end
+
+  always @(posedge clk) begin
+    sched_slot_reg <= slot_time;
+    enc_slot_reg <= slot_time;
+  end
+
   // decode records leave the scheduler with KIND clear
   wire dec_record = dec_rec_valid && !dec_rec_data[`FSL_REC_KIND_BIT];
 
@@ -174,7 +198,7 @@ module fsl_top #(
       .s_axil_rvalid(s_axil_rvalid),
       .s_axil_rready(s_axil_rready),
       .irq(irq),
-      .symbol_strobe(symbol_strobe),
+      .symbol_strobe(regs_strobe_reg),
       .cycle(cycle),
       .strobe_seen(strobe_seen),
       .strobe_slot(strobe_slot),
@@ -395,8 +419,8 @@ module fsl_top #(
       .desc_data(enc_desc_data),
       .queue_pop(enc_queue_pop),
       .cycle(cycle),
-      .slot_time(slot_time),
-      .symbol_strobe(symbol_strobe),
+      .slot_time(enc_slot_reg),
+      .symbol_strobe(enc_strobe_reg),
       .strobe_seen(strobe_seen),
       .strobe_cycle(strobe_cycle),
       .strobe_slot(strobe_slot),
@@ -460,8 +484,8 @@ module fsl_top #(
   ) u_sched (
       .clk(clk),
       .rst(rst),
-      .slot_time(slot_time),
-      .symbol_strobe(symbol_strobe),
+      .slot_time(sched_slot_reg),
+      .symbol_strobe(sched_strobe_reg),
       .cycle(cycle),
       .strobe_seen(strobe_seen),
       .strobe_cycle(strobe_cycle),

@@ -13,7 +13,8 @@ from fslmodel.scramble import pdcch_c_init
 from fslmodel.topcase import (CPL_BASE, DEC_BASE, ERROR_LLR_OVERFLOW, REG_STATUS, REG_CPL_FREE, REG_CPL_PROD, REG_CREDITS,
                               REG_CTRL, REG_DEC_CONS, REG_DEC_PROD, REG_ERROR, REG_ID,
                               REG_OCC_DROPS, REG_OCC_STATUS, REG_OCC_WATERMARK, ID_VALUE, CREDITS_RESET, TopCase,
-                              REG_CPL_BASE_LO, REG_CPL_SIZE, CTRL_CPL_EN, CTRL_DEC_EN, STATUS_CPL_BUSY)
+                              REG_CPL_BASE_LO, REG_CPL_SIZE, CTRL_CPL_EN, CTRL_DEC_EN, STATUS_CPL_BUSY,
+                              REG_SLOT_TIME, REG_STROBE_CYCLE)
 
 UE_RNTI = 0x4601
 CS_RNTI = 0x7A13
@@ -63,7 +64,7 @@ def single_dci():
     case = TopCase("top_single_dci", 11)
     desc = dci(40, 1, 2, 8, start=10, budget=20000, occasion=1, tag=0x0101, last=True)
     one_occasion(case, desc, present=200)
-    case.strobes_every(1000, 2000, 8, 7)
+    case.ticks_every(1000, 2000, 8, 7)
     case.submit([desc], 300)
     case.consume(1)
     case.finish()
@@ -74,7 +75,7 @@ def bch_decode():
     case = TopCase("top_bch", 12)
     desc = bch(start=3, budget=20000, occasion=9, tag=0x0B0C, offset=101, last=True)
     one_occasion(case, desc, 1200, rnti=None, es_n0_db=1.0)
-    case.strobes_every(2000, 3000, 4, 2)
+    case.ticks_every(2000, 3000, 4, 2)
     case.submit([desc], 300)
     case.consume(1)
     case.finish()
@@ -100,7 +101,7 @@ def blind_search():
     wanted = [d for d in descs if d.a == 136 and d.al_log2 == 2 and d.first_cce == 44][0]
     case.transmit(llrs, wanted, rnti=CS_RNTI, es_n0_db=3.0)
     case.occasion(1, llrs, present=100)
-    case.strobes_every(5000, 7000, 14, 19)
+    case.ticks_every(5000, 7000, 14, 19)
     case.submit(descs, 300)
     case.consume(48)
     case.measure(72000)
@@ -113,7 +114,7 @@ def deadline_boundary():
     probe = dci(40, 1, 0, 8, start=0, budget=0, occasion=1, tag=0)
     exact = idle_latency(probe)
     one_occasion(case, probe)
-    case.strobes_every(4000, 8000, 6, 10)
+    case.ticks_every(4000, 8000, 6, 10)
     descs = [dci(40, 1, 0, 8, start=10, budget=exact, occasion=1, tag=0x10),
              dci(40, 1, 0, 8, start=11, budget=exact - 1, occasion=1, tag=0x11),
              dci(40, 1, 0, 8, start=12, budget=exact, occasion=1, tag=0x12, last=True)]
@@ -128,7 +129,7 @@ def refuse_then_admit():
     probe = dci(40, 1, 0, 8, start=0, budget=0, occasion=1, tag=0)
     exact = idle_latency(probe)
     one_occasion(case, probe)
-    case.strobes_every(4000, 8000, 4, 10)
+    case.ticks_every(4000, 8000, 4, 10)
     # job 1 fits only when its load starts D_ADM after its own decision, not after the tick
     descs = [dci(40, 1, 0, 8, start=10, budget=exact - 1, occasion=1, tag=0x20),
              dci(40, 1, 0, 8, start=10, budget=exact + job.C_SCH, occasion=1, tag=0x21),
@@ -154,7 +155,7 @@ def sixty_four():
     case.transmit(llrs, descs[3], rnti=UE_RNTI, es_n0_db=6.0)
     case.transmit(llrs, descs[16 + 9], rnti=CS_RNTI, es_n0_db=6.0)
     case.occasion(1, llrs, present=100)
-    case.strobes_every(5000, 6000, 6, 5)
+    case.ticks_every(5000, 6000, 6, 5)
     case.submit(descs, 300)
     case.consume(64)
     case.finish()
@@ -175,7 +176,7 @@ def all_fail_crc():
                   es_n0_db=6.0)
     noise_bch = bch(start=4, budget=BIG_BUDGET, occasion=1, tag=0x33, offset=16 * 108, last=True)
     case.occasion(1, llrs, present=100)
-    case.strobes_every(4000, 5000, 5, 4)
+    case.ticks_every(4000, 5000, 5, 4)
     case.submit([wrong_rnti, noise_only, wrong_seed, noise_bch], 300)
     case.consume(4)
     case.finish()
@@ -187,7 +188,7 @@ def tick_passed():
     one_occasion(case, dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0))
     # slot 10 never strobes
     for cycle, slot in ((1000, 7), (9000, 8), (17000, 9), (25000, 11), (33000, 12), (41000, 13)):
-        case.strobe(cycle, slot)
+        case.tick(cycle, slot)
     case.submit([dci(40, 1, 2, 8, start=7, budget=BIG_BUDGET, occasion=1, tag=0x50)], 9500)
     case.submit([dci(40, 1, 2, 8, start=9, budget=BIG_BUDGET, occasion=1, tag=0x51)], 17100)
     case.submit([dci(40, 1, 2, 8, start=10, budget=BIG_BUDGET, occasion=1, tag=0x52)], 20000)
@@ -211,7 +212,7 @@ def idle_gap():
     slot = 1
     consumed = 0
     for offset in (1, -1, 0):
-        case.strobe(tick, slot)
+        case.tick(tick, slot)
         case.submit([dci(40, 1, 2, 8, start=slot, budget=budget, occasion=1, tag=0x60 + slot)],
                     tick - 4000)
         consumed += 1
@@ -225,7 +226,7 @@ def idle_gap():
     consumed += 1
     case.consume(consumed)
     tick = submit + 3000 + job.C_ADM + half + 101
-    case.strobe(tick, slot)
+    case.tick(tick, slot)
     case.submit([dci(40, 1, 2, 8, start=slot, budget=budget, occasion=1, tag=0x60 + slot,
                      last=True)], tick - 4000)
     consumed += 1
@@ -249,7 +250,7 @@ def reset_mid_search():
     mark_last(descs)
     case.transmit(llrs, descs[2], rnti=UE_RNTI, es_n0_db=3.0)
     case.occasion(1, llrs, present=100)
-    case.strobes_every(6000, 20000, 3, 3)
+    case.ticks_every(6000, 20000, 3, 3)
     case.submit(descs, 300)
     case.solve()
     done = sorted(r.decision.produced for r in case.records(0))
@@ -276,7 +277,7 @@ def reset_mid_search():
     case.transmit(llrs, again[1], rnti=UE_RNTI, es_n0_db=4.0)
     case.occasion(5, llrs, present=0)
     case.program()
-    case.strobes_every(5000, 6000, 3, 1)
+    case.ticks_every(5000, 6000, 3, 1)
     case.submit(again, 400)
     case.consume(4)
     case.finish()
@@ -288,7 +289,7 @@ def full_completion_ring():
     one_occasion(case, dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0), dec_size_log=4,
                  cpl_size_log=2)
     for cycle, slot in ((6000, 1), (8000, 2), (20000, 3), (22000, 4)):
-        case.strobe(cycle, slot)
+        case.tick(cycle, slot)
     descs = []
     for k in range(8):
         slot = 1 + k // 2
@@ -319,7 +320,7 @@ def overflow_then_normal():
     dci_desc = dci(40, 2, 4, 8, start=6, budget=BIG_BUDGET, occasion=3, tag=0x92, last=True)
     case.transmit(second, dci_desc, rnti=UE_RNTI, es_n0_db=4.0)
     case.occasion(3, second, present=100)
-    case.strobes_every(6000, 4000, 4, 6)
+    case.ticks_every(6000, 4000, 4, 6)
     overflowed = bch(start=6, budget=BIG_BUDGET, occasion=1, tag=0x90, offset=0, last=True)
     case.submit([overflowed, bch_desc, dci_desc], 300)
     case.consume(3)
@@ -342,7 +343,7 @@ def backpressured_occasion():
         case.occasion(seq, llrs, present=100)
         descs.append(pair)
     order = [descs[0][0], descs[1][0], descs[0][1], descs[1][1], descs[2][0], descs[2][1]]
-    case.strobes_every(5000, 6000, 5, 4)
+    case.ticks_every(5000, 6000, 5, 4)
     case.submit(order, 300)
     # an occasion that no job names, below the watermark, is dropped; one above it is
     # held until firmware releases it
@@ -376,7 +377,7 @@ def two_symbol_coreset():
     case.transmit(llrs, descs[0], rnti=UE_RNTI, es_n0_db=4.0)
     case.transmit(llrs, descs[4], rnti=CS_RNTI, es_n0_db=4.0)
     case.occasion(1, llrs, present=100)
-    case.strobes_every(5000, 5000, 4, 8)
+    case.ticks_every(5000, 5000, 4, 8)
     case.submit(descs, 300)
     case.consume(5)
     case.finish()
@@ -398,7 +399,7 @@ def interleaved_coreset():
     case.transmit(llrs, descs[0], rnti=CS_RNTI, es_n0_db=4.0)
     case.transmit(llrs, descs[2], rnti=UE_RNTI, es_n0_db=4.0)
     case.occasion(1, llrs, present=100)
-    case.strobes_every(5000, 5000, 4, 8)
+    case.ticks_every(5000, 5000, 4, 8)
     case.submit(descs, 300)
     case.consume(4)
     case.finish()
@@ -426,7 +427,7 @@ def random_backpressure():
         case.transmit(llrs, group[3], es_n0_db=2.0)
         case.occasion(seq, llrs, present=100 + 3000 * seq)
         descs.extend(group)
-    case.strobes_every(8000, 9000, 5, 2)
+    case.ticks_every(8000, 9000, 5, 2)
     case.submit(descs[:8], 4000)
     case.submit(descs[8:], 9000)
     case.consume(14)
@@ -438,8 +439,8 @@ def bus_errors():
     case = TopCase("top_bus_errors", 26, allowed_errors=0x5, required_errors=0x5,
                    read_latency_min=10, read_latency_max=30)
     one_occasion(case, dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0), dec_size_log=3)
-    case.strobe(8000, 1)
-    case.strobe(16000, 2)
+    case.tick(8000, 1)
+    case.tick(16000, 2)
     descs = [dci(40, 1, 2, 8, start=1 if k < 2 else 2, budget=BIG_BUDGET, occasion=1, tag=0xD0 + k,
                  last=k == 5) for k in range(6)]
     # descriptor slot 2 reads back SLVERR and record 1 is answered DECERR
@@ -464,7 +465,7 @@ def cpl_resize():
     one_occasion(case, dci(40, 1, 2, 8, start=0, budget=0, occasion=1, tag=0), dec_size_log=4,
                  cpl_size_log=3)
     for cycle, slot in ((6000, 1), (8000, 2), (26000, 3), (28000, 4), (46000, 5), (48000, 6)):
-        case.strobe(cycle, slot)
+        case.tick(cycle, slot)
     descs = [dci(40, 1, 2, 8, start=1 + k // 2, budget=BIG_BUDGET, occasion=1, tag=0xE0 + k,
                  last=k == 11) for k in range(12)]
     new_base = CPL_BASE + 0x10000
@@ -521,7 +522,7 @@ def passed_tick(name="top_passed_tick", build=job.UE_BUILD):
     ticks = {7: 1000, 8: 7000, 9: 13000, 10: 19000, 11: 25000, 12: 31000, 13: 31002,
              14: 40000, 15: 46000, 16: 52000, 17: 58000, 19: 64000}
     for slot, cycle in ticks.items():
-        case.strobe(cycle, slot)
+        case.tick(cycle, slot)
     # two and then three jobs of a passed tick, and a job of the next tick behind them
     case.submit([job_at(7), job_at(7, first=4), admitted], 2000)
     case.submit([job_at(9), job_at(9, first=4), job_at(9, first=6), job_at(10)], 13500)
@@ -547,10 +548,74 @@ def passed_tick(name="top_passed_tick", build=job.UE_BUILD):
     return case
 
 
+def strobe_reads():
+    """Reads of the held strobe with their handshake on chosen cycles around strobes on
+    consecutive cycles, and DEADLINE refusals produced on a strobe's cycle and the one before."""
+    case = TopCase("top_strobe_reads", 90)
+    early = dci(40, 1, 2, 8, start=40, budget=0, occasion=1, tag=0x5A00)
+    late = dci(40, 1, 2, 8, start=42, budget=0, occasion=1, tag=0x5A01, last=True)
+    one_occasion(case, early)
+    case.submit([early, late], 300)
+
+    # the first strobe since reset, read on its own cycle and after it
+    case.strobe(2000, 6)
+    case.expect_strobe_read(2001, REG_STATUS)
+    case.expect_strobe_read(2010, REG_STATUS)
+
+    # two strobes on consecutive cycles, read on each cycle from the first port strobe on
+    slot = 7
+    for offset in range(4):
+        for address in (REG_SLOT_TIME, REG_STROBE_CYCLE):
+            base = 3000 + 1000 * (2 * offset + (address == REG_STROBE_CYCLE))
+            case.strobe(base, slot)
+            case.strobe(base + 1, slot + 1)
+            case.expect_strobe_read(base + offset, address)
+            slot += 2
+
+    # DONE_SLOT of a refusal produced on a strobe's cycle, and of one produced a cycle before
+    case.tick(15000, 40)
+    case.tick(15000 + job.D_ADM, 41)
+    case.tick(25000, 42)
+    case.tick(25000 + job.D_ADM + 1, 43)
+    case.consume(2)
+    case.finish()
+    case.solve()
+    records = sorted(case.records(0), key=lambda r: r.index)
+    assert [(r.status, r.decision.produced, r.record.done_slot) for r in records] == [
+        (job.DEADLINE, 15000 + job.D_ADM, 41), (job.DEADLINE, 25000 + job.D_ADM, 42)]
+    return case
+
+
+# the bench raises the reset after the cycle that follows the wait, and strobes go on both
+STROBE_RESET_AT = 4000
+
+
+def strobe_reset():
+    """Strobes on the last cycle before a reset, on the last cycle of the reset and on the
+    first cycle after it."""
+    case = TopCase("top_strobe_reset", 91)
+    case.program()
+    case.strobe(1000, 5)
+    case.expect_strobe_read(1100, REG_SLOT_TIME)
+    case.strobe(STROBE_RESET_AT, 8)
+    case.strobe(STROBE_RESET_AT + 1, 9)
+    case.wait(STROBE_RESET_AT)
+    case.reset(5)
+    case.strobe(-1, 10)
+    case.strobe(0, 11)
+    case.expect_strobe_read(1, REG_STATUS)
+    case.expect_strobe_read(4, REG_SLOT_TIME)
+    case.expect_strobe_read(8, REG_STROBE_CYCLE)
+    case.expect_strobe_read(12, REG_STATUS)
+    case.program()
+    case.finish()
+    return case
+
+
 CASES = [single_dci, bch_decode, blind_search, deadline_boundary, refuse_then_admit, sixty_four,
          all_fail_crc, tick_passed, idle_gap, reset_mid_search, full_completion_ring,
          overflow_then_normal, backpressured_occasion, two_symbol_coreset, random_backpressure,
-         bus_errors, interleaved_coreset, cpl_resize, passed_tick]
+         bus_errors, interleaved_coreset, cpl_resize, passed_tick, strobe_reads, strobe_reset]
 
 
 # gNB build
@@ -576,7 +641,7 @@ def figures_ready(descs, cycle, after=0):
 def submit_when_ready(case, descs, period, count, first_slot):
     """Strobes from after the last latency figure can be ready, then the jobs at cycle 300."""
     ready = figures_ready(descs, 300)
-    case.strobes_every(ready + 1000, period, count, first_slot)
+    case.ticks_every(ready + 1000, period, count, first_slot)
     case.submit(descs, 300, ready=(300, ready))
     case.consume(len(descs))
 
@@ -662,7 +727,7 @@ def gnb_deadline_boundary():
     probe = uci(100, 1500, 0, 0, 1, 0)
     exact = idle_latency(probe)
     one_occasion(case, probe, 1504, es_n0_db=1.0)
-    case.strobes_every(5000, 6000, 4, 1)
+    case.ticks_every(5000, 6000, 4, 1)
     descs = [uci(100, 1500, 1, exact - 1, 1, 0x3400),
              uci(100, 1500, 2, exact, 1, 0x3401),
              uci(100, 1500, 3, exact - 2, 1, 0x3402),
@@ -679,7 +744,7 @@ def gnb_reset_mid_decode():
     codes = [(40, 300, 3.0), (189, 1500, 0.0), (100, 8192, -6.0)]
     descs = uci_occasions(case, codes, start=1, budget=BIG_BUDGET, first_seq=1, tag=0x3500)
     descs[1].start = descs[2].start = 2
-    case.strobes_every(5000, 5000, 2, 1)
+    case.ticks_every(5000, 5000, 2, 1)
     case.submit(descs, 300)
     case.solve()
     results = {r.desc.tag: r.decision for r in case.records(0)}
@@ -703,7 +768,7 @@ def gnb_reset_mid_decode():
     case.transmit(llrs, again, es_n0_db=0.0)
     case.occasion(4, llrs, present=0)
     case.program()
-    case.strobes_every(5000, 5000, 2, 1)
+    case.ticks_every(5000, 5000, 2, 1)
     case.submit([again], 400)
     case.consume(1)
     case.finish()
@@ -737,7 +802,7 @@ def gnb_interleaver_banks():
             desc.start = slot
         ready = figures_ready(descs[:descs.index(group[-1]) + 1], 300)
         tick = max(ready + 1000, tick + busy)
-        case.strobe(tick, slot)
+        case.tick(tick, slot)
         case.submit(group, 300, ready=(300, ready))
         busy = 100 if group[-1].last_of_occasion is False else 4000
         for desc in group:
@@ -761,8 +826,8 @@ def gnb_random_backpressure():
                            start=3, budget=BIG_BUDGET, first_seq=2, tag=0x3710, present=3000)
     ready = figures_ready(first, 300)
     later = figures_ready(second, 4000, ready)
-    case.strobe(ready + 1000, 2)
-    case.strobe(later + 20000, 3)
+    case.tick(ready + 1000, 2)
+    case.tick(later + 20000, 3)
     case.submit(first, 300, ready=(300, ready))
     case.submit(second, 4000, ready=(4000, later))
     case.consume(len(first) + len(second))
@@ -796,7 +861,7 @@ def gnb_uci_random():
             desc.start = 1 + seq
         ready = figures_ready(descs[:descs.index(group[-1]) + 1], 300)
         tick = max(ready + 1000, tick + busy)
-        case.strobe(tick, 1 + seq)
+        case.tick(tick, 1 + seq)
         case.submit(group, 300, ready=(300, ready))
         busy = 6000
         for desc in group:
@@ -821,7 +886,7 @@ def ue_uci_unsupported():
     case.transmit(llrs, descs[0], rnti=UE_RNTI, es_n0_db=4.0)
     case.transmit(llrs, descs[6], rnti=CS_RNTI, es_n0_db=4.0)
     case.occasion(1, llrs, present=100)
-    case.strobes_every(5000, 6000, 3, 2)
+    case.ticks_every(5000, 6000, 3, 2)
     case.submit(descs, 300)
     case.consume(len(descs))
     case.finish()
@@ -918,9 +983,9 @@ def late_reserve_gnb_pair(delay):
     for k, desc in enumerate(descs):
         desc.start = 2 + k
         desc.budget = load + 2 * execute - 146
-    case.strobe(940, 1)
+    case.tick(940, 1)
     for k in range(3):
-        case.strobe(1000 + 100 * k, 2 + k)
+        case.tick(1000 + 100 * k, 2 + k)
     ready = 990 + delay
     case.submit([warm] + descs, 300, ready=held_windows(4, 1, ready, (300, 930)),
                 holds={1: ready - HELD_READY})
@@ -968,8 +1033,8 @@ def late_drain_48(delay):
     case.occasion(1, llrs, present=100)
     warm_tick = 3500
     tick = 6000
-    case.strobe(warm_tick, 18)
-    case.strobes_every(tick, 7000, 12, 20)
+    case.tick(warm_tick, 18)
+    case.ticks_every(tick, 7000, 12, 20)
     # job 3 is on schedule 8 cycles before its s_3, and late by delay - 8 cycles
     held = 3
     ready = tick + held * job.C_SCH - 8 + delay
@@ -1005,7 +1070,7 @@ def late_tick_case(name, seed, build, budgets, late_by, tick=2000, held=1):
              for k, budget in enumerate(budgets)]
     descs[-1].last_of_occasion = True
     one_occasion(case, descs[0], present=100)
-    case.strobe(tick, 1)
+    case.tick(tick, 1)
     ready = tick + held * job.C_SCH + late_by
     case.submit(descs, 300, ready=held_windows(len(descs), held, ready, (300, tick - 100)),
                 holds={held: ready - HELD_READY})
@@ -1049,9 +1114,9 @@ def late_past(name, seed, build):
     descs += [late_job(2, BIG_BUDGET, 0x6402 + 16 * seed + k, first=2 * k, last=k == 1)
               for k in range(2)]
     one_occasion(case, descs[0], present=100)
-    case.strobe(tick, 1)
-    case.strobe(later, 2)
-    case.strobe(later + 30000, 3)
+    case.tick(tick, 1)
+    case.tick(later, 2)
+    case.tick(later + 30000, 3)
     ready = later - 600
     # the held job misses the construction cache, so its ready cycle is taken with slack
     case.submit(descs, 300, ready=held_windows(4, 0, ready, None, slack=2),
@@ -1087,9 +1152,9 @@ def late_drain_bound(name, seed, build):
                        last=k == 5) for k in range(6)]
     one_occasion(case, first[0], present=100)
     ticks = (2000, 14000)
-    case.strobe(ticks[0], 1)
-    case.strobe(ticks[1], 2)
-    case.strobe(ticks[1] + 30000, 3)
+    case.tick(ticks[0], 1)
+    case.tick(ticks[1], 2)
+    case.tick(ticks[1] + 30000, 3)
     for descs, tick, late_by, cycle in ((first, ticks[0], 2 * drain + 1, 300),
                                         (second, ticks[1], 2 * drain, 10000)):
         ready = tick + job.C_SCH + late_by
@@ -1120,7 +1185,7 @@ def late_strobes_lost(name, seed, build):
     one_occasion(case, descs[0], present=100)
     for slot, cycle in ((1, 2000), (2, 2200), (3, 2400), (4, 2600), (5, 12000), (6, 12200),
                         (7, 12400), (8, 12600)):
-        case.strobe(cycle, slot)
+        case.tick(cycle, slot)
     ready = 3000
     case.submit(descs, 300, ready=held_windows(4, 1, ready, (300, 1900)),
                 holds={1: ready - HELD_READY})
@@ -1149,7 +1214,7 @@ def ready_boundary_hit(name, seed, build):
              late_job(3, BIG_BUDGET, 0x6B02 + 16 * seed, first=2, last=True)]
     one_occasion(case, descs[1], present=100)
     for slot, cycle in ((1, 2000), (2, 4000), (3, 8000)):
-        case.strobe(cycle, slot)
+        case.tick(cycle, slot)
     case.submit(descs[:1], 300, ready=(300, 1900))
     for desc, cycle, ready in ((descs[1], 3000, 4000), (descs[2], 7000, 8001)):
         case.submit([desc], cycle, ready=[(ready, ready)], holds={0: ready - HELD_READY})
@@ -1171,7 +1236,7 @@ def ready_boundary_miss(name, seed, build):
             case.reset(5)
         desc = late_job(1, BIG_BUDGET, tag + 16 * seed, last=True)
         one_occasion(case, desc, present=100)
-        case.strobe(2000, 1)
+        case.tick(2000, 1)
         case.submit([desc], 300, ready=[(ready, ready)],
                     holds={0: ready - miss_ready(desc, build)})
         case.consume(1)
@@ -1205,8 +1270,8 @@ def late_occasion_hold(name="top_late_occasion_hold_ue", seed=82):
             case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
         case.occasion(seq, llrs, present=100 + 100 * seq)
     tick = 4000
-    case.strobe(1500, 1)
-    case.strobe(tick, 2)
+    case.tick(1500, 1)
+    case.tick(tick, 2)
     ready = tick + 5
     case.submit([warm, late] + behind, 300,
                 ready=[(300, 1400)] + held_windows(3, 0, ready, None),
@@ -1277,8 +1342,8 @@ def late_reserve_list_full_ue(name="top_late_reserve_list_full_ue", seed=86, cou
     case.occasion(1, llrs, present=100)
     tick = 2000
     doorbell = tick + 10000
-    case.strobe(tick, 1)
-    case.strobe(doorbell + 200000, 2)
+    case.tick(tick, 1)
+    case.tick(doorbell + 200000, 2)
     case.submit(late + ontime, doorbell)
     case.consume(count + 4)
     case.finish()
@@ -1290,7 +1355,7 @@ def late_reserve_list_full_ue(name="top_late_reserve_list_full_ue", seed=86, cou
     last = max(r.decision.decision for end in (0, 1) for r in case.run_model(end, phase, False)[0]
                if r.index < count)
     second = last + 1000
-    phase.strobes[-1] = (second, 2)
+    phase.strobes[-1] = (second - job.STROBE_DELAY, 2)
     case.credit_windows()
     case.solve()
     records = {r.index: r for r in case.records(0)}
@@ -1357,7 +1422,7 @@ def late_reserve_credit_hold_ue(name="top_late_reserve_credit_hold_ue", seed=87)
     case.program()
     case.occasion(1, case.noise(coreset * 108), present=100)
     tick = 2000
-    case.strobe(tick, 1)
+    case.tick(tick, 1)
     ready = tick + 200
     case.submit(descs, 300, ready=held_windows(6, 0, ready, None, slack=2),
                 holds={0: ready - miss_ready(descs[0], job.UE_BUILD)})
@@ -1409,7 +1474,7 @@ def late_idle_gap(name="top_late_idle_gap_ue_w16", seed=83, budgets=None):
     case.transmit(llrs, first, rnti=UE_RNTI, es_n0_db=4.0)
     case.occasion(1, llrs, present=100)
     tick = 2000
-    case.strobe(tick, 1)
+    case.tick(tick, 1)
     case.submit([first], 300, ready=(300, 1900))
     case.consume(1)
     done = tick + idle_latency(first)
@@ -1421,7 +1486,7 @@ def late_idle_gap(name="top_late_idle_gap_ue_w16", seed=83, budgets=None):
         slot = 2 + number
         pair = [w16_job(slot, 0x6E01 + 2 * number),
                 w16_job(slot, 0x6E02 + 2 * number, budget=exact[number], last=number == 1)]
-        case.strobe(tick, slot)
+        case.tick(tick, slot)
         ready = tick + late_by
         case.submit(pair, tick - 4000, ready=held_windows(2, 0, ready, None),
                     holds={0: ready - HELD_READY})
@@ -1444,7 +1509,7 @@ def late_idle_gap(name="top_late_idle_gap_ue_w16", seed=83, budgets=None):
         status, code = job.check_decode(submission.desc, W16)
         timing = job.job_timing(code, submission.desc) if status is None else job.Timing()
         jobs.append((submission.desc, status, timing, submission.ready[0]))
-    plain_serial = job.decide_all(jobs, job.Timer(case.phase.strobes), W16.engines, bits,
+    plain_serial = job.decide_all(jobs, job.Timer.from_port(case.phase.strobes), W16.engines, bits,
                                   flagged=False)
     assert all(d.status == job.DEADLINE for d in plain_serial[1:])
     return check_late_run(case, {1, 3})
@@ -1469,7 +1534,7 @@ def late_old_term(name="top_late_old_term_ue_w16", seed=84):
     # the third job of slot 2 is decided after the strobe of slot 3 (LATE on schedule)
     strobes = ((2000, 2), (2050, 3), (10000, 4), (2096 + quarter - 180, 5))
     for cycle, slot in strobes:
-        case.strobe(cycle, slot)
+        case.tick(cycle, slot)
     term = 2000 + 3 * job.C_SCH
     ready = term + quarter + 100
     case.submit(ahead + [old] + behind, 300,
@@ -1520,9 +1585,9 @@ def late_old_tick(name="top_late_old_tick_ue_w16", seed=85, chain=24, second=200
         case.occasion(1, llrs, present=100)
         tick = 2000
         ready = tick + quarter + extra
-        case.strobe(tick, 1)
-        case.strobe(tick + second, 2)
-        case.strobe(ready + 4 * (chain + 2) + 200, 3)
+        case.tick(tick, 1)
+        case.tick(tick + second, 2)
+        case.tick(ready + 4 * (chain + 2) + 200, 3)
         case.submit(descs, 300,
                     ready=[(300, 1900)] * 2 + held_windows(len(descs) - 2, 0, ready, None),
                     holds={2: ready - HELD_READY})
@@ -1592,7 +1657,7 @@ def plain(case, mode, a, e, start, tag, rnti=0, latest=FAR_START, **fields):
 def enc_dci_levels(name="top_enc_dci_levels", build=job.UE_BUILD):
     case = encode_case(name, 40, build=build, enc_ready_percent=60, arready_percent=50,
                        rvalid_percent=60, read_latency_min=2, read_latency_max=30)
-    case.strobe(5000, 3)
+    case.tick(5000, 3)
     items = []
     rntis = (UE_RNTI, CS_RNTI, 0xFFFF, 0x0001, OTHER_RNTI, 0x8000)
     for number, (al_log2, a) in enumerate(((0, 12), (0, 57), (1, 40), (2, 64), (3, 99),
@@ -1618,7 +1683,7 @@ UCI_STRADDLE = [
 def enc_uci_straddle(name="top_enc_uci_straddle", build=job.UE_BUILD):
     case = encode_case(name, 41, build=build, enc_ready_percent=70)
     # one strobe only: a job that reached the head after a later strobe would be LATE
-    case.strobe(5000, 3)
+    case.tick(5000, 3)
     kinds = set()
     items = []
     for number, (a, e) in enumerate(UCI_STRADDLE):
@@ -1638,7 +1703,7 @@ def enc_uci_straddle(name="top_enc_uci_straddle", build=job.UE_BUILD):
 def enc_rate_32():
     # Encode timing holds the interval with payload data two cycles after its address
     case = encode_case("top_enc_rate_32", 42, read_latency_min=2, read_latency_max=2)
-    case.strobe(5000, 3)
+    case.tick(5000, 3)
     items = [plain(case, 0, 40, 216, 3, 0xE300 + k, rnti=(UE_RNTI, CS_RNTI)[k % 2])
              for k in range(36)]
     case.submit_encode(items, 300)
@@ -1654,7 +1719,7 @@ def enc_rate_n64():
     # at N = 64 the encoder's own pace is 6 cycles a pair, so the read data channel's 2R paces
     # a run whose descriptors are read while it streams
     case = encode_case("top_enc_rate_n64", 49, read_latency_min=2, read_latency_max=2)
-    case.strobe(5000, 3)
+    case.tick(5000, 3)
     items = [plain(case, 0, 12, 60, 3, 0xE500 + k, rnti=(UE_RNTI, CS_RNTI)[k % 2])
              for k in range(40)]
     case.submit_encode(items, 300)
@@ -1680,7 +1745,7 @@ def enc_stall_blind_search():
     wanted = [d for d in descs if d.a == 64 and d.al_log2 == 3 and d.first_cce == 8][0]
     case.transmit(llrs, wanted, rnti=UE_RNTI, es_n0_db=2.0)
     case.occasion(1, llrs, present=100)
-    case.strobes_every(5000, 7000, 14, 19)
+    case.ticks_every(5000, 7000, 14, 19)
     # the modulator stalls before the first encode can stream and lets go after the search
     case.hold(200, True)
     encodes = [plain(case, 0, 40, 432, 20, 0xE400, rnti=UE_RNTI),
@@ -1721,7 +1786,7 @@ def enc_full_decode_queue():
     descs = full_decode_queue(coreset, 5, 0x4400, lambda index: BIG_BUDGET)
     case.transmit(llrs, descs[5], rnti=UE_RNTI, es_n0_db=6.0)
     case.occasion(1, llrs, present=100)
-    case.strobes_every(5000, 6000, 12, 5)
+    case.ticks_every(5000, 6000, 12, 5)
     case.submit(descs, 300)
     # decode queue full with eight more descriptors waiting: the encode must still start near its tick
     case.poll(REG_CREDITS, 0, 0xFF)
@@ -1745,7 +1810,7 @@ def enc_payload_read_decode_queue_full():
     case.transmit(llrs, descs[5], rnti=UE_RNTI, es_n0_db=6.0)
     case.occasion(1, llrs, present=100)
     for cycle, slot in ((6000, 6), (12000, 7), (20000, 8)):
-        case.strobe(cycle, slot)
+        case.tick(cycle, slot)
     ahead = [(300, 5900)] * 64
     behind = [(300, 19000)] * 8
     case.submit(descs, 300, ready=ahead + behind)
@@ -1775,7 +1840,7 @@ def enc_payload_read_decode_queue_full():
 def enc_late():
     case = encode_case("top_enc_late", 45)
     # one strobe a long way from the next, so that a refusal's slot does not hang on the encoder
-    case.strobes_every(5000, 35000, 4, 5)
+    case.ticks_every(5000, 35000, 4, 5)
     case.hold(4000, True)
     # twelve jobs ahead fill the encoder's bound on jobs in flight while the stream is held,
     # so the thirteenth cannot start by its latest start
@@ -1800,7 +1865,7 @@ def enc_late():
 
 def enc_bad_and_bus_error():
     case = encode_case("top_enc_bad_and_bus_error", 46, read_latency_min=5, read_latency_max=25)
-    case.strobes_every(5000, 6000, 4, 3)
+    case.ticks_every(5000, 6000, 4, 3)
     bad = [
         dict(mode=0, a=40, e=216, opcode=0x01),
         dict(mode=3, a=40, e=216),
@@ -1835,7 +1900,7 @@ PAYLOAD_SLOT_MISALIGNED = 0x0004_F010
 
 def enc_order_behind_stall():
     case = encode_case("top_enc_order_behind_stall", 51, read_latency_min=5, read_latency_max=25)
-    case.strobes_every(5000, 20000, 2, 3)
+    case.ticks_every(5000, 20000, 2, 3)
     # the first job streams into a held modulator, and the refusal and the failed payload
     # read behind it are recorded before its DONE
     case.hold(4000, True)
@@ -1855,7 +1920,7 @@ def enc_order_behind_stall():
 
 def enc_reset_mid_stream():
     case = encode_case("top_enc_reset_mid_stream", 47, enc_ready_percent=50, reset_in_stream=1)
-    case.strobes_every(3000, 6000, 3, 3)
+    case.ticks_every(3000, 6000, 3, 3)
     case.submit_encode([plain(case, 2, 189, 8192, 3, 0xE800),
                         plain(case, 0, 40, 216, 3, 0xE801, rnti=UE_RNTI)], 300)
     case.fw.append("V 40 60000")
@@ -1872,7 +1937,7 @@ def enc_reset_mid_stream():
     case.occasion(5, llrs, present=0)
     case.program()
     case.program_encode()
-    case.strobes_every(5000, 6000, 3, 1)
+    case.ticks_every(5000, 6000, 3, 1)
     case.submit([desc], 400)
     case.submit_encode([plain(case, 2, 189, 8192, 1, 0xE810),
                         plain(case, 0, 40, 216, 2, 0xE811, rnti=CS_RNTI)], 500)
@@ -1885,7 +1950,7 @@ def enc_reset_mid_stream():
 
 def enc_loopback():
     case = encode_case("top_enc_loopback", 48)
-    case.strobes_every(3000, 10000, 4, 3)
+    case.ticks_every(3000, 10000, 4, 3)
     dci_payload = case.random_bits(40)
     bch_payload = case.random_bits(32)
     sent_dci = case.enc_desc(0, 40, 432, 3, FAR_START, 0xE900, CS_RNTI)
@@ -1925,7 +1990,7 @@ GATES = job.Build(1, 128, False, 2)
 
 def gates_loopback():
     case = encode_case("top_gates_loopback", 52, build=GATES)
-    case.strobes_every(3000, 2000, 4, 3)
+    case.ticks_every(3000, 2000, 4, 3)
     dci_payload = case.random_bits(40)
     sent = case.enc_desc(0, 40, 108, 3, FAR_START, 0xEA00, CS_RNTI)
     case.submit_encode([(sent, case.payload(dci_payload), False)], 300)
@@ -1956,7 +2021,7 @@ def irq_timer():
     one_occasion(case, desc, present=200, irq_count=4)
     case.write(topcase.REG_IRQ_TIMEOUT, 2)
     case.expect_reg(topcase.REG_IRQ_TIMEOUT, 2)
-    case.strobes_every(1000, 2000, 10, 7)
+    case.ticks_every(1000, 2000, 10, 7)
     case.submit([desc], 300)
     case.consume(1)
     case.finish()
@@ -2007,7 +2072,7 @@ def last_beat_at_load(name, seed, build, shift, occasion, tag):
         rnti = UE_RNTI
     payload = case.transmit(llrs, descs[0], rnti=rnti, es_n0_db=6.0)
     case.occasion(occasion, llrs)
-    case.strobes_every(5000, 8000, 2, 10)
+    case.ticks_every(5000, 8000, 2, 10)
     case.submit(descs, 300)
     case.pin_stream()
 

@@ -136,7 +136,7 @@ class RandomCase:
                 status, code = job.check_decode(desc, self.build)
                 timing = job.job_timing(code, desc) if status is None else job.Timing()
                 checked.append((desc, status, timing, window[end]))
-        decisions = job.decide_all(checked, job.Timer(self.plan.strobes), self.build.engines,
+        decisions = job.decide_all(checked, job.Timer.from_port(self.plan.strobes), self.build.engines,
                                    self.build.cycle_bits)
         for decision, item in zip(decisions, checked):
             decision.t_rr = item[2].t_rr
@@ -605,7 +605,6 @@ class RandomCase:
         """fw.txt lines of one random register access, checked against the state at cycle."""
         case = self.case
         ticks = sorted(self.plan.strobes)
-        before = [t for t in ticks if t[0] < cycle]
         after = [t for t in ticks if t[0] >= cycle]
         stable = dict(STABLE)
         stable[REG_CTRL] = self.ctrl_at(cycle)
@@ -613,13 +612,14 @@ class RandomCase:
             address = sorted(stable)[value % len(stable)]
             case.expect_reg(address, stable[address])
         elif kind == 1:
+            handshake = cycle
             if after and after[0][0] < cycle + 1500:
-                case.wait(after[0][0] + 20)
-                before, after = before + after[:1], after[1:]
-            slot, strobe = (before[-1][1], before[-1][0]) if before else (0, 0)
+                handshake = after[0][0] + 20
+                case.wait(handshake)
+            seen, slot, strobe = job.strobe_registers(ticks, handshake)
             case.expect_reg(REG_SLOT_TIME, slot)
             case.expect_reg(REG_STROBE_CYCLE, strobe % (1 << self.build.cycle_bits))
-            case.expect_reg(REG_STATUS, 0x20 if before else 0, 0x23)
+            case.expect_reg(REG_STATUS, 0x20 if seen else 0, 0x23)
         elif kind == 2:
             address = UNMAPPED[value % len(UNMAPPED)]
             case.fw.append(f"A {address:03x} 0 ffffffff {SLVERR}")

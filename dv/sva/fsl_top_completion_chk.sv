@@ -18,10 +18,12 @@ module fsl_top_completion_chk #(
   localparam int ENGINE_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
   localparam logic [31:0] MASK = (CYCLE_W >= 32) ? 32'hffff_ffff : ((32'd1 << CYCLE_W) - 32'd1);
 
-  // own cycle count and the tick of every slot_time seen
+  // own cycle count and the tick of every slot_time seen, one cycle after its port strobe
   int unsigned now;
   int unsigned tick_of[int unsigned];
   int unsigned done_at[ENGINES][$];
+  logic strobe_taken;
+  logic [31:0] slot_taken;
 
   wire [3:0] status = dec_rec_data[3:0];
   wire [1:0] engine = dec_rec_data[9:8];
@@ -47,13 +49,16 @@ module fsl_top_completion_chk #(
   end
 
   always_ff @(posedge clk) begin
+    slot_taken <= slot_time;
     if (rst) begin
       now <= 0;
+      strobe_taken <= 1'b0;
       tick_of.delete();
       for (int e = 0; e < ENGINES; e++) done_at[e].delete();
     end else begin
       now <= now + 1;
-      if (symbol_strobe) tick_of[slot_time] = now;
+      strobe_taken <= symbol_strobe;
+      if (strobe_taken) tick_of[slot_taken] = now;
       if (engine_record && int'(engine) < ENGINES && done_at[engine_index].size() != 0) begin
         void'(done_at[engine_index].pop_front());
       end

@@ -301,20 +301,37 @@ module tb_top;
     total_cycles <= total_cycles + 1;
   end
 
-  // timer
+  // timer, with the cycles on which symbol_strobe is high. The block registers the strobe,
+  // so it takes each one STROBE_DELAY cycles later. Cycle -1 of a phase is the last cycle of
+  // the reset before it, whose strobe the block must ignore.
+  localparam longint STROBE_DELAY = 1;
   int timer_phase[$];
   longint timer_cycle[$];
   longint unsigned timer_slot[$];
   int timer_index;
+  int reset_length;
+  int reset_edges;
 
   function automatic longint tick_cycle(int in_phase, longint unsigned slot);
     for (int i = 0; i < timer_slot.size(); i++)
-    if (timer_phase[i] == in_phase && timer_slot[i] == slot) return timer_cycle[i];
+    if (timer_phase[i] == in_phase && timer_slot[i] == slot && timer_cycle[i] >= 0)
+      return timer_cycle[i] + STROBE_DELAY;
     return -1;
   endfunction
 
+  always @(posedge clk) reset_edges <= rst ? reset_edges + 1 : 0;
+
+  // slot_time is sampled only with symbol_strobe, so it carries other values in between
   always @(negedge clk) begin
     symbol_strobe = 1'b0;
+    slot_time = 32'(cyc) * 32'h9E37_79B9;
+    if (rst && started && reset_edges == reset_length - 1) begin
+      for (int i = timer_index; i < timer_cycle.size(); i++)
+      if (timer_phase[i] == phase + 1 && timer_cycle[i] == -1) begin
+        symbol_strobe = 1'b1;
+        slot_time = timer_slot[i][31:0];
+      end
+    end
     if (!rst && started) begin
       while (timer_index < timer_cycle.size() && (timer_phase[timer_index] < phase ||
              (timer_phase[timer_index] == phase && timer_cycle[timer_index] < cyc)))
@@ -705,6 +722,34 @@ module tb_top;
                                       resp));
   endtask
 
+  // a read whose address handshake is on the given cycle
+  task automatic read_on_cycle(longint at, bit [11:0] address, output bit [31:0] data);
+    int waited = 0;
+    @(negedge clk);
+    if (cyc > at) fail($sformatf("read of %h for cycle %0d reached on cycle %0d", address, at, cyc));
+    while (cyc < at) @(negedge clk);
+    s_axil_araddr = address;
+    s_axil_arvalid = 1'b1;
+    @(posedge clk);
+    if (!s_axil_arready) fail($sformatf("read of %h not accepted on cycle %0d", address, at));
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    s_axil_rready = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (s_axil_rvalid) break;
+      if (++waited > 10000) begin
+        fail($sformatf("register read %h got no data", address));
+        break;
+      end
+    end
+    data = s_axil_rdata;
+    if (s_axil_rresp != 2'b00) fail($sformatf("register read %h got response %0d", address,
+                                              s_axil_rresp));
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+  endtask
+
   task automatic reg_read(bit [11:0] address, output bit [31:0] data);
     bit [1:0] resp;
     axil_read(address, data, resp);
@@ -867,6 +912,7 @@ module tb_top;
              cyc, reads_outstanding, writes_outstanding, occasion_beat, enc_beat);
     if (cfg.get("reset_in_traffic", 0) != 0 && (reads_outstanding == 0 || occasion_beat == 0))
       fail("reset did not hit a read and an occasion in flight");
+    reset_length = cycles;
     if (aligned) rst = 1'b1;
     else #0.5 rst = 1'b1;
     axil_idle();
@@ -982,6 +1028,13 @@ module tb_top;
           if ((value & mask) != data)
             fail($sformatf("register %h reads %h, expected %h under mask %h", address, value, data,
                            mask));
+        end
+        "Z": begin
+          void'($fscanf(fd, "%d %h %h %h", count, address, data, mask));
+          read_on_cycle(count, address[11:0], value);
+          if ((value & mask) != data)
+            fail($sformatf("register %h read on cycle %0d gives %h, expected %h under mask %h",
+                           address, count, value, data, mask));
         end
         "P": begin
           void'($fscanf(fd, "%h %h %h %d", address, data, mask, timeout));
@@ -1300,9 +1353,9 @@ module tb_top;
     bit [31:0] earlier = 0;
     bit [31:0] latest = 0;
     foreach (timer_cycle[i])
-    if (timer_phase[i] == in_phase) begin
-      if (timer_cycle[i] < cycle) earlier = timer_slot[i][31:0];
-      if (timer_cycle[i] <= cycle) latest = timer_slot[i][31:0];
+    if (timer_phase[i] == in_phase && timer_cycle[i] >= 0) begin
+      if (timer_cycle[i] + STROBE_DELAY < cycle) earlier = timer_slot[i][31:0];
+      if (timer_cycle[i] + STROBE_DELAY <= cycle) latest = timer_slot[i][31:0];
     end
     // a strobe on the production cycle itself may or may not be the latest one
     return seen == earlier ? earlier : latest;

@@ -29,6 +29,7 @@ C_ADM = 4
 C_SCH = 32
 D_ADM = 4
 N_STROBE = 4
+STROBE_DELAY = 1
 OCC_BUFFERS = 2
 OCC_BUFFER_LLRS = 16384
 LLRS_PER_BEAT = 16
@@ -467,8 +468,17 @@ def check_decode(desc, build=UE_BUILD):
 # radio timer
 
 class Timer:
+    """Strobes as the block takes them, (cycle, slot_time) on the strobe's cycle."""
+
     def __init__(self, strobes):
         self.strobes = sorted((int(c), int(s) % (1 << SLOT_BITS)) for c, s in strobes)
+
+    @classmethod
+    def from_port(cls, strobes):
+        """Timer of strobes given on the cycles symbol_strobe is high, each taken
+        STROBE_DELAY cycles later by the register at the block's edge.  A cycle below
+        zero lies in the reset before the first cycle, and its strobe is ignored."""
+        return cls((int(c) + STROBE_DELAY, s) for c, s in strobes if int(c) >= 0)
 
     def latest(self, cycle):
         """(cycle, slot_time) of the latest strobe at or before cycle, or None."""
@@ -489,6 +499,13 @@ class Timer:
     def slot_at(self, cycle):
         latest = self.latest(cycle)
         return latest[1] if latest else 0
+
+
+def strobe_registers(strobes, handshake):
+    """(STROBE_SEEN, SLOT_TIME, STROBE_CYCLE) of a read whose handshake is on cycle
+    handshake, from port strobes: the latest strobe whose cycle is before the handshake."""
+    latest = Timer.from_port(strobes).latest(handshake - 1)
+    return (1, latest[1], latest[0]) if latest else (0, 0, 0)
 
 
 # admission
@@ -1037,13 +1054,14 @@ def run(jobs, strobes, occasions, build=UE_BUILD, releases=(), stretch=(1.0, 1.0
         first_delay=(0, 0), decode=True):
     """Records of every decode job in completion-ring order.
 
-    jobs: list of JobInput in decode-ring order; strobes: (cycle, slot_time);
+    jobs: list of JobInput in decode-ring order; strobes: (cycle, slot_time) with the
+    cycle on which symbol_strobe is high;
     occasions: list of Occasion in stream order; releases: (cycle, q) firmware
     OCC_RELEASE writes.  stretch and first_delay give the range of stream
     timing the bench may produce; every job's input status must be the same at
     both ends, or the case is ill-posed and ValueError is raised.
     """
-    timer = Timer(strobes)
+    timer = Timer.from_port(strobes)
     descs = [j.desc for j in jobs]
     checked = []
     codes = []
@@ -1249,7 +1267,8 @@ def encode_run(jobs, strobes, read_latency=(4, 4), stall=(), ready_percent=100):
     """Records and streams of encode jobs in encode-ring order.
 
     jobs: EncodeInput in ring order, ready the earliest and latest cycle at
-    which the job can reach the head of the encode queue.  stall: (from, to)
+    which the job can reach the head of the encode queue.  strobes: (cycle,
+    slot_time) with the cycle on which symbol_strobe is high.  stall: (from, to)
     cycles during which the modulator holds the stream.  Every outcome is
     worked out at the fast and the slow end of the encoder's freedom and of the
     stream's back-pressure, and a job whose status, or whose refusal's
@@ -1258,7 +1277,7 @@ def encode_run(jobs, strobes, read_latency=(4, 4), stall=(), ready_percent=100):
     on when the stream and memory answer, so they are left zero here and the
     bench takes them from what it observes at the ports.
     """
-    timer = Timer(strobes)
+    timer = Timer.from_port(strobes)
     stretch = (1.0, 3.0 * 100.0 / ready_percent + 0.5)
     ends = []
     for slow in (0, 1):

@@ -41,6 +41,8 @@ REG_OCC_RELEASE = 0x0A0
 REG_OCC_WATERMARK = 0x0A4
 REG_OCC_DROPS = 0x0A8
 REG_OCC_STATUS = 0x0AC
+REG_SLOT_TIME = 0x0C0
+REG_STROBE_CYCLE = 0x0C4
 
 ID_VALUE = 0x46530100
 BUILD_UE = 0x00080902
@@ -49,6 +51,7 @@ CREDITS_RESET = 0x10401040
 CTRL_DEC_EN = 1
 CTRL_CPL_EN = 4
 STATUS_CPL_BUSY = 1 << 4
+STATUS_STROBE_SEEN = 1 << 5
 IRQ_CPL = 1
 IRQ_ERR = 2
 ERROR_LLR_OVERFLOW = 1 << 4
@@ -155,6 +158,15 @@ class TopCase:
     def expect_reg(self, address, value, mask=0xFFFFFFFF):
         self.fw.append(f"R {address:03x} {value & mask:x} {mask:x}")
 
+    def expect_strobe_read(self, cycle, address):
+        """A read of SLOT_TIME, STROBE_CYCLE or STATUS whose address handshake is on cycle,
+        checked against the strobes of this phase given so far."""
+        seen, slot, taken = job.strobe_registers(self.phase.strobes, cycle)
+        value, mask = {REG_SLOT_TIME: (slot, 0xFFFFFFFF),
+                       REG_STROBE_CYCLE: (taken % (1 << self.build.cycle_bits), 0xFFFFFFFF),
+                       REG_STATUS: (STATUS_STROBE_SEEN if seen else 0, STATUS_STROBE_SEEN)}[address]
+        self.fw.append(f"Z {cycle} {address:03x} {value:x} {mask:x}")
+
     def poll(self, address, value, mask=0xFFFFFFFF, timeout=20000):
         self.fw.append(f"P {address:03x} {value & mask:x} {mask:x} {timeout}")
 
@@ -226,13 +238,22 @@ class TopCase:
             self.expect_reg(REG_DEC_CONS, self.producer)
         self.fw.append("Q")
 
-    # timer and stream
+    # timer and stream, strobe giving the cycle on which symbol_strobe is high
     def strobe(self, cycle, slot):
         self.phase.strobes.append((cycle, slot))
 
     def strobes_every(self, first, period, count, first_slot):
         for i in range(count):
             self.strobe(first + i * period, first_slot + i)
+
+    def tick(self, cycle, slot):
+        """A strobe that the block takes on cycle, so symbol_strobe is high STROBE_DELAY
+        cycles earlier."""
+        self.strobe(cycle - job.STROBE_DELAY, slot)
+
+    def ticks_every(self, first, period, count, first_slot):
+        for i in range(count):
+            self.tick(first + i * period, first_slot + i)
 
     def occasion(self, seq, llrs, present=0, beats=None):
         self.phase.occasions.append(job.Occasion(seq, list(llrs), present, beats))

@@ -14,6 +14,11 @@ def plain(start, budget, tag=0):
                                 rnti_count=1)
 
 
+def taken(strobes):
+    """Port strobes of the block's run, from (cycle, slot_time) on the cycles it takes them."""
+    return [(cycle - job.STROBE_DELAY, slot) for cycle, slot in strobes]
+
+
 def decide(descs, strobes, ready=0, cycle_bits=32, flagged=True, statuses=None, engines=2):
     jobs = []
     for k, desc in enumerate(descs):
@@ -552,7 +557,7 @@ def test_descriptor_checks():
 def occasion_case(seq_list, present, descs, strobes, ready=0, releases=()):
     occasions = [job.Occasion(q, [0] * 864, present=p) for q, p in zip(seq_list, present)]
     jobs = [job.JobInput(d, ready) for d in descs]
-    return job.run(jobs, strobes, occasions, releases=releases, decode=False)
+    return job.run(jobs, taken(strobes), occasions, releases=releases, decode=False)
 
 
 def bch(start, occasion, last=True, tag=0):
@@ -592,7 +597,7 @@ def test_missing_and_incomplete_occasion():
 def test_overflowed_occasion_then_normal():
     occasions = [job.Occasion(1, [0] * 16400, present=0), job.Occasion(2, [0] * 864, present=100)]
     jobs = [job.JobInput(bch(1, 1)), job.JobInput(bch(1, 2))]
-    results, fates = job.run(jobs, [(5000, 1)], occasions, decode=False)
+    results, fates = job.run(jobs, taken([(5000, 1)]), occasions, decode=False)
     by_tag = {r.index: r.status for r in results}
     assert by_tag == {0: job.INPUT_ERROR, 1: job.FOUND}
     assert fates[0].bad and not fates[1].bad
@@ -600,7 +605,7 @@ def test_overflowed_occasion_then_normal():
 
 def test_short_occasion_is_input_error():
     occasions = [job.Occasion(1, [0] * 800, present=0)]
-    results, _ = job.run([job.JobInput(bch(1, 1))], [(5000, 1)], occasions, decode=False)
+    results, _ = job.run([job.JobInput(bch(1, 1))], taken([(5000, 1)]), occasions, decode=False)
     assert results[0].status == job.INPUT_ERROR
 
 
@@ -612,7 +617,7 @@ def test_record_order_on_one_cycle():
              job.DecodeDescriptor(opcode=0, tag=1)]
     jobs = [job.JobInput(descs[0], 0), job.JobInput(descs[1], done - 4)]
     occasions = [job.Occasion(1, [0] * 864, present=0)]
-    results, _ = job.run(jobs, [(1000, 1)], occasions, decode=False)
+    results, _ = job.run(jobs, taken([(1000, 1)]), occasions, decode=False)
     assert [r.decision.produced for r in results] == [done, done]
     assert [r.index for r in results] == [1, 0]
 
@@ -687,7 +692,7 @@ def uci_run(build, a=100, e=1500, es_n0_db=1.0, seed=5):
     desc = job.DecodeDescriptor(mode=2, a=a, e=e, start=1, budget=100000, occasion=1, tag=7,
                                 last_of_occasion=True, llr_offset=16)
     occasion = job.Occasion(1, [0] * 16 + llrs, present=0)
-    results, _ = job.run([job.JobInput(desc, 0)], [(1000, 1)], [occasion], build)
+    results, _ = job.run([job.JobInput(desc, 0)], taken([(1000, 1)]), [occasion], build)
     return code, desc, payload, results[0]
 
 
@@ -773,12 +778,12 @@ def test_stream_beats_zero_beyond_e():
 
 def encode_outcomes(items, strobes, **kwargs):
     return [(job.STATUS_NAMES[r.record.status], r.produced) for r in
-            job.encode_run(items, strobes, **kwargs)]
+            job.encode_run(items, taken(strobes), **kwargs)]
 
 
 def test_encode_on_time_streams_and_records():
     items = [job.EncodeInput(enc(), job.payload_bytes([0] * 40), (100, 200))]
-    (result,) = job.encode_run(items, [(1000, 5)])
+    (result,) = job.encode_run(items, taken([(1000, 5)]))
     assert result.record.status == job.DONE and result.record.kind == 1
     assert result.record.tick_slot == 5 and result.record.tag == 0x10
     assert result.start == (1000, 1000) and len(result.beats) == 4
@@ -799,7 +804,7 @@ def test_encode_behind_one_held_job_depends_on_the_encoder():
     long_job = job.EncodeInput(enc(mode=2, a=189, e=8192, latest=10 ** 6, tag=1), b"", (100, 200))
     short = job.EncodeInput(enc(latest=50, tag=2), b"", (100, 200))
     with pytest.raises(ValueError):
-        job.encode_run([long_job, short], [(1000, 5)], stall=((900, 5000),))
+        job.encode_run([long_job, short], taken([(1000, 5)]), stall=((900, 5000),))
 
 
 def test_encode_interval_by_hand():
@@ -832,7 +837,7 @@ def test_encode_start_behind_latest_strobe_is_late_at_head():
     items = [job.EncodeInput(enc(start=5, tag=3), b"", (3000, 3100))]
     assert encode_outcomes(items, [(1000, 5), (2000, 6)]) == [("LATE", (3000, 3100))]
     with pytest.raises(ValueError):
-        job.encode_run(items, [(1000, 5), (2000, 6), (3050, 7)])
+        job.encode_run(items, taken([(1000, 5), (2000, 6), (3050, 7)]))
 
 
 def test_bad_encode_refused_at_head_without_waiting_for_the_encoder():
@@ -842,11 +847,57 @@ def test_bad_encode_refused_at_head_without_waiting_for_the_encoder():
     assert outcome[1] == ("BAD_DESCRIPTOR", (1001, 1001))
 
 
+# timer inputs taken through the edge register
+
+def test_port_strobe_is_taken_a_cycle_later():
+    timer = job.Timer.from_port([(-1, 4), (0, 5), (1000, 7)])
+    assert timer.strobes == [(1, 5), (1001, 7)]
+
+
+def test_read_of_consecutive_strobes_returns_the_strobe_before_the_handshake():
+    # port strobes on 1000 (slot 7) and 1001 (slot 8) are taken on 1001 and 1002
+    strobes = [(500, 6), (1000, 7), (1001, 8)]
+    assert job.strobe_registers(strobes, 1000) == (1, 6, 501)
+    assert job.strobe_registers(strobes, 1001) == (1, 6, 501)
+    assert job.strobe_registers(strobes, 1002) == (1, 7, 1001)
+    assert job.strobe_registers(strobes, 1003) == (1, 8, 1002)
+
+
+def test_strobe_seen_on_the_first_strobe_cycle_reads_clear():
+    assert job.strobe_registers([(500, 6)], 501) == (0, 0, 0)
+    assert job.strobe_registers([(500, 6)], 502) == (1, 6, 501)
+
+
+def test_worked_example_of_a_port_strobe():
+    # symbol_strobe on 1000 with slot_time 7 (interface specification, Decisions)
+    occasions = [job.Occasion(1, [0] * 864, present=0)]
+    results, _ = job.run([job.JobInput(bch(7, 1), 0)], [(1000, 7)], occasions, decode=False)
+    d = results[0].decision
+    assert (d.scheduled, d.decision, d.tick, d.load_start) == (1001, 1001, 1001, 1005)
+    assert job.strobe_registers([(1000, 7)], 1002) == (1, 7, 1001)
+    (result,) = job.encode_run([job.EncodeInput(enc(start=7, latest=2), b"", (100, 200))],
+                               [(1000, 7)])
+    # the encoder takes the job on its tick and presents the read two cycles later, on 1003
+    assert result.record.status == job.DONE and result.start == (1001, 1001)
+    assert job.ENC_START_DELAY == 2
+
+
+def test_decode_refusal_on_a_strobe_cycle_carries_its_slot():
+    # a DEADLINE record is produced on tick + D_ADM, and a strobe taken on that cycle counts
+    for later, done_slot in ((1000 + job.D_ADM, 8), (1001 + job.D_ADM, 7)):
+        desc = bch(7, 1)
+        desc.budget = 0
+        results, _ = occasion_case([1], [0], [desc], [(1000, 7), (later, 8)])
+        (result,) = results
+        assert result.status == job.DEADLINE and result.decision.produced == 1000 + job.D_ADM
+        assert result.record.done_slot == done_slot
+
+
 def test_encode_outcome_depending_on_the_encoder_is_refused():
     busy = job.EncodeInput(enc(mode=2, a=189, e=8192, latest=10 ** 6, tag=1), b"", (100, 100))
     tight = job.EncodeInput(enc(tag=2, latest=300), b"", (100, 100))
     with pytest.raises(ValueError):
-        job.encode_run([busy, tight], [(1000, 5)])
+        job.encode_run([busy, tight], taken([(1000, 5)]))
 
 
 def py3gpp_stream(desc, data):

@@ -216,7 +216,7 @@ def test_credit_windows_wait_for_the_first_record():
     case.program(dec_size_log=7)
     descs = [job.DecodeDescriptor(mode=0, a=40, e=216, start=7, budget=0, tag=k, rnti_count=1)
              for k in range(65)]
-    case.strobe(5000, 7)
+    case.tick(5000, 7)
     case.submit(descs, 300)
     case.credit_windows()
     windows = [s.ready for s in case.phase.submissions]
