@@ -697,3 +697,73 @@ case, or says why there is none.
        has passed leaves on the cycle after its push.
      - ``top_late_reserve_credit_hold_ue`` in ``make test-top``, with
        ``a_reserve_leaves_on_entry`` and ``a_dec_result_exact``.
+   * - Review of the timer input register. With ``symbol_strobe`` high on
+       cycles 1000 (``slot_time`` 7) and 1001 (8) and slot 6 held, a read
+       whose handshake is on 1001 returns the previous strobe by the
+       proposed rule: 7 as the cycle of ``symbol_strobe`` for slot 8, and 6
+       as the strobe's cycle of slot 7. The hardware returns 6.
+     - medium
+     - A read returns the latest strobe whose cycle is before the read's
+       handshake cycle, in the register text and in the row of concurrent
+       requests, and the clause on the cycle of ``symbol_strobe`` is gone.
+     - ``top_strobe_reads`` in ``make test-top`` (two strobes on
+       consecutive cycles, ``SLOT_TIME`` and ``STROBE_CYCLE`` read with the
+       handshake on each of the four cycles from the first port strobe on),
+       and ``test_read_of_consecutive_strobes_returns_the_strobe_before_the_handshake``
+       of ``test_job.py`` in ``make test-model``.
+   * - Same review. Three rules did not say whether a strobe on their own
+       cycle counts: the encoder's ``LATE`` row (``START`` 8 at the head
+       from 1000, slot 7 held, a strobe of slot 9 on 1001), ``DONE_SLOT`` of
+       a refusal produced on a strobe's cycle, and ``STROBE_SEEN`` read on
+       the cycle of the first strobe.
+     - medium
+     - The ``LATE`` row and ``DONE_SLOT`` count a strobe on that cycle, as
+       fsl_enc and fsl_sched do. ``STROBE_SEEN`` is set once a strobe has
+       been taken, and the read row of concurrent requests names
+       ``STATUS``.
+     - ``top_strobe_reads`` in ``make test-top`` (``DEADLINE`` records
+       produced on a strobe's cycle and on the cycle before it, and
+       ``STATUS`` read on the first strobe's cycle and after it), and the
+       matching tests of ``test_job.py``. The encoder's ``LATE`` row with a
+       strobe on the head cycle itself is not run. ``top_enc_late`` and
+       ``tb_enc`` refuse jobs already behind the latest strobe.
+   * - Same review. The architecture gave fsl_regs only a strobe copy and
+       did not say which unit holds the latest strobe. Built with the
+       registered strobe and the ``slot_time`` port, ``SLOT_TIME`` would
+       hold the slot of the cycle after the strobe.
+     - high
+     - The architecture names fsl_sched_timer as the holder of the latest
+       strobe and the kept strobes, fed from fsl_sched's registered pair,
+       and lists them among the registers that start from the new flops.
+       fsl_regs reads them from fsl_sched, and no unit takes the port.
+     - Every case of ``make test-top``, because the bench drives other
+       ``slot_time`` values between strobes. With fsl_sched given the port
+       beside its registered strobe, ``top_strobe_reads``,
+       ``top_strobe_reset`` and ``top_single_dci`` fail.
+   * - Same review. The interface specification cleared "the timer input
+       register" in reset, while the architecture clears only the strobe
+       flops.
+     - low
+     - Reset clears the registered strobe.
+     - ``top_strobe_reset`` in ``make test-top``: strobes on the two cycles
+       before a reset and on its last cycle are ignored, and one on the
+       first cycle after it is taken on cycle 1. With the strobe flops left
+       out of reset, the case fails.
+   * - Same review. The worked example of a strobe gave no conditions (read
+       address channel, ``LATEST_START``, checks) and came before a_k, s_k,
+       d_k, r_k and c_k were defined.
+     - low
+     - The example states its conditions and ends the Decisions section.
+     - ``test_worked_example_of_a_port_strobe`` of ``test_job.py`` in
+       ``make test-model``.
+   * - Same review. The one-cycle shift was stated in five places.
+     - low
+     - The rule is given under Cycle counter and strobes only. The
+       ``symbol_strobe`` port row points to it, and ``STROBE_CYCLE`` is the
+       counter value on the cycle of the latest strobe.
+     - None needed, a change of wording.
+   * - Same review. "A write to ``CPL_CONS`` with all four strobes" could be
+       read as symbol strobes.
+     - low
+     - The interrupt section says write strobes.
+     - None needed, a change of wording.

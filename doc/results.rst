@@ -1123,16 +1123,19 @@ and were not made again on the present RTL:
      - 
      - ``make synth-enc``
 
-The full-size runs below are of the current RTL. The engines were built as
-parts of ``make synth-top`` (the same runs as ``make synth-dec``), two at a time
-with the scheduler, rate-recovery and construction parts beside them, while
-the machine carried a load average of 15 to 30 on eight cores. Each top was
-then linked from those parts and a new scheduler part of the current RTL,
-the two tops side by side. The top runs were made before the list-size
-field of the build register in ``fsl_regs`` was given its width, which does
-not change its value. Every slack is before placement. The worst path of
-each top starts at the ``symbol_strobe`` port, whose input delay is 400 ps
-(``syn/fsl.sdc``), so the worst flop-to-flop path is given too:
+The full-size runs below are of the RTL before the timer input registers. The
+engines were built as parts of ``make synth-top`` (the same runs as ``make
+synth-dec``), two at a time with the scheduler, rate-recovery and construction
+parts beside them, while the machine carried a load average of 15 to 30 on
+eight cores. Each top was then linked from those parts and a new scheduler
+part of the current RTL, the two tops side by side. The top runs were made
+before the list-size field of the build register in ``fsl_regs`` was given its
+width, which does not change its value. Every slack is before placement. The
+worst path of each top starts at the ``symbol_strobe`` port, whose input delay
+is 400 ps (``syn/fsl.sdc``), so the worst flop-to-flop path is given too.
+These runs were made before ``symbol_strobe`` and ``slot_time`` were
+registered in ``fsl_top``, after which the two ports drive only the timer
+input registers, and the tops have not been synthesized again:
 
 .. list-table::
    :header-rows: 1

@@ -18,7 +18,7 @@ AXI4-Lite register file.
                               (fsl_construct, fsl_pe,     ▲
                                fsl_psum, fsl_path,        │
                                fsl_crc, sequencer)    fsl_llr_buf ◄── s_axis_llr
- slot_time, symbol_strobe ──► fsl_sched, fsl_regs, fsl_enc
+ slot_time, symbol_strobe ──► timer registers ──► fsl_sched, fsl_regs, fsl_enc
 
  fsl_dma ──► encode descriptors, payloads ──► fsl_enc ──► m_axis_enc
    ▲          (queue, start gating, front end,   │
@@ -146,8 +146,8 @@ Every figure comes from the make target named beside it. The details of each
 run, the frame error rate curves, the formal runs, synthesis, the gate-level
 checks and the layout runs are in `doc/results.rst`. The synthesis figures
 were measured before the last changes to the engine's strobe registers, the
-scheduler's load-start list and credits and the occasion buffer's input
-stage, and have not been measured again. `make gates` passed on the present
+scheduler's load-start list and credits, the occasion buffer's input stage
+and the timer input registers, and have not been measured again. `make gates` passed on the present
 RTL.
 
 | figure | value | target | measured by |
@@ -184,7 +184,7 @@ behind them.
 - The whole-path ring proofs (`fsl_ring-prove`, `fsl_ring_enc-prove`) have not finished, so the fetch unit's contract, on which the unbounded completion-side proofs rest, is checked from reset to depth 17 only (two descriptors of each ring). The completion-side proofs also rest on folding record bits that are only ever written with zero, and the encode order rule is proved against a stand-in of the encoder, not the encoder's own record order.
 - The decode result credit that a late job's reservation holds, and with it the bound of the scheduler's load-start list, is checked in simulation only (`fsl_top_credit_chk` and `a_pending_room` in every top-level case), because no proof covers it: the ring proofs tie the hold inputs to zero and the launch proof keeps a two-entry list.
 - The lazy-copy proof runs at N = 32, where no stage bank is held in SRAM, so the SRAM banks' ownership is checked in simulation only (the engine bench's ownership shadow).
-- The UE top's worst flop-to-flop path had +116 ps before placement against the 200 ps aimed for runs without wires, from a scheduler register through `rr_start` into rate recovery, because the load-start queue's start test and occasion lookup came after its head multiplexer in the same cycle. Both now start from registers loaded a cycle early from the queue's next head. The scheduler's own run (`make build/synth/sched/summary.txt`, part of `make synth-job`) went from +441 to +794 ps on the paths from a register to `rr_start`, but the tops have not been synthesized again, so the +116 ps is of the old RTL. Both tops' worst paths start at `symbol_strobe` (+21 and +68 ps with a 400 ps input delay).
+- The UE top's worst flop-to-flop path had +116 ps before placement against the 200 ps aimed for runs without wires, from a scheduler register through `rr_start` into rate recovery, because the load-start queue's start test and occasion lookup came after its head multiplexer in the same cycle. Both now start from registers loaded a cycle early from the queue's next head. The scheduler's own run (`make build/synth/sched/summary.txt`, part of `make synth-job`) went from +441 to +794 ps on the paths from a register to `rr_start`, but the tops have not been synthesized again, so the +116 ps is of the old RTL. Both tops' worst paths started at `symbol_strobe` (+21 and +68 ps with a 400 ps input delay). `symbol_strobe` and `slot_time` now drive only the timer input registers in `fsl_top` (see Timer inputs in `doc/architecture.rst`), and the tops have not been synthesized since.
 - The sequencer's F and G strobes are registered once per path, as the stage RAM controls are, so each copy drives the enables of one path of `fsl_pe` only. The `op` and `stage` fields of the running instruction still reach every path from one register each (in the last `make synth-dec` runs the worst path of both engines started at the stage register), and no engine has been laid out, so the fan-out after placement is not measured.
 - The deinterleaver's read side and the CRC row table decode their macro controls in their own cycle, and both meet the clock in their unit runs. The occasion buffer, which did the same from its stream port, now registers each stored beat with its bank enable and word address and writes it into its macros on the next cycle, so `s_axis_llr_tdata` drives only flops.
 - Memory slower than about 13 cycles to answer a record write paces a long encode run below 2I, because the record writer keeps four writes outstanding.
