@@ -101,7 +101,8 @@ Ports
      - 1
      - One strobe for every cycle on which it is high. The timer pulses it
        for one cycle per OFDM symbol, and successive strobes carry
-       increasing ``slot_time`` values.
+       increasing ``slot_time`` values. The cycle on which the block takes
+       a strobe is given under Cycle counter and strobes.
    * - ``irq``
      - out
      - 1
@@ -561,7 +562,7 @@ W1C (write one to clear) and WO (write only, reads return zero).
      - ``STROBE_CYCLE``
      - RO
      - 0
-     - Cycle counter value of the latest strobe.
+     - Counter value on the cycle of the latest strobe.
    * - 0x0C8
      - ``CYCLE``
      - RO
@@ -631,7 +632,7 @@ W1C (write one to clear) and WO (write only, reads return zero).
        been answered.
    * - [5]
      - ``STROBE_SEEN``
-     - A strobe has arrived since reset.
+     - A strobe has been taken since reset.
 
 .. list-table:: ``ERROR`` fields (sticky, W1C)
    :header-rows: 1
@@ -1192,7 +1193,7 @@ A record is 64 bytes. Bytes that no field covers are written as zero.
      - [31:0]
      - ``DONE_SLOT``
      - ``slot_time`` of the latest strobe on the cycle the record is
-       produced.
+       produced, counting a strobe on that cycle.
    * - 0x18
      - [31:0]
      - ``START_OFFSET``
@@ -1375,14 +1376,25 @@ Cycle counter and strobes
 
 The block keeps a free-running 32-bit cycle counter. It is zero on the first
 cycle after reset and counts every cycle. All cycle values below are counter
-values, taken modulo 2^32 and compared in serial order. The block holds the
-counter value and ``slot_time`` of the latest strobe (``STROBE_CYCLE``,
-``SLOT_TIME``), with a flag that one has been seen since reset. These change
-at the end of the strobe cycle, so a read on the strobe cycle returns the
-previous strobe. Strobes during reset are ignored.
+values, taken modulo 2^32 and compared in serial order.
 
-A job's start tick, tick_k for the k-th decode job, is the cycle on which
-``symbol_strobe`` is high with ``slot_time`` equal to the job's ``START``.
+``symbol_strobe`` and ``slot_time`` pass through one register at the block's
+edge, so the block takes a strobe on the cycle after the one on which
+``symbol_strobe`` is high. That later cycle is the strobe's cycle everywhere
+in this specification. It is the counter value held for the strobe, the tick
+of a job whose ``START`` the strobe carries, and the cycle meant by every rule
+that counts a strobe on its own cycle. A strobe is ignored when ``rst`` is
+high on the cycle of ``symbol_strobe`` or on the strobe's cycle, so a strobe
+on the last cycle before a reset is lost as well as one during it.
+
+The block holds the cycle and ``slot_time`` of the latest strobe
+(``STROBE_CYCLE``, ``SLOT_TIME``), with a flag that one has been taken since
+reset (``STROBE_SEEN``). These change at the end of the strobe's cycle. A
+read returns the latest strobe whose cycle is before the read's handshake
+cycle.
+
+A job's start tick, tick_k for the k-th decode job, is the cycle of the
+strobe whose ``slot_time`` equals the job's ``START``.
 Because the latest strobe is held, a job that reaches the head of its queue
 after its strobe still knows its tick. Jobs must be submitted in start-time
 order within each ring, because a queue never lets a later job pass an
@@ -1514,6 +1526,17 @@ interleaved PDCCH candidate takes up to about 60 cycles more, because its LLR
 extent depends on its highest bundle index. A job is at the head of the queue
 with its figure 3 cycles after the later of its own figure and the previous
 job's decision.
+
+For example, let ``symbol_strobe`` be high on cycle 1000 with ``slot_time``
+7, and let a decode job with ``START`` 7 pass its checks and have r_k and c_k
+at or before 1001. The strobe's cycle is 1001, so a_k = s_k = d_k = 1001. The
+job leaves the queue on 1002, its tick is 1001, its earliest load start is
+1005, and its record counts ``PREDICTED`` and ``OBSERVED`` from 1001.
+``STROBE_CYCLE`` reads 1001 and ``SLOT_TIME`` 7 for a read whose handshake is
+on 1002. An encode job with ``START`` 7 that passes its checks and has a
+``LATEST_START`` of 2 or more, waiting at the head with a free payload slot
+and the read address channel free, presents its payload read address on
+1003, with ``START_OFFSET`` 2.
 
 Latency
 -------
@@ -1778,8 +1801,9 @@ jobs ahead of it wait for their last beats.
    * - The descriptor fails its checks.
      - ``BAD_DESCRIPTOR``
      - h_k
-   * - ``START`` is behind the latest strobe's ``slot_time`` on a cycle
-       from h_k on, before the tick is seen.
+   * - ``START`` is behind the ``slot_time`` of the latest strobe on a cycle
+       from h_k on, counting a strobe on that cycle, before the tick is
+       seen.
      - ``LATE``
      - that cycle
    * - The job cannot start by tick + ``LATEST_START``.
@@ -1899,8 +1923,9 @@ errors are never coalesced.
 
 ``CPL`` is coalesced. Let pending be (``CPL_PROD`` - ``CPL_CONS``) mod 2^16.
 A timer counts strobes while pending is not zero. It is cleared when pending
-is zero and on every write to ``CPL_CONS`` with all four strobes, including an
-illegal one that is ignored and sets ``DOORBELL``. It stops at 2^16 - 1.
+is zero and on every write to ``CPL_CONS`` with all four write strobes,
+including an illegal one that is ignored and sets ``DOORBELL``. It stops at
+2^16 - 1.
 ``CPL`` is set while ``IRQ_COUNT`` is not zero and pending is at least
 ``IRQ_COUNT``, or while ``IRQ_TIMEOUT`` is not zero and the timer is at least
 ``IRQ_TIMEOUT``. Firmware clears it by consuming records.
@@ -1911,12 +1936,13 @@ Reset
 
 The block has one clock domain and one reset, and the reset applies to the
 whole block. Reset clears every job, queue, credit, ring index, base and size,
-the occasion buffers and watermark, the drop counter, the held strobe, the
-kept strobes, the cycle counter, all free-times, the schedule term and their
-busy and held flags, the coalescing timer, ``ERROR``, and the
-interrupt registers to the reset values of the register map. Every job in
-flight, decode or encode, is abandoned without a record. After reset every
-ring is disabled until firmware programs and enables it.
+the occasion buffers and watermark, the drop counter, the registered
+strobe, the held strobe, the kept strobes, the cycle counter, all
+free-times, the schedule term and their busy and held flags, the coalescing
+timer, ``ERROR``, and the interrupt registers to the reset values of the
+register map. Every job in flight, decode or encode, is abandoned without a
+record. After reset every ring is disabled until firmware programs and
+enables it.
 
 While ``rst`` is high no port accepts a transfer. ``s_axil_awready``,
 ``s_axil_wready``, ``s_axil_arready``, ``s_axis_llr_tready``,
@@ -1957,7 +1983,7 @@ the outcome is as follows.
    * - Completion consumer write and a completion producer advance
      - The write is checked against the producer index at the start of the
        cycle, and both take effect.
-   * - Completion consumer write and a strobe
+   * - Completion consumer write on a strobe's cycle
      - The coalescing timer is cleared, and the strobe is not counted.
    * - Records from several sources
      - Decode refusal, then engines by index, then the encoder's refusal,
@@ -1986,11 +2012,14 @@ the outcome is as follows.
        block.
    * - Two engines giving the same done
      - The lower engine index is chosen.
-   * - A strobe and a job reaching the head of its queue
+   * - A strobe's cycle and a job reaching the head of its queue
      - The strobe counts from its own cycle, so a job whose ``START`` equals
        its ``slot_time`` has that cycle as its tick.
-   * - A strobe and a read of ``SLOT_TIME`` or ``STROBE_CYCLE``
-     - The read returns the previous strobe.
+   * - A strobe's cycle and a read of ``SLOT_TIME``, ``STROBE_CYCLE`` or
+       ``STATUS``
+     - The read does not see that strobe. It returns the latest strobe
+       whose cycle is before the read's handshake cycle, and
+       ``STROBE_SEEN`` as it was before that strobe.
    * - Doorbell write and a descriptor read error of the same ring
      - Both take effect. The ring halts with the new producer index.
    * - ``CTRL`` write clearing a ring's enable and a descriptor read error
