@@ -135,11 +135,10 @@ of 2,013 branches (99.4%) with the exclusions, with all three files at 100%.
 CI run time
 -----------
 
-A clean clone ran ``bash .ci/run`` with an empty home directory, restricted
-to two cores (``taskset -c 0,1``, so ``JOBS`` = 2), on the shared machine while
-two layout runs and proofs or top-level stress cases used its other six
-cores (one-minute load averages of 5 to 9 on the eight cores). Every step
-passed. The steps, as ``make ci`` printed them:
+A clean clone ran ``bash .ci/run`` with an empty home directory on all eight
+cores (``JOBS`` = 8) while four layout runs of ``make pnr`` shared the machine
+(one-minute load averages of 12 to 18). Every step passed. The steps, as
+``make ci`` printed them:
 
 .. list-table::
    :header-rows: 1
@@ -148,39 +147,40 @@ passed. The steps, as ``make ci`` printed them:
      - wall (s)
      - CPU (s)
    * - lint
-     - 105
-     - 205
+     - 79
+     - 196
    * - test
-     - 1,596
-     - 3,086
-   * - of which ``test-top`` (80 cases)
-     - 818
-     - 1,621
+     - 931
+     - 2,772
+   * - of which ``test-top`` (102 cases)
+     - 536
+     - 1,697
    * - of which ``test-dec``
-     - 475
-     - 945
+     - 182
+     - 692
    * - elab
-     - 330
-     - 646
+     - 185
+     - 418
    * - coverage
-     - 2
+     - 4
      - 2
    * - formal
-     - 562
-     - 1,109
+     - 342
+     - 870
    * - mutants
-     - 469
-     - 854
+     - 171
+     - 848
    * - ``.ci/run`` in all
-     - 3,081 (51.4 minutes)
+     - 1,731 (28.9 minutes)
      -
 
-The run meets the limit of 100 minutes on two cores. An earlier two-core run,
-on the machine at load averages of 10 to 17, took 84.2 minutes, so the time
-depends much on what else runs. The aim of 30 minutes on eight cores has no
-measurement on eight free cores. Coverage was 4,308 of 4,321 lines (99.7%)
-and 2,028 of 2,041 branches (99.4%) per build, with every cover point of the
-test plans hit.
+The run meets the aim of 30 minutes on eight cores with the layout runs
+beside it. The code has not been run on two cores. An earlier two-core run
+(``taskset -c 0,1``), of the code before the timer input registers, the
+module splits and 22 more top-level cases, took 51.4 minutes beside two
+layout runs, against the limit of 100. Coverage was 4,324 of 4,337 lines
+(99.7%) and 2,046 of 2,059 branches (99.4%) per build, with every cover
+point of the test plans hit.
 
 Reference model
 ---------------

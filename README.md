@@ -35,9 +35,9 @@ software is `sw/fsl_regs.h`.
 
 Both builds contain every unit and feature of the block's requirements, and
 `make ci` passes with no known failure. The `ID` register reads version 1.0,
-but release 1.0 is not yet stated, because a release also needs every run of
-`make pnr` laid out cleanly and most of them have not finished (see Known
-issues).
+but release 1.0 is not yet stated, because a release also needs every part of
+the block laid out cleanly by `make pnr`, and the tops synthesized and the
+gate-level checks run again on the present RTL (see Known issues).
 
 ## Features
 
@@ -146,9 +146,9 @@ Every figure comes from the make target named beside it. The details of each
 run, the frame error rate curves, the formal runs, synthesis, the gate-level
 checks and the layout runs are in `doc/results.rst`. The synthesis figures
 were measured before the last changes to the engine's strobe registers, the
-scheduler's load-start list and credits, the occasion buffer's input stage
-and the timer input registers, and have not been measured again. `make gates` passed on the present
-RTL.
+scheduler's load-start list and credits, the occasion buffer's input stage,
+the timer input registers and the module splits for layout, and have not
+been measured again.
 
 | figure | value | target | measured by |
 |---|---|---|---|
@@ -176,7 +176,6 @@ Each line gives the issue and its reason. `doc/results.rst` gives the runs
 behind them.
 
 - `make pnr` has not run its list to the end: of its 23 runs, `regs`, `enc_crc`, `sched_queue`, `sched_admit`, `sched_launch`, `enc_xform`, `path_l8`, `llr_buf`, `enc_rows` and `dma` have clean rows. `ratercv_n1024` stopped in macro placement at 40 % utilisation (`MPL-0065`) and has not run at the 20 % that `syn/config.mk` now gives it, and `construct_n512`, `ratercv_n256`, `crc_l2`, `psum_l8_n64`, `sched_latency_n256`, `construct_n1024`, `crc_l4`, `dec_seq_n512_l8`, `sched_timer`, `sched_engine`, `dec_chbuf_n256` and `sched_record_d8` have no finished run, because a run of 15,000 to 35,000 cells takes one to two and a half hours and 5 to 12 GB, so no more than two fit beside each other on the shared machine.
-- The SDC's 20 ps minimum input delay is taken against a clock that reaches a unit's own sinks 130 to 200 ps later after clock tree synthesis, so unit layouts fill their input paths with hold buffers (6,108 in `sched_queue` for 908 cells of logic), because the input delay does not include the launching block's clock latency.
 - `fsl_pe` itself has no layout run, because a layout run includes its path modules (72,614 cells at N = 32, L = 2), so only its parts are in `PNR_RUNS`: `fsl_pe_node`, `fsl_pe_path` (at N = 1,024) and the cross-path `fsl_pe_cross` at L = 2 and L = 4 (84,162 cells at the shipped L = 8). `fsl_psum`, `fsl_sched_latency`, the UE build's `fsl_ratercv`, the engine's channel buffer `fsl_dec_chbuf` (46,627 cells at N = 512) and the record merge `fsl_sched_record` (47,412 cells in the UE build) have reduced-size runs in `PNR_RUNS` that have not run yet. The record merge's run is at a depth of 8 entries, which is legal for the module alone but not in the scheduler, which needs 16.
 - The scheduler's descriptor parser `fsl_sched_parse` and the logic of `fsl_sched.v` itself have no layout run and are timed only by `make synth-job`. The parser has no register, and the synthesis timing script stops on a design without one.
 - `make gates-top` runs one case on the netlist in a two-state simulator that starts every flop and macro word at a random value, so an unknown left by reset is seen only by `make gates-x`, which runs 600 cycles without traffic.
@@ -186,6 +185,7 @@ behind them.
 - The decode result credit that a late job's reservation holds, and with it the bound of the scheduler's load-start list, is checked in simulation only (`fsl_top_credit_chk` and `a_pending_room` in every top-level case), because no proof covers it: the ring proofs tie the hold inputs to zero and the launch proof keeps a two-entry list.
 - The lazy-copy proof runs at N = 32, where no stage bank is held in SRAM, so the SRAM banks' ownership is checked in simulation only (the engine bench's ownership shadow).
 - The UE top's worst flop-to-flop path had +116 ps before placement against the 200 ps aimed for runs without wires, from a scheduler register through `rr_start` into rate recovery, because the load-start queue's start test and occasion lookup came after its head multiplexer in the same cycle. Both now start from registers loaded a cycle early from the queue's next head. The scheduler's own run (`make build/synth/sched/summary.txt`, part of `make synth-job`) went from +441 to +794 ps on the paths from a register to `rr_start`, but the tops have not been synthesized again, so the +116 ps is of the old RTL. Both tops' worst paths started at `symbol_strobe` (+21 and +68 ps with a 400 ps input delay). `symbol_strobe` and `slot_time` now drive only the timer input registers in `fsl_top` (see Timer inputs in `doc/architecture.rst`), and the tops have not been synthesized since.
+- `symbol_strobe` and `slot_time` now drive only their edge registers, but other input ports still feed more than a few levels of logic before a flop, found by reading the RTL and not yet measured in a top run: `s_axis_llr_tuser` through the load-start list's 64 occasion compares into the occasion buffer's drop decision, `m_axis_enc_tready` through the coded-bit packer's stall logic, `m_axi_rvalid` and `rresp` through a payload read error into an encode `BUS_ERROR` record and the record merge, `m_axi_wready` through the record writer's hand-over into a FIFO macro's read enable, `m_axi_arready` through the encode payload issue into the credit counters, `m_axi_bvalid` into the result credit adder, and `s_axil_wdata` through the doorbell check into the ring indices. A register on any of them moves a visible cycle of the interface, so each needs its own reviewed change.
 - The sequencer's F and G strobes are registered once per path, as the stage RAM controls are, so each copy drives the enables of one path of `fsl_pe` only. The `op` and `stage` fields of the running instruction still reach every path from one register each (in the last `make synth-dec` runs the worst path of both engines started at the stage register), and no engine has been laid out, so the fan-out after placement is not measured.
 - The deinterleaver's read side and the CRC row table decode their macro controls in their own cycle, and both meet the clock in their unit runs. The occasion buffer, which did the same from its stream port, now registers each stored beat with its bank enable and word address and writes it into its macros on the next cycle, so `s_axis_llr_tdata` drives only flops.
 - Memory slower than about 13 cycles to answer a record write paces a long encode run below 2I, because the record writer keeps four writes outstanding.
@@ -199,4 +199,4 @@ behind them.
 - A RAW code at N <= 64 whose root is a node cannot be decoded. RAW is refused at the top level, and the engine bench's `a_no_root_node` flags such a schedule, but the engine does not refuse it at its input.
 - In RAW mode (engine tests only) the payload output carries the first 192 information bits, so a RAW test with more information bits compares those only.
 - Testbench lint leaves Verilator's style warnings off (declaration initializers, blocking assignments in clocked bench processes, several checkers in one file, unread fields of watched buses). The RTL is linted with them on.
-- The aim of 30 minutes for `.ci/run` on eight cores has no measurement on eight free cores. It took 51.4 minutes on two cores (the limit is 100) beside two layout runs, and 84.2 minutes in an earlier two-core run on a busier machine, and the compilation of the coverage-instrumented benches is most of the test step.
+- `.ci/run` took 28.9 minutes on eight cores beside four layout runs, within the aim of 30. The present code has not been run on two cores, where the limit is 100 minutes, and an earlier two-core run of the code before the timer input registers, the module splits and 22 more top-level cases took 51.4 minutes. The compilation of the coverage-instrumented benches is most of the test step.
