@@ -1325,9 +1325,10 @@ Gate level
 ``make gates`` checks the synthesized netlist of a reduced UE build with one
 engine, ``DEC_N_MAX`` 128 and list size 2. The part sizes and times below
 are of the RTL before the changes named under Synthesis and static timing.
-``make gates`` was then run again on the present RTL from a clean clone, with
-every part synthesized again, in 28 minutes (yosys, the Verilator libraries
-and both checks, on two cores beside two layout runs). Both checks passed:
+``make gates`` was then run again on the present RTL (with the timer input
+registers and the module splits for layout) from a clean clone, with every
+part synthesized again, in 35 minutes (yosys, the Verilator libraries and both
+checks, ``JOBS`` = 2, beside four layout runs). Both checks passed:
 ``top_gates_loopback`` in 7,993 cycles, as on the RTL, and ``gates-x`` with
 its 13 control outputs known in each of 600 cycles after reset. The scheduler, encoder, rate
 recovery, DMA, registers and occasion buffer are those of the shipped UE

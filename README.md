@@ -36,8 +36,8 @@ software is `sw/fsl_regs.h`.
 Both builds contain every unit and feature of the block's requirements, and
 `make ci` passes with no known failure. The `ID` register reads version 1.0,
 but release 1.0 is not yet stated, because a release also needs every part of
-the block laid out cleanly by `make pnr`, and the tops synthesized and the
-gate-level checks run again on the present RTL (see Known issues).
+the block laid out cleanly by `make pnr` and both tops synthesized again on
+the present RTL (see Known issues).
 
 ## Features
 
@@ -148,7 +148,7 @@ checks and the layout runs are in `doc/results.rst`. The synthesis figures
 were measured before the last changes to the engine's strobe registers, the
 scheduler's load-start list and credits, the occasion buffer's input stage,
 the timer input registers and the module splits for layout, and have not
-been measured again.
+been measured again. `make gates` passed on the present RTL.
 
 | figure | value | target | measured by |
 |---|---|---|---|
