@@ -8,9 +8,8 @@ set data_inputs [all_inputs -no_clocks]
 # flop sits on the same clock tree, so its clock arrives when the clock of this block's own
 # flops does: the port delays count from the clock pin of one of this block's flops, which
 # is the ideal edge before clock tree synthesis and one insertion delay after it, at each
-# corner. make pnr reports the insertion delay of every run (126 to 171 ps at the slow
-# corner and 77 to 97 ps at the fast corner in the regs and enc_crc runs, 235 to 289 ps and
-# 154 to 192 ps in sched_launch).
+# corner. In the make pnr runs that delay was 105 to 290 ps at the slow corner (WC) and 49
+# to 178 ps at the fast corner (BC), read with report_clock_latency after routing.
 set neighbour_flop [lindex [get_cells -filter "ref_name =~ DFF*" [all_registers -rise_clock clk]] 0]
 if {$neighbour_flop eq ""} {
   error "no flop to time the ports against"
