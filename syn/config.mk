@@ -95,9 +95,9 @@ FSL_UTILIZATION_pe_cross_n32_l2 := 1.5
 FSL_UTILIZATION_pe_cross_n512_l4 := 1.5
 export CORE_UTILIZATION = $(or $(FSL_UTILIZATION_$(FSL_UNIT)),40)
 
-# Hold is repaired at clock tree synthesis on placement parasitics, and routing then took
-# 18.5 ps from the worst path of sched_launch (an admit_e input to a macro's data pin, which
-# needs 50 ps of hold) and left it at -3.1 ps at BC. Such a run repairs with a margin.
+# Hold is repaired at clock tree synthesis on placement parasitics, and after routing the
+# worst hold path of sched_launch (an admit_e input to a macro's data pin, which needs 50 ps
+# of hold) was left at -3.1 ps at BC. Such a run repairs with a margin.
 FSL_HOLD_MARGIN_sched_launch := 20
 export HOLD_SLACK_MARGIN = $(or $(FSL_HOLD_MARGIN_$(FSL_UNIT)),0)
 export PLACE_DENSITY    = 0.60
