@@ -1457,27 +1457,35 @@ Place and route
 480 MHz (``FLOW_HOME``), every run from the one configuration ``syn/config.mk``,
 which picks the unit and its parameters by ``FSL_UNIT``, and the one SDC
 ``syn/fsl.sdc``. The runs named by ``PNR_RUNS`` go one after another, each with
-``PNR_CORES`` (3) threads and its own work folder ``build/pnr/<run>``. The SDC
-gives every port but the clock a minimum and a maximum delay (inputs 20 and
-400 ps, outputs -20 and 400 ps) and has no timing exception. Setup and hold
-are checked at the slow (WC) and the fast (BC) corner, on the parasitics that
-the flow extracts from the routed design.
+``PNR_CORES`` (3) threads and its own work folder ``build/pnr/<run>``. No step
+of the flow is replaced. ``syn/pnr_final.tcl`` runs after the flow's final
+report and only writes figures. Setup and hold are checked at the slow (WC)
+and the fast (BC) corner, on the parasitics that the flow extracts from the
+routed design.
 
-Clock tree synthesis repairs hold with a budget of as many buffers as the
-design has instances (``syn/pnr_cts.tcl``), instead of the resizer's 20 %, which
-the flow has no variable for. The budget is needed by units whose input ports
-drive macro pins. Such a pin sees the latency of the macros' clock tree and the
-port sees none, so with the 20 ps minimum input delay almost the whole
-latency has to be made up with hold buffers on every such pin.
+The SDC times every port as if a flop of a neighbouring block, on the same
+clock tree, launched or captured it. Inputs have 20 ps (minimum) and 400 ps
+(maximum) of delay and outputs -20 ps and 400 ps, counted from the clock pin
+of one of the unit's own flops (``-reference_pin``) rather than from the
+ideal clock edge. Before clock tree synthesis that pin sees the ideal edge.
+After it, the pin sees the tree's insertion delay at each corner, so the
+neighbour's clock arrives with the unit's own and a port path needs no hold
+buffer that a flop-to-flop path would not. The SDC has no timing exception.
+The insertion delay of each run's tree is in the table below. In those runs
+it was 105 to 290 ps at WC and 49 to 178 ps at BC, read with
+``report_clock_latency`` at the end of the flow. Hold repair stays within the
+flow's own budget of 20 % of the instances.
 
 After the flow's final report, ``syn/pnr_final.tcl`` writes the worst setup and
-hold slack of each corner with their start and end points, and the number of
-signal nets with two or more pins and no wire. ``scripts/pnr_report.py`` reads
-that report, the final metrics, the router's DRC report (checked against the
-router log's count) and the run's wall time, and writes one row per run to
-``build/pnr/report.md``. It fails on a missing report or figure and on a line it
-cannot parse, and ``make pnr`` fails on any run with an unrouted net, a DRC
-violation or a negative slack.
+hold slack of each corner with their start and end points, the insertion
+delay of the clock tree at each corner, the number of hold buffers (the
+resizer names them ``hold*``) and the number of signal nets with two or more
+pins and no wire. ``scripts/pnr_report.py`` reads that report, the final
+metrics, the router's DRC report (checked against the router log's count) and
+the run's wall time, and writes one row per run to ``build/pnr/report.md``. It
+fails on a missing report or figure and on a line it cannot parse, and ``make
+pnr`` fails on any run with an unrouted net, a DRC violation or a negative
+slack.
 
 Units up to 40,000 cells are laid out whole. The larger ones are laid out at
 reduced sizes or as their sub-units. The cells before placement come from
@@ -1625,8 +1633,10 @@ the same rule with the run given on the command line (for example
      - 39,499
      - reduced list size
 
-The runs below ran to the end. Slacks are in ps, at the end of the flow on
-extracted parasitics:
+The runs below ran to the end on the present RTL, configuration and SDC.
+Slacks are in ps, at the end of the flow on extracted parasitics. The clock
+tree columns give the smallest and the largest insertion delay of the tree's
+sinks at each corner.
 
 .. list-table::
    :header-rows: 1
@@ -1634,348 +1644,289 @@ extracted parasitics:
    * - run
      - cells
      - macros
-     - area (um2)
      - utilisation
-     - WC setup
-     - WC hold
-     - BC setup
-     - BC hold
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - hold buffers
+     - WC clock tree (ps)
+     - BC clock tree (ps)
      - DRC
-     - unrouted nets
+     - unrouted
      - wall time
-     - measured by
-   * - ``regs``
-     - 6,382
+   * - ``dec_seq_n512_l8``
+     - 1,867
      - 0
-     - 747
      - 44 %
-     - 634.3
-     - 6.0
-     - 1,082.3
-     - 6.8
+     - 364.8
+     - 68.5
+     - 863.3
+     - 41.8
+     - 0
+     - 105 to 118
+     - 54 to 62
+     - 0
+     - 0
+     - 5 min
+   * - ``enc_back_fill``
+     - 8,623
+     - 0
+     - 43 %
+     - 538.5
+     - 61.6
+     - 893.7
+     - 38.4
+     - 0
+     - 119 to 140
+     - 65 to 79
      - 0
      - 0
      - 20 min
-     - ``make pnr``
-   * - ``sched_queue``
-     - 13,533
-     - 18
-     - 2,906
-     - 20 %
-     - 813.6
-     - 70.1
-     - 1,241.2
-     - 23.1
+   * - ``enc_back_select``
+     - 11,246
+     - 0
+     - 46 %
+     - 515.4
+     - 57.4
+     - 1031.4
+     - 33.7
+     - 0
+     - 124 to 150
+     - 70 to 88
      - 0
      - 0
-     - 74 min
-     - ``make pnr``
+     - 21 min
+   * - ``enc_back_stream``
+     - 924
+     - 0
+     - 53 %
+     - 954.2
+     - 29.7
+     - 1136.1
+     - 26.4
+     - 0
+     - 105 to 122
+     - 49 to 56
+     - 0
+     - 0
+     - 3 min
+   * - ``enc_back_uci``
+     - 9,372
+     - 0
+     - 42 %
+     - 768.7
+     - 26.8
+     - 1088.9
+     - 22.9
+     - 0
+     - 124 to 145
+     - 69 to 84
+     - 0
+     - 0
+     - 16 min
+   * - ``enc_cache_store``
+     - 10,585
+     - 9
+     - 22 %
+     - 532.5
+     - 61.8
+     - 937.0
+     - 11.9
+     - 4
+     - 153 to 198
+     - 92 to 122
+     - 0
+     - 0
+     - 23 min
    * - ``enc_crc``
-     - 9,495
+     - 8,516
      - 0
-     - 1,150
-     - 44 %
-     - 415.7
-     - 18.8
-     - 1,118.8
-     - 13.7
-     - 0
-     - 0
-     - 106 min
-     - ``make pnr``
-   * - ``sched_admit``
-     - 18,692
-     - 0
-     - 2,405
-     - 45 %
-     - 237.7
-     - 55.6
-     - 868.9
-     - 21.8
-     - 0
-     - 0
-     - 86 min
-     - ``make pnr``
-   * - ``sched_launch``
-     - 24,723
-     - 7
-     - 4,523
-     - 47 %
-     - 98.0
-     - 15.4
-     - 835.8
-     - 7.6
-     - 0
-     - 0
-     - 57 min
-     - ``make pnr``
-   * - ``enc_xform``
-     - 14,393
-     - 0
-     - 2,019
-     - 42 %
-     - 874.7
-     - 66.8
-     - 1,131.9
-     - 26.9
-     - 0
-     - 0
-     - 71 min
-     - ``make pnr``
-   * - ``path_l8``
-     - 14,840
-     - 0
-     - 1,815
      - 41 %
-     - 414.1
-     - 52.4
-     - 1,138.0
-     - 23.7
+     - 393.8
+     - 33.9
+     - 1160.1
+     - 27.8
+     - 0
+     - 110 to 132
+     - 60 to 76
      - 0
      - 0
-     - 88 min
-     - ``make pnr``
-   * - ``llr_buf``
-     - 21,406
-     - 24
-     - 9,764
-     - 27 %
-     - 158.9
-     - 111.5
-     - 850.5
-     - 18.8
+     - 36 min
+   * - ``enc_xform``
+     - 13,912
+     - 0
+     - 41 %
+     - 762.1
+     - 51.2
+     - 1191.5
+     - 32.6
+     - 0
+     - 150 to 172
+     - 85 to 99
      - 0
      - 0
-     - 60 min
-     - ``make pnr``
-   * - ``enc_rows``
-     - 26,871
+     - 23 min
+   * - ``path_l8``
+     - 14,386
      - 0
-     - 2,624
-     - 42 %
-     - 494.9
-     - 43.8
-     - 934.7
-     - 18.5
+     - 41 %
+     - 321.7
+     - 58.0
+     - 1058.6
+     - 36.1
+     - 0
+     - 122 to 147
+     - 70 to 88
      - 0
      - 0
-     - 141 min
-     - ``make pnr``
-   * - ``dma``
-     - 34,635
-     - 7
-     - 5,459
-     - 27 %
-     - 325.9
-     - 74.1
-     - 870.4
-     - 3.8
+     - 43 min
+   * - ``pe_node``
+     - 15,711
+     - 0
+     - 41 %
+     - 392.7
+     - 75.7
+     - 1096.4
+     - 42.6
+     - 0
+     - 128 to 150
+     - 73 to 88
+     - 0
+     - 0
+     - 37 min
+   * - ``pe_path_n1024``
+     - 40,493
+     - 12
+     - 43 %
+     - 272.4
+     - 47.8
+     - 949.2
+     - 3.5
+     - 124
+     - 219 to 290
+     - 132 to 178
      - 0
      - 0
      - 80 min
-     - ``make pnr``
+   * - ``regs``
+     - 6,120
+     - 0
+     - 43 %
+     - 517.3
+     - 50.0
+     - 1088.1
+     - 35.1
+     - 0
+     - 130 to 152
+     - 67 to 79
+     - 0
+     - 0
+     - 18 min
+   * - ``sched_admit``
+     - 16,678
+     - 0
+     - 42 %
+     - 254.9
+     - 53.1
+     - 873.9
+     - 28.0
+     - 0
+     - 162 to 190
+     - 92 to 111
+     - 0
+     - 0
+     - 26 min
+   * - ``sched_engine``
+     - 4,616
+     - 0
+     - 45 %
+     - 534.2
+     - 12.5
+     - 958.3
+     - 6.0
+     - 0
+     - 126 to 146
+     - 64 to 75
+     - 0
+     - 0
+     - 12 min
+   * - ``sched_queue``
+     - 8,671
+     - 18
+     - 18 %
+     - 1022.4
+     - 95.1
+     - 1364.8
+     - 24.1
+     - 1,249
+     - 159 to 213
+     - 93 to 126
+     - 0
+     - 0
+     - 19 min
+   * - ``sched_timer``
+     - 2,948
+     - 0
+     - 47 %
+     - 747.8
+     - 65.5
+     - 1028.6
+     - 38.2
+     - 0
+     - 118 to 134
+     - 60 to 71
+     - 0
+     - 0
+     - 8 min
 
 Cells are the placed standard cells with tap cells, buffers and hold buffers,
 and without fill cells. Utilisation is that of the placed cells and macros in
 the core. The wall time runs from the start to the end of each run's flow.
-The machine was shared with full-size synthesis runs, gate-level simulation
-builds and proofs during every run, so the wall times are several times those
-of an idle machine. ``enc_crc`` ran alone with three cores, at one-minute
-load averages of 14 to 29 on the eight cores (``uptime``, read every few
-minutes), with up to the whole 23 GB of memory in use. The other runs went two
-or three at a time, each as its own ``make pnr PNR_RUNS=<run> PNR_CORES=2``,
-at one-minute load averages of 2 to 17 (read every five to ten minutes, with
-CI runs, unit tests and proofs beside them) and 1 to 22 GB of memory
-available. ``path_l8``, ``enc_rows`` and ``llr_buf`` ran beside each other
-and beside the DMA run that the kernel stopped (see Failed runs), and
-``regs`` beside the next DMA run. The detailed routers held 5 to 7 GB for
-``sched_queue``, ``sched_launch``, ``path_l8`` and ``enc_rows``, and 10.8 GB
-for ``llr_buf``, whose 24 macros at 27 % utilisation make a large die.
+The runs went three to five at a time, each as its own ``make pnr
+PNR_RUNS=<run> PNR_CORES=3`` in its own clone, beside proofs, unit tests, the
+gate-level checks and a CI run, so the wall times are longer than on an idle
+machine.
 
-The ``regs`` and ``sched_launch`` rows are of the RTL with the decode result
-credit hold of late reservations, and ``sched_launch`` also with its start
-test and occasion query registered a cycle ahead (5,399 and 14,466 cells
-before placement in the flow's own synthesis, where the table of runs gives the
-``make synth`` counts of the RTL before). Before these changes ``sched_launch``
-had 294.7 ps of WC setup slack, with its worst path ending at the ``rr_start``
-output. Its worst WC setup path now ends at the registered start test
-(98.0 ps), whose compare follows the pending queue's next-head multiplexer.
+Only the runs with macros have hold buffers. Those of ``sched_queue`` and
+``enc_cache_store`` sit between input ports and the address and data pins
+of their macros, whose hold time is 50 ps, and those of ``pe_path_n1024``
+between its stage bank's result register and the bank's data pins, so every
+one of them is on a path into a macro. The worst BC hold path of
+``pe_path_n1024`` (+3.5 ps) is one of those. The worst setup paths of
+``regs``, ``path_l8``, ``pe_path_n1024``, ``enc_back_fill``, ``enc_xform``,
+``enc_cache_store``, ``sched_timer`` and ``dec_seq_n512_l8`` start at input
+ports (``regs`` at ``s_axil_wdata`` through the doorbell check to the encode
+ring's producer index, ``path_l8`` at ``split_pen1`` into its selector), and
+the others run from a flop or a macro to a flop or an output.
 
-The worst paths of ``regs`` run from ``s_axil_wdata`` to the encode ring's
-producer index (WC setup) and to the completion ring's size (WC hold), and
-from ``dec_cons_advance`` to the decode ring's consumer index (BC hold), so
-none of its worst paths is internal to the unit. The worst path of
-``path_l8`` runs inside its selector (a stage's order register to a metric
-output register), and its hold paths start at the ``split_pen0`` input. The
-worst paths of ``enc_rows`` run from ``head_slot`` to the ``rd_en`` output
-(setup) and from ``rd_leaves`` to a parity flag register (hold), with 2,266
-hold buffers (25,484 cells before placement). The worst WC setup path of
-``enc_crc`` runs from its job's payload length register to the parity
-register, and its hold paths start at input ports. The worst setup path of
-``sched_queue`` runs from a macro's read row register to the ``head_start``
-output and its hold paths start at ``rst``. Of its 13,533 cells, 6,108 are
-hold buffers that clock tree synthesis placed between its input ports and
-the 18 macros that they write (908 cells before placement), in chains of
-``BUFx2`` cells of about 12.6 ps each at the fast corner. The WC and BC hold
-paths of ``sched_launch`` run from the ``occ_query_buffer`` input to the
-``rr_buffer`` output, and it has 7,008 hold buffers. The worst WC setup path
-of ``sched_admit`` runs from a done-time register of its third stage to the
-``commit_done`` output and its WC hold path is internal (``s1_engine_done`` to
-``s2_engine_done``). It has 2,014 hold buffers (10,838 cells before placement).
+Runs without a clean row
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-The partial-sum unit, the scheduler's latency unit and the UE build's rate
-recovery are past 40,000 cells at their shipped sizes (fsl_psum 90,175 at
-DEC_N_MAX 512 and LIST_SIZE 8, fsl_sched_latency 41,524 at DEC_N_MAX 512,
-fsl_ratercv 41,835 at DEC_N_MAX 512), so they are laid out at a smaller N as
-the runs ``psum_l8_n64``, ``sched_latency_n256`` and ``ratercv_n256`` above. Each
-keeps its structure at the smaller size: fsl_psum keeps all eight paths and
-the 64 processing elements' width, fsl_sched_latency its own fsl_construct and
-its cache, and fsl_ratercv both engines, although its RAMs, of 4,096 bits or
-less at N = 256, are flops there and not macros.
-
-The encoder's leaf-map cache and back end are laid out as their sub-modules.
-fsl_enc_cache is fsl_construct (the ``construct_n1024`` run) beside
-fsl_enc_cache_store (``enc_cache_store``), whose leaf map at the SLOTS 8 of
-fsl_enc_front is nine fakeregfile_128x64 macros. At SLOTS 4, which no build
-uses, a bank has 4,096 bits, which the RAM wrapper keeps in flops because it
-takes a macro only above 4,096 bits, and fsl_enc_cache with its fsl_construct
-was 250,773 cells there. fsl_enc_back, 56,405 cells flattened, is laid out as
-its five modules (``enc_back_fill``, ``enc_back_select``, ``enc_back_uci``,
-``enc_back_uci_read`` and ``enc_back_stream``). None of these six runs has
-been started.
-
-The record merge and the engine's channel buffer are past 40,000 cells as
-shipped, too. fsl_sched_record is 47,412 cells with the UE build's six sources
-and its 16 entries of 390-bit records
-(``make build/synth/q_record_d16/summary.txt SYNTH_RUN_q_record_d16="fsl_ue fsl_sched_record ENGINES=2 ENC_SOURCES=3"``).
-Its run ``sched_record_d8`` keeps the six sources and the eight banks with one
-row each (``DEPTH`` 8). That depth is legal for the module alone and is used
-by no build, because the scheduler needs all sixteen entries (see the
-architecture's dataflow section), so a checker or proof that assumes sixteen
-entries does not apply to the run. fsl_dec_chbuf is 46,627 cells at DEC_N_MAX
-512, because its sixteen single-port arrays of four 128-bit words are below
-the 4,096-bit macro threshold and are flops
-(``make build/synth/dec_chbuf_n512/summary.txt SYNTH_RUN_dec_chbuf_n512="fsl_dec fsl_dec_chbuf DEC_N_MAX=512 CH_AW=5 WORD_AW=2"``).
-The gNB engine's, at DEC_N_MAX 1024, has eight words per array, all in flops
-as well. ``dec_chbuf_n256`` keeps both buffers, both halves and all four lanes
-at two words per array. The sequencer, the scheduler's timer and its engine
-tracker are laid out whole at shipped parameters (``dec_seq_n512_l8`` with
-those of a UE engine). Their cells before placement come from ``make
-synth-dec`` and ``make synth-job``.
-
-Some parts cannot be laid out whole at any legal parameter set and must first
-be split into sub-modules. Their cells before placement were counted with the
-same ``make synth`` rule:
+Each run of ``PNR_RUNS`` that has no row above is listed here with its state
+and its best figure. Rows made with the SDC before its port delays followed
+the clock tree are not kept, because every path from a port was timed
+differently.
 
 .. list-table::
    :header-rows: 1
 
-   * - part
-     - parameters
-     - cells
-     - flops
-     - macros
-   * - fsl_dec, the whole engine
-     - DEC_N_MAX 32, LIST_SIZE 2
-     - 93,347
-     - 13,007
-     - 27
-   * - fsl_pe with its fsl_pe_path and fsl_pe_node per path
-     - DEC_N_MAX 32, LIST_SIZE 2
-     - 72,614
-     - 6,011
-     - 0
+   * - run
+     - state
+   * - ``ratercv_n1024``
+     - Missed after two runs. The first (under the earlier SDC) stopped in macro placement at 40 % utilisation (``MPL-0065``, its 34 macros and their halos did not fit). The second, at 20 %, stopped in power grid generation (``PDN-0233``): the platform's macro grid found no strap over seven of the 32 fakeram_512x8 macros of the coded-bit deinterleaver, which are 4.2 um wide. No figure past floorplan.
+   * - ``enc_back_uci_read``
+     - Stopped by the kernel's out-of-memory killer in detailed routing at 10.1 GB, with four other layout runs and a CI run on the machine. After global routing it had 31,566 cells, +289.4 ps of setup and +51.5 ps of hold slack (the flow's worst over both corners, estimated parasitics). Not run again.
+   * - ``construct_n512``
+     - Stopped by the out-of-memory killer in detailed routing at 7.5 GB, beside four other runs and unit builds. After global routing it had 30,728 cells, +751.9 ps of setup and +25.9 ps of hold slack. Not run again.
+   * - ``construct_n1024``
+     - Stopped during synthesis to leave memory to the other runs. Not run again.
+   * - ``llr_buf``, ``dma``, ``enc_rows``
+     - Clean under the earlier SDC, not run with this one.
+   * - ``pe_cross_n512_l4``, ``dec_chbuf_n256``, ``sched_record_d8``, ``ratercv_n256``, ``crc_l2``, ``psum_l8_n64``, ``sched_latency_n256``, ``crc_l4``
+     - Not started.
+   * - ``pe_cross_n32_l2``
+     - Stopped by the out-of-memory killer three minutes into detailed routing at 12.3 GB, beside three other runs. Its 6,514 ports set a die of 44,210 um2 at 1.5 % utilisation, which the detailed router's memory follows. After global routing it had 16,168 cells, +456.0 ps of setup and +34.5 ps of hold slack. Not run again.
+   * - ``sched_launch``
+     - Its first run with this SDC routed cleanly (17,991 cells, 276 hold buffers, +141.2 ps WC setup) but left -3.1 ps of BC hold from the ``admit_e`` input to a data pin of its pending list's macro. ``syn/config.mk`` now repairs its hold with a 20 ps margin, and that second run has not finished.
 
-fsl_pe is wiring only. It connects one fsl_pe_cross (pointer rows, bank
-selects, read crossbar, node pointers and lane mask, split penalties, metric
-deltas and the split and update registers) to one fsl_pe_path (processing
-elements, operand and stage registers, stage bank) and one fsl_pe_node (node
-registers and reductions) per path. The layout flow has no black boxes, so a
-run of fsl_pe contains at least two paths and stays past 40,000 cells. Its row
-was measured with
-``make build/synth/pe_n32_l2/summary.txt SYNTH_RUN_pe_n32_l2="fsl_dec fsl_pe LIST_SIZE=2 DEC_N_MAX=32 SRAM_AW=1"``
-before fsl_pe_cross was split off and has not been measured again. Its three
-parts have layout runs of their own instead, ``pe_cross_n32_l2``,
-``pe_cross_n512_l4``, ``pe_node`` and ``pe_path_n1024`` above, which have not
-run yet. Their counts come from their runs of ``make synth-pe``, each made alone
-(``make build/synth/<run>/summary.txt``), and ``pe_n512_l8`` of that target
-was not run again.
-
-The read crossbar of fsl_pe_cross grows with the square of the list size. It
-has 5,172 cells at L = 2 and N = 32 (``pe_cross_n32_l2``), the smallest legal
-parameters, 18,747 at L = 4 and N = 512 (``pe_cross_n512_l4``) and 84,162 at
-the shipped L = 8 (``pe_cross_n512_l8``, 826 flops), so the shipped list size
-has no layout run. Its ports, not its cells, set the size of its die
-(6,514 pins at L = 2 and 12,964 at L = 4), which ``syn/config.mk`` gives a
-utilisation of 1.5 %. fsl_pe_node has no parameters. A path has its stage bank
-from DEC_N_MAX 256 on. At 256 the bank's 1,024 bits are flops and the path has
-40,560 cells (``pe_path_n256`` of ``make synth-pe``), while at 1,024 the bank
-is twelve macros, so ``pe_path_n1024`` is the smallest path run that keeps the
-bank and fits.
-
-The engine is covered by its ``path_l8``, ``pe_cross_n32_l2``,
-``pe_cross_n512_l4``, ``pe_node``, ``pe_path_n1024``, ``psum_l8_n64``,
-``crc_l2``, ``crc_l4``, ``dec_seq_n512_l8`` and ``dec_chbuf_n256`` runs, and the logic of ``fsl_dec.v`` itself has no run.
-
-Two parts of fsl_sched have no run. The descriptor parser fsl_sched_parse
-holds no register, and ``syn/sta.tcl`` stops on a design without one
-(``make build/synth/sched_parse/summary.txt SYNTH_RUN_sched_parse="fsl_ue fsl_sched_parse"``
-fails in its sta step after yosys has mapped the parser to 815 cells). No
-layout run of a design without a clock has been tried. The logic of
-``fsl_sched.v`` itself (the descriptor register and the head field registers
-between the queue and the launch unit) has no module of its own, and
-fsl_sched whole is 123,908 cells. Both are timed only before placement, in
-the ``sched`` and ``sched_gnb`` runs of ``make synth-job``.
-
-Failed runs
-~~~~~~~~~~~
-
-``llr_buf`` failed twice before its row above. Its first run, with a 2 um
-macro halo, stopped in detailed placement, because the macro placer had left
-channels of 4 to 5 um between its 24 macros and 47 cells placed or buffered
-into them could not be legalized. Its second run, with a 5 um halo at 25 %
-utilisation, stopped in clock tree synthesis with ``RSZ-0060``: hold repair
-had reached the resizer's budget of 3,190 buffers with a worst hold slack of
--114.6 ps left, from -406.6 ps on 1,115 endpoints, the worst of them macro
-data pins written from ``s_axis_llr_tdata``. Its best figures are those after
-detailed placement in that run: 564.2 ps of WC setup slack and -2.6 ps of BC
-hold (on ideal clocks, ``s_axis_llr_tdata`` to a macro's ``wd_in``). The
-larger hold budget of ``syn/pnr_cts.tcl`` came after that run.
-Its third run, the row, came after the occasion buffer was given a register
-stage between ``s_axis_llr_tdata`` and its macros, so that the port drives 96
-flops and the macros are written from them a cycle later. Clock tree
-synthesis then placed 4,057 hold buffers (4,766 cells before placement), and
-the worst paths are the read address input ``llr_rd_addr`` to a macro's
-address pin (WC setup) and the write data register to a macro's data pin
-(both hold corners).
-
-``sched_queue`` needed two runs, because its first stopped in macro placement
-(``MPL-0065``, its 18 macros and their halos did not fit in a core at 40 %
-utilisation). The first run of ``sched_admit`` stopped in clock tree
-synthesis on a wrong hold budget setting (400 %, past the resizer's limit of
-100 %), not on the design, and its second run is the row. The first run of
-``dma`` stopped in global routing on congestion (``GRT-0116``, its seven
-macros at 40 % utilisation). Its second run, at 20 %, passed global routing
-and was stopped by the kernel's out-of-memory killer in detailed routing, at
-10.7 GB with two other layout runs and unit builds beside it, and its third
-run, the row, held 11.7 GB in detailed routing. It has 15,565 hold buffers
-(13,412 cells before placement in the flow's synthesis). Its worst hold paths
-run from the record stage register to the result queue's macros, and its
-worst setup path from ``rst`` to the queue's output buffer. The first run of
-``ratercv_n1024`` stopped in macro placement (``MPL-0065``, its 34 macros and
-their halos did not fit in a core at 40 % utilisation), as the first run of
-``sched_queue`` did, and ``syn/config.mk`` now gives it 20 %, with which it has
-not run. ``construct_n512`` and ``ratercv_n256`` were running when this was
-written, and the other runs of ``PNR_RUNS``, the reduced runs ``psum_l8_n64``
-and ``sched_latency_n256`` among them, were not started. Neither were
-``dec_seq_n512_l8``, ``sched_timer``, ``sched_engine``, ``dec_chbuf_n256`` and
-``sched_record_d8``, which came later. Before ``make pnr``,
-``fsl_path`` at list size 4 had been taken through layout by hand.
-
-The SDC's 20 ps minimum input delay is taken against a clock that reaches the
-unit's own sinks about 130 to 200 ps later once the clock tree is built
-(``enc_crc`` and ``sched_queue`` runs), so every path from an input port needs
-hold buffers in a unit layout. ``sched_queue`` has 6,108 of them for 908
-cells of logic, ``sched_launch`` 7,008 for 14,466 and ``sched_admit`` 2,014
-for 10,838. An input delay that includes the launching block's own clock
-latency would remove most of them.
