@@ -1851,6 +1851,20 @@ sinks at each corner.
      - 0
      - 0
      - 12 min
+   * - ``sched_launch``
+     - 18,631
+     - 7
+     - 43 %
+     - 125.6
+     - 40.4
+     - 836.6
+     - 12.3
+     - 916
+     - 176 to 229
+     - 104 to 136
+     - 0
+     - 0
+     - 30 min
    * - ``sched_queue``
      - 8,671
      - 18
@@ -1888,11 +1902,13 @@ PNR_RUNS=<run> PNR_CORES=3`` in its own clone, beside proofs, unit tests, the
 gate-level checks and a CI run, so the wall times are longer than on an idle
 machine.
 
-Only the runs with macros have hold buffers. Those of ``sched_queue`` and
-``enc_cache_store`` sit between input ports and the address and data pins
-of their macros, whose hold time is 50 ps, and those of ``pe_path_n1024``
-between its stage bank's result register and the bank's data pins, so every
-one of them is on a path into a macro. The worst BC hold path of
+Only the runs with macros have hold buffers. Those of ``sched_queue``,
+``sched_launch`` and ``enc_cache_store`` sit on paths from input ports to the
+address and data pins of their macros, whose hold time is 50 ps, and those of
+``pe_path_n1024`` between its stage bank's result register and the bank's
+data pins. ``sched_launch`` repairs hold with a 20 ps margin
+(``syn/config.mk``), because its first run with this SDC, without the margin,
+left -3.1 ps of BC hold on such a path after routing. The worst BC hold path of
 ``pe_path_n1024`` (+3.5 ps) is one of those. The worst setup paths of
 ``regs``, ``path_l8``, ``pe_path_n1024``, ``enc_back_fill``, ``enc_xform``,
 ``enc_cache_store``, ``sched_timer`` and ``dec_seq_n512_l8`` start at input
@@ -1918,7 +1934,7 @@ differently.
    * - ``enc_back_uci_read``
      - Stopped by the kernel's out-of-memory killer in detailed routing at 10.1 GB, with four other layout runs and a CI run on the machine. After global routing it had 31,566 cells, +289.4 ps of setup and +51.5 ps of hold slack (the flow's worst over both corners, estimated parasitics). Not run again.
    * - ``construct_n512``
-     - Stopped by the out-of-memory killer in detailed routing at 7.5 GB, beside four other runs and unit builds. After global routing it had 30,728 cells, +751.9 ps of setup and +25.9 ps of hold slack. Not run again.
+     - Stopped by the out-of-memory killer in detailed routing at 7.5 GB, beside four other runs and unit builds. After global routing it had 30,728 cells, +751.9 ps of setup and +25.9 ps of hold slack. A second run was in detailed routing and had not finished when this table was made.
    * - ``construct_n1024``
      - Stopped during synthesis to leave memory to the other runs. Not run again.
    * - ``llr_buf``, ``dma``, ``enc_rows``
@@ -1927,6 +1943,4 @@ differently.
      - Not started.
    * - ``pe_cross_n32_l2``
      - Stopped by the out-of-memory killer three minutes into detailed routing at 12.3 GB, beside three other runs. Its 6,514 ports set a die of 44,210 um2 at 1.5 % utilisation, which the detailed router's memory follows. After global routing it had 16,168 cells, +456.0 ps of setup and +34.5 ps of hold slack. Not run again.
-   * - ``sched_launch``
-     - Its first run with this SDC routed cleanly (17,991 cells, 276 hold buffers, +141.2 ps WC setup) but left -3.1 ps of BC hold from the ``admit_e`` input to a data pin of its pending list's macro. ``syn/config.mk`` now repairs its hold with a 20 ps margin, and that second run has not finished.
 

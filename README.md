@@ -168,14 +168,14 @@ been measured again. `make gates` passed on the present RTL.
 | worst setup slack before placement at 480 MHz, UE and gNB tops | +21 ps, +68 ps | 0 | `make synth-top` |
 | reduced UE netlist (one engine, N 128, L = 2): loopback case with a decode record and an encode stream | pass | pass | `make gates-top` |
 | reduced UE netlist from X, every control output known after reset | pass | pass | `make gates-x` |
-| layout runs with every net routed, no DRC and no negative slack at both corners (16 of the 33 runs of `PNR_RUNS`) | `dec_seq_n512_l8`, `enc_back_fill`, `enc_back_select`, `enc_back_stream`, `enc_back_uci`, `enc_cache_store`, `enc_crc`, `enc_xform`, `path_l8`, `pe_node`, `pe_path_n1024`, `regs`, `sched_admit`, `sched_engine`, `sched_queue`, `sched_timer` | every run of `PNR_RUNS` | `make pnr` |
+| layout runs with every net routed, no DRC and no negative slack at both corners (17 of the 33 runs of `PNR_RUNS`) | `dec_seq_n512_l8`, `enc_back_fill`, `enc_back_select`, `enc_back_stream`, `enc_back_uci`, `enc_cache_store`, `enc_crc`, `enc_xform`, `path_l8`, `pe_node`, `pe_path_n1024`, `regs`, `sched_admit`, `sched_engine`, `sched_launch`, `sched_queue`, `sched_timer` | every run of `PNR_RUNS` | `make pnr` |
 
 ## Known issues
 
 Each line gives the issue and its reason. `doc/results.rst` gives the runs
 behind them.
 
-- `make pnr` has not run its list to the end. 16 of its 33 runs have clean rows with the present RTL, configuration and SDC: `dec_seq_n512_l8`, `enc_back_fill`, `enc_back_select`, `enc_back_stream`, `enc_back_uci`, `enc_cache_store`, `enc_crc`, `enc_xform`, `path_l8`, `pe_node`, `pe_path_n1024`, `regs`, `sched_admit`, `sched_engine`, `sched_queue`, `sched_timer`. `ratercv_n1024` is missed after two runs: the first stopped in macro placement at 40 % utilisation (`MPL-0065`), and the second, at 20 %, in power grid generation (`PDN-0233`), because the platform's macro grid put no strap over seven of its 32 narrow fakeram_512x8 macros. `enc_back_uci_read`, `construct_n512` and `pe_cross_n32_l2` were stopped by the out-of-memory killer in detailed routing with other runs on the machine, after global routing with positive setup and hold slack (`pe_cross_n32_l2` at 12.3 GB, on the die of 44,210 um2 that its 6,514 ports need). `sched_launch` left -3.1 ps of BC hold from an input to a macro's data pin, and its second run, with a 20 ps hold margin, has not finished. `llr_buf`, `dma` and `enc_rows` were clean under the earlier SDC and have not been run with this one, and the other runs have not been started, because a run of 15,000 to 40,000 cells takes 40 minutes to two and a half hours and 5 to 12 GB.
+- `make pnr` has not run its list to the end. 17 of its 33 runs have clean rows with the present RTL, configuration and SDC: `dec_seq_n512_l8`, `enc_back_fill`, `enc_back_select`, `enc_back_stream`, `enc_back_uci`, `enc_cache_store`, `enc_crc`, `enc_xform`, `path_l8`, `pe_node`, `pe_path_n1024`, `regs`, `sched_admit`, `sched_engine`, `sched_launch`, `sched_queue`, `sched_timer`. `ratercv_n1024` is missed after two runs: the first stopped in macro placement at 40 % utilisation (`MPL-0065`), and the second, at 20 %, in power grid generation (`PDN-0233`), because the platform's macro grid put no strap over seven of its 32 narrow fakeram_512x8 macros. `enc_back_uci_read`, `construct_n512` (whose second run has not finished) and `pe_cross_n32_l2` were stopped by the out-of-memory killer in detailed routing with other runs on the machine, after global routing with positive setup and hold slack (`pe_cross_n32_l2` at 12.3 GB, on the die of 44,210 um2 that its 6,514 ports need). `llr_buf`, `dma` and `enc_rows` were clean under the earlier SDC and have not been run with this one, and the other runs have not been started, because a run of 15,000 to 40,000 cells takes 40 minutes to two and a half hours and 5 to 12 GB.
 - `fsl_pe` itself has no layout run, because a layout run includes its path modules (72,614 cells at N = 32, L = 2), so only its parts are in `PNR_RUNS`: `fsl_pe_node`, `fsl_pe_path` (at N = 1,024) and the cross-path `fsl_pe_cross` at L = 2 and L = 4 (84,162 cells at the shipped L = 8). `fsl_psum`, `fsl_sched_latency`, the UE build's `fsl_ratercv`, the engine's channel buffer `fsl_dec_chbuf` (46,627 cells at N = 512) and the record merge `fsl_sched_record` (47,412 cells in the UE build) have reduced-size runs in `PNR_RUNS` that have not run yet. The record merge's run is at a depth of 8 entries, which is legal for the module alone but not in the scheduler, which needs 16.
 - The scheduler's descriptor parser `fsl_sched_parse` and the logic of `fsl_sched.v` itself have no layout run and are timed only by `make synth-job`. The parser has no register, and the synthesis timing script stops on a design without one.
 - `make gates-top` runs one case on the netlist in a two-state simulator that starts every flop and macro word at a random value, so an unknown left by reset is seen only by `make gates-x`, which runs 600 cycles without traffic.
