@@ -125,7 +125,11 @@ $(SYNTH_BUILD)/%/summary.txt: $(SYNTH_BUILD)/%/netlist.v syn/sta.tcl syn/fsl.sdc
 	test "$$(grep -c ' -> ' $(@D)/paths.txt)" -ge 1 || { rm -f $@; echo "FAIL synth $*: no path list"; exit 1; }; \
 	cat $(@D)/wall.txt >>$@; echo "sta_seconds = $$(($$(date +%s) - begin))" >>$@
 
-# a unit fails when a run does not build, misses the clock or has a check problem
+# cells allowed between an input port of the block and its first flop
+SYNTH_INPUT_DEPTH_MAX := 4
+
+# a unit fails when a run does not build, misses the clock or has a check problem, and a top
+# also when an input port reaches a flop or an output through more than SYNTH_INPUT_DEPTH_MAX cells
 $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	@test -n "$(SYNTH_UNIT_$*)" || { echo "FAIL synth-$*: no run (for top: no '// top:' line)"; exit 1; }
 	@$(MAKE) --no-print-directory $(foreach run,$(SYNTH_UNIT_$*),$(SYNTH_BUILD)/$(run)/summary.txt)
@@ -133,12 +137,18 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	  file=$(SYNTH_BUILD)/$$run/summary.txt; \
 	  slack=$$(sed -n 's/^setup_slack_ps = //p' $$file); \
 	  problems=$$(sed -n 's/^check_problems = //p' $$file); \
-	  echo "synth $$run: worst setup slack $$slack ps, $$problems problems before mapping"; \
+	  depth=$$(sed -n 's/^input_depth = //p' $$file); \
+	  echo "synth $$run: worst setup slack $$slack ps, $$problems problems before mapping, input depth $$depth"; \
 	  if awk -v slack="$$slack" -v problems="$$problems" \
 	    'BEGIN { exit !(slack == "" || problems == "" || slack + 0 < 0 || problems + 0 > 0) }'; then \
 	    failed=1; \
 	  fi; \
-	done; test -z "$$failed" || { echo "FAIL synth-$*: negative setup slack or a check problem"; exit 1; }
+	  if [ $* = top ] && awk -v depth="$$depth" -v limit=$(SYNTH_INPUT_DEPTH_MAX) \
+	    'BEGIN { exit !(depth == "" || depth + 0 > limit) }'; then \
+	    echo "FAIL synth $$run: an input port reaches its endpoint through $$depth cells (limit $(SYNTH_INPUT_DEPTH_MAX))"; \
+	    failed=1; \
+	  fi; \
+	done; test -z "$$failed" || { echo "FAIL synth-$*: negative setup slack, a check problem or a deep input"; exit 1; }
 
 # every unit, then one table of all runs
 synth:
@@ -165,7 +175,8 @@ synth-report:
 	            v["worst_depth"], v["worst_start"], v["worst_end"]; \
 	          if ("reg_slack_ps" in v) printf "  worst flop to flop (slack %.1f, depth %d): %s -> %s\n", \
 	            v["reg_slack_ps"], v["reg_depth"], v["reg_start"], v["reg_end"]; \
-	          printf "  wall time: yosys %s s, sta %s s\n", v["yosys_seconds"], v["sta_seconds"] }' $$file; \
+	          printf "  deepest input: %s, %d cells\n", v["input_start"], v["input_depth"]; \
+          printf "  wall time: yosys %s s, sta %s s\n", v["yosys_seconds"], v["sta_seconds"] }' $$file; \
 	        if [ $$unit = top ] || [ $$unit = dec ]; then \
 	          echo "  ten worst endpoints (slack, start -> end):"; sed 's/^/    /' $(SYNTH_BUILD)/$$run/paths.txt; \
 	        fi; \

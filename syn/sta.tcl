@@ -57,6 +57,29 @@ if {$worst eq {}} {
 }
 set internal [worst_path -from [all_registers] -to [all_registers]]
 
+# cells from each input port to the endpoint of its worst setup path
+set input_depth -1
+set input_start {}
+set depth_file [open $out/input_depth.txt w]
+foreach port [all_inputs -no_clocks] {
+  set path_end [lindex [find_timing_paths -path_delay max -from $port -group_path_count 1] 0]
+  if {$path_end eq ""} {
+    continue
+  }
+  set depth 0
+  foreach pin [[$path_end path] pins] {
+    if {![$pin is_top_level_port] && [$pin is_driver]} {
+      incr depth
+    }
+  }
+  puts $depth_file "$depth [get_full_name $port] -> [endpoint_name [get_property $path_end endpoint]]"
+  if {$depth > $input_depth} {
+    set input_depth $depth
+    set input_start [get_full_name $port]
+  }
+}
+close $depth_file
+
 # ten worst endpoints
 set worst_ends {}
 foreach path_end [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1] {
@@ -94,6 +117,8 @@ puts $summary "setup_slack_ps = [lindex $worst 0]"
 puts $summary "worst_start = [lindex $worst 1]"
 puts $summary "worst_end = [lindex $worst 2]"
 puts $summary "worst_depth = [lindex $worst 3]"
+puts $summary "input_depth = $input_depth"
+puts $summary "input_start = $input_start"
 if {$internal ne {}} {
   puts $summary "reg_slack_ps = [lindex $internal 0]"
   puts $summary "reg_start = [lindex $internal 1]"
