@@ -145,7 +145,28 @@ module fsl_top #(
   wire [31:0] occ_seq;
   wire llr_overflow;
 
+  // reset registered at the edge, one copy per unit
+  // The copies are kept so that synthesis does not merge them into one flop that drives
+  // the reset of the whole block.
+  (* keep *) reg regs_rst_reg;
+  (* keep *) reg dma_rst_reg;
+  (* keep *) reg llr_rst_reg;
+  (* keep *) reg enc_rst_reg;
+  (* keep *) reg sched_rst_reg;
+  (* keep *) reg ratercv_rst_reg;
+
+  always @(posedge clk) begin
+    regs_rst_reg <= rst;
+    dma_rst_reg <= rst;
+    llr_rst_reg <= rst;
+    enc_rst_reg <= rst;
+    sched_rst_reg <= rst;
+    ratercv_rst_reg <= rst;
+  end
+
   // timer inputs, one copy per unit
+  // These clear from the port, not from a copy, so that a strobe is dropped exactly when its
+  // registered cycle is a cycle in reset.
   reg sched_strobe_reg;
   reg [31:0] sched_slot_reg;
   reg enc_strobe_reg;
@@ -179,7 +200,7 @@ module fsl_top #(
       .LIST_SIZE(LIST_SIZE)
   ) u_regs (
       .clk(clk),
-      .rst(rst),
+      .rst(regs_rst_reg),
       .s_axil_awaddr(s_axil_awaddr),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_awready(s_axil_awready),
@@ -269,7 +290,7 @@ module fsl_top #(
       .ENCODER(1)
   ) u_dma (
       .clk(clk),
-      .rst(rst),
+      .rst(dma_rst_reg),
       .m_axi_araddr(m_axi_araddr),
       .m_axi_arid(m_axi_arid),
       .m_axi_arlen(m_axi_arlen),
@@ -370,7 +391,7 @@ module fsl_top #(
 
   fsl_llr_buf u_llr_buf (
       .clk(clk),
-      .rst(rst),
+      .rst(llr_rst_reg),
       .s_axis_llr_tdata(s_axis_llr_tdata),
       .s_axis_llr_tuser(s_axis_llr_tuser),
       .s_axis_llr_tlast(s_axis_llr_tlast),
@@ -414,7 +435,7 @@ module fsl_top #(
       .CYCLE_W(CYCLE_W)
   ) u_enc (
       .clk(clk),
-      .rst(rst),
+      .rst(enc_rst_reg),
       .desc_valid(enc_desc_valid),
       .desc_data(enc_desc_data),
       .queue_pop(enc_queue_pop),
@@ -483,7 +504,7 @@ module fsl_top #(
       .CYCLE_W(CYCLE_W)
   ) u_sched (
       .clk(clk),
-      .rst(rst),
+      .rst(sched_rst_reg),
       .slot_time(sched_slot_reg),
       .symbol_strobe(sched_strobe_reg),
       .cycle(cycle),
@@ -562,7 +583,7 @@ module fsl_top #(
       .CH_AW(CH_AW)
   ) u_ratercv (
       .clk(clk),
-      .rst(rst),
+      .rst(ratercv_rst_reg),
       .start(rr_start),
       .start_engine(rr_engine),
       .start_buffer(rr_buffer),
@@ -596,6 +617,12 @@ module fsl_top #(
   genvar unit;
   generate
     for (unit = 0; unit < ENGINES; unit = unit + 1) begin : g_engine
+      (* keep *) reg engine_rst_reg;
+
+      always @(posedge clk) begin
+        engine_rst_reg <= rst;
+      end
+
       wire cons_busy_unused;
       wire cons_done_unused;
       wire [`FSL_N_LOG_W-1:0] cons_n_log_unused;
@@ -619,7 +646,7 @@ module fsl_top #(
           .SCH_DEPTH(SCH_DEPTH)
       ) u_construct (
           .clk(clk),
-          .rst(rst),
+          .rst(engine_rst_reg),
           .start(eng_load_start[unit]),
           .mode(load_mode),
           .a(load_a),
@@ -648,7 +675,7 @@ module fsl_top #(
           .SCH_DEPTH (SCH_DEPTH)
       ) u_dec (
           .clk(clk),
-          .rst(rst),
+          .rst(engine_rst_reg),
           .load_start(eng_load_start[unit]),
           .load_mode(load_mode),
           .load_n_log(load_n_log),

@@ -254,7 +254,7 @@ module fsl_ring_cpl_formal #(
       status_read_reg <= 1'b0;
       expect_busy_reg <= 1'b0;
     end else begin
-      status_read_reg <= s_axil_arvalid && s_axil_arready;
+      status_read_reg <= u_regs.read_cycle;
       expect_busy_reg <= jobs_open;
     end
   end

@@ -217,8 +217,8 @@ module fsl_ring_room_formal #(
     if (rst) begin
       status_read <= 1'b0;
       expect_busy <= 1'b0;
-    end else if (s_axil_arvalid && s_axil_arready) begin
-      status_read <= s_axil_araddr[11:2] == 10'h003;
+    end else if (u_regs.read_cycle) begin
+      status_read <= u_regs.read_word == 10'h003;
       expect_busy <= held != 9'd0;
     end else if (s_axil_rready) begin
       status_read <= 1'b0;

@@ -18,6 +18,14 @@ module fsl_regs_chk (
     input logic [1:0] s_axil_rresp,
     input logic s_axil_rvalid,
     input logic s_axil_rready,
+    input logic aw_full_reg,
+    input logic w_full_reg,
+    input logic ar_full_reg,
+    input logic write_cycle,
+    input logic read_cycle,
+    input logic [9:0] write_word,
+    input logic [31:0] write_data,
+    input logic [9:0] read_word,
     input logic irq,
     input logic [1:0] irq_status,
     input logic [1:0] irq_enable_reg,
@@ -48,21 +56,129 @@ module fsl_regs_chk (
   a_no_valid_in_reset :
   assert property (@(posedge clk) rst |-> !s_axil_bvalid && !s_axil_rvalid);
 
-  // write channel
-  a_address_and_data_together :
-  assert property (@(posedge clk) s_axil_awready == s_axil_wready);
+  // readies from the holding registers only
+  a_aw_ready_from_flop :
+  assert property (@(posedge clk) s_axil_awready == (!aw_full_reg && !rst));
 
-  a_write_ready_only_with_both :
-  assert property (@(posedge clk) s_axil_awready |-> s_axil_awvalid && s_axil_wvalid
-      && !s_axil_bvalid);
+  a_w_ready_from_flop :
+  assert property (@(posedge clk) s_axil_wready == (!w_full_reg && !rst));
 
-  a_write_taken_when_idle :
+  a_ar_ready_from_flop :
+  assert property (@(posedge clk) s_axil_arready == (!ar_full_reg && !rst));
+
+  // shadow of each channel, taken at the port handshake
+  logic aw_held;
+  logic w_held;
+  logic ar_held;
+  logic [9:0] aw_word_seen;
+  logic [31:0] w_data_seen;
+  logic w_full_seen;
+  logic [9:0] ar_word_seen;
+  logic write_answer_due;
+  logic read_answer_due;
+
+  wire aw_take = s_axil_awvalid && s_axil_awready;
+  wire w_take = s_axil_wvalid && s_axil_wready;
+  wire ar_take = s_axil_arvalid && s_axil_arready;
+  wire b_take = s_axil_bvalid && s_axil_bready;
+  wire r_take = s_axil_rvalid && s_axil_rready;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      aw_held <= 1'b0;
+      w_held <= 1'b0;
+      ar_held <= 1'b0;
+      write_answer_due <= 1'b0;
+      read_answer_due <= 1'b0;
+    end else begin
+      if (aw_take) begin
+        aw_held <= 1'b1;
+        aw_word_seen <= s_axil_awaddr[11:2];
+      end else if (write_cycle) begin
+        aw_held <= 1'b0;
+      end
+      if (w_take) begin
+        w_held <= 1'b1;
+        w_data_seen <= s_axil_wdata;
+        w_full_seen <= s_axil_wstrb == 4'hf;
+      end else if (write_cycle) begin
+        w_held <= 1'b0;
+      end
+      if (ar_take) begin
+        ar_held <= 1'b1;
+        ar_word_seen <= s_axil_araddr[11:2];
+      end else if (read_cycle) begin
+        ar_held <= 1'b0;
+      end
+      if (write_cycle) write_answer_due <= 1'b1;
+      else if (b_take) write_answer_due <= 1'b0;
+      if (read_cycle) read_answer_due <= 1'b1;
+      else if (r_take) read_answer_due <= 1'b0;
+    end
+  end
+
+  // no overflow: a request is taken only into an empty holding register
+  a_aw_no_overflow :
+  assert property (@(posedge clk) disable iff (rst) aw_take |-> !aw_held);
+
+  a_w_no_overflow :
+  assert property (@(posedge clk) disable iff (rst) w_take |-> !w_held);
+
+  a_ar_no_overflow :
+  assert property (@(posedge clk) disable iff (rst) ar_take |-> !ar_held);
+
+  a_aw_held_matches :
+  assert property (@(posedge clk) disable iff (rst) aw_full_reg == aw_held);
+
+  a_w_held_matches :
+  assert property (@(posedge clk) disable iff (rst) w_full_reg == w_held);
+
+  a_ar_held_matches :
+  assert property (@(posedge clk) disable iff (rst) ar_full_reg == ar_held);
+
+  // no lost or duplicated request: every write and read cycle uses exactly the
+  // address and data taken at its handshakes, once
+  a_write_has_both :
+  assert property (@(posedge clk) disable iff (rst) write_cycle |-> aw_held && w_held);
+
+  a_write_address :
+  assert property (@(posedge clk) disable iff (rst) write_cycle |-> write_word == aw_word_seen);
+
+  a_write_data :
+  assert property (@(posedge clk) disable iff (rst) write_cycle |-> write_data == w_data_seen);
+
+  a_read_has_address :
+  assert property (@(posedge clk) disable iff (rst) read_cycle |-> ar_held);
+
+  a_read_address :
+  assert property (@(posedge clk) disable iff (rst) read_cycle |-> read_word == ar_word_seen);
+
+  // the write cycle is the first cycle with both held and no response waiting
+  a_write_on_time :
   assert property (@(posedge clk) disable iff (rst)
-      s_axil_awvalid && s_axil_wvalid && !s_axil_bvalid |-> s_axil_awready);
+      aw_held && w_held && !s_axil_bvalid |-> write_cycle);
 
+  a_write_waits :
+  assert property (@(posedge clk) disable iff (rst) write_cycle |-> !s_axil_bvalid);
+
+  a_read_on_time :
+  assert property (@(posedge clk) disable iff (rst) ar_held && !s_axil_rvalid |-> read_cycle);
+
+  a_read_waits :
+  assert property (@(posedge clk) disable iff (rst) read_cycle |-> !s_axil_rvalid);
+
+  // one response per write and per read, on the next cycle
   a_response_after_write :
-  assert property (@(posedge clk) disable iff (rst) s_axil_awvalid && s_axil_awready
-      |=> s_axil_bvalid);
+  assert property (@(posedge clk) disable iff (rst) write_cycle |=> s_axil_bvalid);
+
+  a_response_is_owed :
+  assert property (@(posedge clk) disable iff (rst) s_axil_bvalid |-> write_answer_due);
+
+  a_data_after_read :
+  assert property (@(posedge clk) disable iff (rst) read_cycle |=> s_axil_rvalid);
+
+  a_data_is_owed :
+  assert property (@(posedge clk) disable iff (rst) s_axil_rvalid |-> read_answer_due);
 
   a_response_held :
   assert property (@(posedge clk) disable iff (rst) s_axil_bvalid && !s_axil_bready
@@ -75,16 +191,8 @@ module fsl_regs_chk (
       |-> s_axil_bresp == 2'b00 || s_axil_bresp == 2'b10);
 
   a_partial_write_refused :
-  assert property (@(posedge clk) disable iff (rst) s_axil_awvalid && s_axil_awready
-      && s_axil_wstrb != 4'hf |=> s_axil_bresp == 2'b10);
-
-  // read channel
-  a_read_ready_when_idle :
-  assert property (@(posedge clk) disable iff (rst) s_axil_arready == !s_axil_rvalid);
-
-  a_data_after_read :
-  assert property (@(posedge clk) disable iff (rst) s_axil_arvalid && s_axil_arready
-      |=> s_axil_rvalid);
+  assert property (@(posedge clk) disable iff (rst) write_cycle && !w_full_seen
+      |=> s_axil_bresp == 2'b10);
 
   a_data_held :
   assert property (@(posedge clk) disable iff (rst) s_axil_rvalid && !s_axil_rready
@@ -139,7 +247,7 @@ module fsl_regs_chk (
 
   a_error_sticky :
   assert property (@(posedge clk) disable iff (rst)
-      !(s_axil_awvalid && s_axil_awready) |=> (error_reg & $past(
+      !write_cycle |=> (error_reg & $past(
       error_reg
   )) == $past(
       error_reg
@@ -209,6 +317,14 @@ bind fsl_regs fsl_regs_chk u_fsl_regs_chk (
     .s_axil_rresp(s_axil_rresp),
     .s_axil_rvalid(s_axil_rvalid),
     .s_axil_rready(s_axil_rready),
+    .aw_full_reg(aw_full_reg),
+    .w_full_reg(w_full_reg),
+    .ar_full_reg(ar_full_reg),
+    .write_cycle(write_cycle),
+    .read_cycle(read_cycle),
+    .write_word(write_word),
+    .write_data(write_data),
+    .read_word(read_word),
     .irq(irq),
     .irq_status(irq_status),
     .irq_enable_reg(irq_enable_reg),

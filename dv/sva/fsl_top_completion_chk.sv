@@ -18,7 +18,8 @@ module fsl_top_completion_chk #(
   localparam int ENGINE_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
   localparam logic [31:0] MASK = (CYCLE_W >= 32) ? 32'hffff_ffff : ((32'd1 << CYCLE_W) - 32'd1);
 
-  // own cycle count and the ticks of every slot_time seen, one cycle after each port strobe
+  // own cycle count and the ticks of every slot_time seen, one cycle after each port strobe,
+  // counted from the block's reset
   int unsigned now;
   int unsigned tick_of[int unsigned][$];
   int unsigned done_at[ENGINES][$];
@@ -52,16 +53,17 @@ module fsl_top_completion_chk #(
     end
   end
 
+  // The strobe loads on every cycle, because the edge register drops a strobe exactly when the
+  // next cycle is in reset, and the checker ignores that cycle.
   always_ff @(posedge clk) begin
     slot_taken <= slot_time;
+    strobe_taken <= symbol_strobe;
     if (rst) begin
       now <= 0;
-      strobe_taken <= 1'b0;
       tick_of.delete();
       for (int e = 0; e < ENGINES; e++) done_at[e].delete();
     end else begin
       now <= now + 1;
-      strobe_taken <= symbol_strobe;
       if (strobe_taken) tick_of[slot_taken].push_back(now);
       if (engine_record && int'(engine) < ENGINES && done_at[engine_index].size() != 0) begin
         void'(done_at[engine_index].pop_front());
@@ -88,7 +90,7 @@ bind fsl_top fsl_top_completion_chk #(
     .CYCLE_W(CYCLE_W)
 ) u_fsl_top_completion_chk (
     .clk(clk),
-    .rst(rst),
+    .rst(sched_rst_reg),
     .symbol_strobe(symbol_strobe),
     .slot_time(slot_time),
     .eng_done(eng_done),

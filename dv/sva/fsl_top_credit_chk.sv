@@ -129,7 +129,7 @@ endmodule
 
 bind fsl_top fsl_top_credit_chk u_fsl_top_credit_chk (
     .clk(clk),
-    .rst(rst),
+    .rst(regs_rst_reg),
     .dec_reserve(dec_reserve),
     .dec_discard(dec_discard),
     .response(cpl_prod_advance),

@@ -120,7 +120,12 @@ module fsl_top_ring_chk (
   logic status_pending;
   logic expect_busy;
 
-  wire ar_status = s_axil_arvalid && s_axil_arready && s_axil_araddr[11:2] == REG_STATUS[11:2];
+  // the read is performed on its read cycle, the first cycle after its address handshake
+  // without a read response waiting
+  logic ar_held;
+  logic ar_held_status;
+
+  wire ar_status = ar_held && ar_held_status && !s_axil_rvalid;
   logic jobs_open;
 
   always_comb jobs_open = read_addr.size() != 0 || delivered != answered;
@@ -131,7 +136,14 @@ module fsl_top_ring_chk (
       answered <= 0;
       status_pending <= 1'b0;
       expect_busy <= 1'b0;
+      ar_held <= 1'b0;
     end else begin
+      if (s_axil_arvalid && s_axil_arready) begin
+        ar_held <= 1'b1;
+        ar_held_status <= s_axil_araddr[11:2] == REG_STATUS[11:2];
+      end else if (ar_held && !s_axil_rvalid) begin
+        ar_held <= 1'b0;
+      end
       delivered <= delivered + (dec_desc_valid ? 1 : 0) + (enc_desc_valid ? 1 : 0);
       answered  <= answered + (b_take ? 1 : 0);
       if (ar_status) begin
@@ -321,7 +333,7 @@ endmodule
 
 bind fsl_top fsl_top_ring_chk u_fsl_top_ring_chk (
     .clk(clk),
-    .rst(rst),
+    .rst(regs_rst_reg),
     .s_axil_arvalid(s_axil_arvalid),
     .s_axil_arready(s_axil_arready),
     .s_axil_araddr(s_axil_araddr),

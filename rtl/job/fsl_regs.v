@@ -148,26 +148,72 @@ module fsl_regs #(
   reg [15:0] irq_count_reg;
   reg [15:0] irq_timeout_reg;
 
-  // write handshake, address and data together
+  // request holding registers
+  reg aw_full_reg;
+  reg [9:0] aw_word_reg;
+  reg w_full_reg;
+  reg [31:0] w_data_reg;
+  reg w_all_strobes_reg;
+  reg ar_full_reg;
+  reg [9:0] ar_word_reg;
   reg write_response_reg;
   reg read_response_reg;
 
-  // valid outputs are forced low while rst is high
-  assign s_axil_bvalid = write_response_reg && !rst;
-  assign s_axil_rvalid = read_response_reg && !rst;
+  // readies and valids come from flops only, forced low in reset
+  assign s_axil_awready = !aw_full_reg && !rst;
+  assign s_axil_wready  = !w_full_reg && !rst;
+  assign s_axil_arready = !ar_full_reg && !rst;
+  assign s_axil_bvalid  = write_response_reg && !rst;
+  assign s_axil_rvalid  = read_response_reg && !rst;
 
-  wire write_fire = !rst && s_axil_awvalid && s_axil_wvalid && !write_response_reg;
-  wire [9:0] write_word = s_axil_awaddr[11:2];
-  wire write_full = (s_axil_wstrb == 4'hf);
+  // The holding registers load on every cycle on which they are empty, so the address,
+  // data and strobe ports reach only a load enable.
+  always @(posedge clk) begin
+    if (!aw_full_reg) begin
+      aw_word_reg <= s_axil_awaddr[11:2];
+    end
+    if (!w_full_reg) begin
+      w_data_reg <= s_axil_wdata;
+      w_all_strobes_reg <= (s_axil_wstrb == 4'hf);
+    end
+    if (!ar_full_reg) begin
+      ar_word_reg <= s_axil_araddr[11:2];
+    end
+  end
 
-  assign s_axil_awready = write_fire;
-  assign s_axil_wready  = write_fire;
+  // write and read cycles wait for an empty response register
+  wire write_cycle = aw_full_reg && w_full_reg && !write_response_reg && !rst;
+  wire read_cycle = ar_full_reg && !read_response_reg && !rst;
 
-  // read handshake
-  wire read_fire = s_axil_arvalid && s_axil_arready;
-  wire [9:0] read_word = s_axil_araddr[11:2];
+  always @(posedge clk) begin
+    if (rst) begin
+      aw_full_reg <= 1'b0;
+      w_full_reg  <= 1'b0;
+      ar_full_reg <= 1'b0;
+    end else begin
+      if (write_cycle) begin
+        aw_full_reg <= 1'b0;
+        w_full_reg  <= 1'b0;
+      end else begin
+        if (s_axil_awvalid) begin
+          aw_full_reg <= 1'b1;
+        end
+        if (s_axil_wvalid) begin
+          w_full_reg <= 1'b1;
+        end
+      end
+      if (read_cycle) begin
+        ar_full_reg <= 1'b0;
+      end else if (s_axil_arvalid) begin
+        ar_full_reg <= 1'b1;
+      end
+    end
+  end
 
-  assign s_axil_arready = !rst && !read_response_reg;
+  wire [9:0] write_word = aw_word_reg;
+  wire write_full = w_all_strobes_reg;
+  wire [31:0] write_data = w_data_reg;
+  wire [9:0] read_word = ar_word_reg;
 
   function automatic mapped;
     input [9:0] word;
@@ -185,7 +231,7 @@ module fsl_regs #(
     end
   endfunction
 
-  wire write_legal = write_fire && write_full && mapped(write_word);
+  wire write_legal = write_cycle && write_full && mapped(write_word);
 
   function automatic write_to;
     input [9:0] word;
@@ -229,7 +275,7 @@ module fsl_regs #(
       .busy(dec_busy),
       .write(ring_write_dec),
       .write_field(write_word[2:0]),
-      .write_data(s_axil_wdata),
+      .write_data(write_data),
       .advance(dec_cons_advance),
       .base(dec_base),
       .size(dec_size),
@@ -247,7 +293,7 @@ module fsl_regs #(
       .busy(enc_busy),
       .write(ring_write_enc),
       .write_field(write_word[2:0]),
-      .write_data(s_axil_wdata),
+      .write_data(write_data),
       .advance(enc_cons_advance),
       .base(enc_base),
       .size(enc_size),
@@ -265,7 +311,7 @@ module fsl_regs #(
       .busy(cpl_busy_any),
       .write(ring_write_cpl),
       .write_field(write_word[2:0]),
-      .write_data(s_axil_wdata),
+      .write_data(write_data),
       .advance(cpl_prod_advance),
       .base(cpl_base),
       .size(cpl_size),
@@ -335,7 +381,7 @@ module fsl_regs #(
 
   // occasion release
   assign fw_release_valid = write_to(REG_OCC_RELEASE);
-  assign fw_release_seq   = s_axil_wdata[15:0];
+  assign fw_release_seq   = write_data[15:0];
 
   // control, halt and sticky errors
   wire [1:0] fetch_error = {enc_fetch_error, dec_fetch_error};
@@ -348,13 +394,11 @@ module fsl_regs #(
   assign error_new[ERR_LLR_OVERFLOW] = llr_overflow;
   assign error_new[ERR_TIMING] = err_timing;
 
-  wire [ERROR_W-1:0] error_clear = write_to(
-      REG_ERROR
-  ) ? s_axil_wdata[ERROR_W-1:0] : {ERROR_W{1'b0}};
+  wire [ERROR_W-1:0] error_clear = write_to(REG_ERROR) ? write_data[ERROR_W-1:0] : {ERROR_W{1'b0}};
 
   // A halt clears only on a CTRL write that leaves the enable low, so a halt that meets
   // the write clearing the enable stays set until firmware clears the enable again.
-  wire [1:0] halt_clear = ctrl_write ? ~s_axil_wdata[1:0] : 2'b00;
+  wire [1:0] halt_clear = ctrl_write ? ~write_data[1:0] : 2'b00;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -366,18 +410,18 @@ module fsl_regs #(
       irq_timeout_reg <= 16'd0;
     end else begin
       if (ctrl_write) begin
-        ctrl_reg <= s_axil_wdata[2:0];
+        ctrl_reg <= write_data[2:0];
       end
       halted_reg <= (halted_reg & ~halt_clear) | fetch_error;
       error_reg  <= (error_reg & ~error_clear) | error_new;
       if (write_to(REG_IRQ_ENABLE)) begin
-        irq_enable_reg <= s_axil_wdata[1:0];
+        irq_enable_reg <= write_data[1:0];
       end
       if (write_to(REG_IRQ_COUNT)) begin
-        irq_count_reg <= s_axil_wdata[15:0];
+        irq_count_reg <= write_data[15:0];
       end
       if (write_to(REG_IRQ_TIMEOUT)) begin
-        irq_timeout_reg <= s_axil_wdata[15:0];
+        irq_timeout_reg <= write_data[15:0];
       end
     end
   end
@@ -445,7 +489,7 @@ module fsl_regs #(
     if (rst) begin
       write_response_reg <= 1'b0;
       s_axil_bresp <= RESP_OKAY;
-    end else if (write_fire) begin
+    end else if (write_cycle) begin
       write_response_reg <= 1'b1;
       s_axil_bresp <= (write_full && mapped(write_word)) ? RESP_OKAY : RESP_SLVERR;
     end else if (s_axil_bready) begin
@@ -458,7 +502,7 @@ module fsl_regs #(
       read_response_reg <= 1'b0;
       s_axil_rresp <= RESP_OKAY;
       s_axil_rdata <= 32'd0;
-    end else if (read_fire) begin
+    end else if (read_cycle) begin
       read_response_reg <= 1'b1;
       s_axil_rresp <= mapped(read_word) ? RESP_OKAY : RESP_SLVERR;
       s_axil_rdata <= read_value;
