@@ -117,12 +117,15 @@
     end
   end
 
-  wire [9:0] write_word = s_axil_awaddr[11:2];
+  // address and data are taken separately, so the size bound is put on the
+  // write that the slave performs from its holding registers
+  wire [9:0] write_word = u_regs.write_word;
 
   always_comb begin
     if (!started) assume (rst);
-    if (s_axil_wvalid && (write_word == 10'h012 || write_word == 10'h01a || write_word == 10'h022)) begin
-      assume (s_axil_wdata[3:0] <= 4'(SIZE_MAX));
+    if (u_regs.write_cycle && (write_word == 10'h012 || write_word == 10'h01a ||
+                               write_word == 10'h022)) begin
+      assume (u_regs.write_data[3:0] <= 4'(SIZE_MAX));
     end
   end
 
