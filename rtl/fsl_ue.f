@@ -44,6 +44,7 @@ rtl/job/fsl_regs_ring.v
 rtl/job/fsl_regs_credit.v
 rtl/job/fsl_regs_irq.v
 rtl/job/fsl_regs.v
+rtl/job/fsl_dma_slice.v
 rtl/job/fsl_dma_fetch.v
 rtl/job/fsl_dma_record.v
 rtl/job/fsl_dma.v

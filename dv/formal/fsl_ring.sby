@@ -22,10 +22,10 @@ reach: btor btormc
 reach_fetch: btor btormc
 
 [script]
-invariants: read_slang -I. --top fsl_ring_formal -G COVERS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
-properties: read_slang -I. --top fsl_ring_formal -G COVERS=0 -G INVARIANTS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
-covers: read_slang -I. --top fsl_ring_formal fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
-fetch_covers: read_slang -I. --top fsl_ring_formal -G COVERS=2 -G INVARIANTS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
+invariants: read_slang -I. --top fsl_ring_formal -G COVERS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_slice.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
+properties: read_slang -I. --top fsl_ring_formal -G COVERS=0 -G INVARIANTS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_slice.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
+covers: read_slang -I. --top fsl_ring_formal fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_slice.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
+fetch_covers: read_slang -I. --top fsl_ring_formal -G COVERS=2 -G INVARIANTS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma.v fsl_dma_fetch.v fsl_dma_slice.v fsl_dma_record.v fsl_sched_record.v fsl_ring_formal.sv
 prep -top fsl_ring_formal
 memory_map
 opt -full
@@ -40,6 +40,7 @@ rtl/job/fsl_regs_irq.v
 rtl/job/fsl_regs_ring.v
 rtl/job/fsl_dma.v
 rtl/job/fsl_dma_fetch.v
+rtl/job/fsl_dma_slice.v
 rtl/job/fsl_dma_record.v
 rtl/job/fsl_sched_record.v
 dv/formal/fsl_ring_records.svh

@@ -29,14 +29,14 @@ reach_enc: btor btormc
 reach_rule: btor btormc
 
 [script]
-dec_checks: read_slang -I. --top fsl_ring_cpl_formal -G COVERS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma_record.v fsl_sched_record.v fsl_ring_cpl_formal.sv
-dec_properties: read_slang -I. --top fsl_ring_cpl_formal -G COVERS=0 -G INVARIANTS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma_record.v fsl_sched_record.v fsl_ring_cpl_formal.sv
-dec_covers: read_slang -I. --top fsl_ring_cpl_formal fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma_record.v fsl_sched_record.v fsl_ring_cpl_formal.sv
-enc_checks: read_slang -I. --top fsl_ring_cpl_formal -G ENCODER=1 -G ENGINES=1 -G ENC_RULE=0 -G COVERS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma_record.v fsl_sched_record.v fsl_ring_cpl_formal.sv
-enc_covers: read_slang -I. --top fsl_ring_cpl_formal -G ENCODER=1 -G ENGINES=1 -G ENC_RULE=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma_record.v fsl_sched_record.v fsl_ring_cpl_formal.sv
-rule_checks: read_slang -I. --top fsl_ring_cpl_formal -G ENCODER=1 -G ENGINES=1 -G COVERS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma_record.v fsl_sched_record.v fsl_ring_cpl_formal.sv
-rule_properties: read_slang -I. --top fsl_ring_cpl_formal -G ENCODER=1 -G ENGINES=1 -G COVERS=0 -G INVARIANTS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma_record.v fsl_sched_record.v fsl_ring_cpl_formal.sv
-rule_covers: read_slang -I. --top fsl_ring_cpl_formal -G ENCODER=1 -G ENGINES=1 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma_record.v fsl_sched_record.v fsl_ring_cpl_formal.sv
+dec_checks: read_slang -I. --top fsl_ring_cpl_formal -G COVERS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma_slice.v fsl_dma_record.v fsl_sched_record.v fsl_ring_cpl_formal.sv
+dec_properties: read_slang -I. --top fsl_ring_cpl_formal -G COVERS=0 -G INVARIANTS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma_slice.v fsl_dma_record.v fsl_sched_record.v fsl_ring_cpl_formal.sv
+dec_covers: read_slang -I. --top fsl_ring_cpl_formal fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma_slice.v fsl_dma_record.v fsl_sched_record.v fsl_ring_cpl_formal.sv
+enc_checks: read_slang -I. --top fsl_ring_cpl_formal -G ENCODER=1 -G ENGINES=1 -G ENC_RULE=0 -G COVERS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma_slice.v fsl_dma_record.v fsl_sched_record.v fsl_ring_cpl_formal.sv
+enc_covers: read_slang -I. --top fsl_ring_cpl_formal -G ENCODER=1 -G ENGINES=1 -G ENC_RULE=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma_slice.v fsl_dma_record.v fsl_sched_record.v fsl_ring_cpl_formal.sv
+rule_checks: read_slang -I. --top fsl_ring_cpl_formal -G ENCODER=1 -G ENGINES=1 -G COVERS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma_slice.v fsl_dma_record.v fsl_sched_record.v fsl_ring_cpl_formal.sv
+rule_properties: read_slang -I. --top fsl_ring_cpl_formal -G ENCODER=1 -G ENGINES=1 -G COVERS=0 -G INVARIANTS=0 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma_slice.v fsl_dma_record.v fsl_sched_record.v fsl_ring_cpl_formal.sv
+rule_covers: read_slang -I. --top fsl_ring_cpl_formal -G ENCODER=1 -G ENGINES=1 fsl_fifo.v fsl_ram_1r1w.v fsl_regs.v fsl_regs_credit.v fsl_regs_irq.v fsl_regs_ring.v fsl_dma_slice.v fsl_dma_record.v fsl_sched_record.v fsl_ring_cpl_formal.sv
 prep -top fsl_ring_cpl_formal
 memory_map
 opt -full
@@ -49,6 +49,7 @@ rtl/job/fsl_regs.v
 rtl/job/fsl_regs_credit.v
 rtl/job/fsl_regs_irq.v
 rtl/job/fsl_regs_ring.v
+rtl/job/fsl_dma_slice.v
 rtl/job/fsl_dma_record.v
 rtl/job/fsl_sched_record.v
 dv/formal/fsl_ring_records.svh

@@ -297,13 +297,14 @@ module fsl_ring_formal #(
 
   // memory: reads answered in order, four beats a decode descriptor and two an
   // encode descriptor or payload, any response on any beat. beat 0 returns the
-  // read address. a read's kind is the one given when it entered the address
-  // register
+  // read address. a read's kind is the one given when it entered the read
+  // address buffer, which holds up to two reads
   logic [READS-1:0][63:0] read_addr;
   logic [READS-1:0] read_short;
   logic [READS-1:0] read_payload;
-  logic address_payload;
-  logic address_short;
+  logic [1:0] address_payload;
+  logic [1:0] address_short;
+  logic [1:0] address_count;
   logic [3:0] reads_out;
   logic [1:0] read_beat;
   logic read_error;
@@ -315,6 +316,35 @@ module fsl_ring_formal #(
   wire r_last = r_take && r_final;
   wire beat_error = m_axi_rresp != 2'b00;
   wire head_payload = read_payload[0];
+  wire address_issue = pay_issue || dec_reserve || enc_reserve;
+  wire [1:0] address_slot = address_count - 2'(ar_take);
+
+  // the fetch unit takes each beat from its read data register, a cycle after
+  // the handshake. the _q copies hold the memory's view of that cycle
+  logic r_take_q;
+  logic r_last_q;
+  logic beat_error_q;
+  logic [1:0] read_beat_q;
+  logic read_error_q;
+  logic [63:0] head_addr_q;
+  logic head_short_q;
+  logic head_payload_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      r_take_q <= 1'b0;
+      r_last_q <= 1'b0;
+    end else begin
+      r_take_q <= r_take && reads_out != 4'd0;
+      r_last_q <= r_last;
+    end
+    beat_error_q <= beat_error;
+    read_beat_q <= read_beat;
+    read_error_q <= read_error;
+    head_addr_q <= read_addr[0];
+    head_short_q <= read_short[0];
+    head_payload_q <= read_payload[0];
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -322,13 +352,17 @@ module fsl_ring_formal #(
       read_beat <= '0;
       read_error <= 1'b0;
       last_error <= 1'b1;
-      address_payload <= 1'b0;
-      address_short <= 1'b0;
+      address_count <= '0;
     end else begin
-      if (pay_issue || dec_reserve || enc_reserve) begin
-        address_payload <= pay_issue;
-        address_short <= !dec_reserve;
+      if (ar_take) begin
+        address_payload[0] <= address_payload[1];
+        address_short[0] <= address_short[1];
       end
+      if (address_issue) begin
+        address_payload[address_slot] <= pay_issue;
+        address_short[address_slot] <= !dec_reserve;
+      end
+      address_count <= address_count + 2'(address_issue) - 2'(ar_take);
       if (r_last) begin
         for (int i = 0; i < READS - 1; i++) begin
           read_addr[i] <= read_addr[i+1];
@@ -339,8 +373,8 @@ module fsl_ring_formal #(
       end
       if (ar_take) begin
         read_addr[reads_out-4'(r_last)] <= m_axi_araddr;
-        read_short[reads_out-4'(r_last)] <= address_short;
-        read_payload[reads_out-4'(r_last)] <= address_payload;
+        read_short[reads_out-4'(r_last)] <= address_short[0];
+        read_payload[reads_out-4'(r_last)] <= address_payload[0];
       end
       reads_out <= reads_out + 4'(ar_take) - 4'(r_last);
       if (r_take) begin
@@ -409,7 +443,7 @@ module fsl_ring_formal #(
   a_reads_outstanding : assert property (@(posedge clk)
       !checking || !ar_take || reads_out < 4'(READS));
   a_read_length : assert property (@(posedge clk)
-      !checking || !ar_take || m_axi_arlen == (address_short ? 8'd1 : 8'd3));
+      !checking || !ar_take || m_axi_arlen == (address_short[0] ? 8'd1 : 8'd3));
   a_desc_in_order : assert property (@(posedge clk)
       !checking || !dec_desc_valid || dec_desc_data[63:0] == ring_address(1'b0, dec_cons));
   a_desc_good : assert property (@(posedge clk) !checking || !dec_desc_valid || !last_error);
@@ -417,11 +451,11 @@ module fsl_ring_formal #(
       !checking || !enc_desc_valid || enc_desc_data[63:0] == ring_address(1'b1, enc_cons));
   a_enc_desc_good : assert property (@(posedge clk) !checking || !enc_desc_valid || !last_error);
   a_pay_beat_kind : assert property (@(posedge clk)
-      !checking || pay_beat == (r_take && head_payload));
+      !checking || pay_beat == (r_take_q && head_payload_q));
   a_pay_beat_order : assert property (@(posedge clk)
       !checking || !pay_beat || pay_second || pay_beat_data[63:0] == payload_address(pay_done_count));
   a_pay_beat_error : assert property (@(posedge clk)
-      !checking || !pay_beat || pay_beat_error == beat_error);
+      !checking || !pay_beat || pay_beat_error == beat_error_q);
 
   // CPL_BUSY, read from STATUS, is set while a descriptor read is outstanding
   // or a delivered job's record write is unanswered
@@ -453,9 +487,10 @@ module fsl_ring_formal #(
       !checking || !status_read_reg || !expect_busy_reg || (s_axil_rvalid && s_axil_rdata[4]));
 
   // induction strengthening, each term also proved. the fetch unit's order
-  // queue holds the reads that memory has not finished, in the memory's
-  // order, with the read in the address register last. the reads of a ring
-  // that are not doomed are for its slots from the consumer index on
+  // queue holds the read whose last beat is in its read data register, the
+  // reads that memory has not finished, in the memory's order, and the reads
+  // in the read address buffer last. the reads of a ring that are not doomed
+  // are for its slots from the consumer index on
   wire [3:0] dec_doomed = u_dma.u_fetch.doomed_reg[0];
   wire [3:0] enc_doomed = u_dma.u_fetch.doomed_reg[1];
   wire [3:0] payload_count = u_dma.u_fetch.payload_reg;
@@ -465,8 +500,16 @@ module fsl_ring_formal #(
   wire [7:0] order_payload = u_dma.u_fetch.order_payload_reg;
   wire fetch_retire = u_dma.u_fetch.retire_reg;
   wire retire_ring = u_dma.u_fetch.retire_ring_reg;
-  wire fetch_address_valid = u_dma.u_fetch.address_valid_reg;
+  wire [1:0] address_valid = u_dma.u_address.valid_reg;
+  wire address_read = u_dma.u_address.read_ptr_reg;
+  wire [1:0] address_held = 2'(address_valid[0]) + 2'(address_valid[1]);
   wire [63:0] first_beat = u_dma.u_fetch.beat0_reg[63:0];
+  wire read_pending = r_take_q && r_last_q;
+  wire block_has_head = r_take_q || reads_out != 4'd0;
+  wire [1:0] block_beat = r_take_q ? read_beat_q : read_beat;
+  wire block_error = r_take_q ? read_error_q : read_error;
+  wire [63:0] block_head_addr = r_take_q ? head_addr_q : read_addr[0];
+  wire block_head_payload = r_take_q ? head_payload_q : read_payload[0];
 
   logic [3:0] ring_reads[2];
   logic [3:0] payload_reads;
@@ -489,19 +532,34 @@ module fsl_ring_formal #(
       logic ring;
       logic payload;
       logic [3:0] position;
+      logic [3:0] memory_place;
+      logic buffer_place;
       logic [63:0] address;
 
       ring = order_ring[3'(order_head + 3'(i))];
       payload = order_payload[3'(order_head + 3'(i))];
       position = payload ? payload_reads : ring_reads[ring];
-      address = (4'(i) < reads_out) ? read_addr[i] : m_axi_araddr;
+      memory_place = 4'(i) - 4'(read_pending);
+      buffer_place = 1'(memory_place - reads_out);
+      if (read_pending && i == 0) begin
+        address = head_addr_q;
+      end else if (memory_place < reads_out) begin
+        address = read_addr[3'(memory_place)];
+      end else begin
+        address = u_dma.u_address.entry_reg[address_read^buffer_place][63:0];
+      end
       if (4'(i) < order_count) begin
         fetch_ok &= ENCODER || (!ring && !payload);
-        if (4'(i) < reads_out) begin
-          fetch_ok &= read_payload[i] == payload && read_short[i] == (payload || ring);
+        if (read_pending && i == 0) begin
+          fetch_ok &= head_payload_q == payload && head_short_q == (payload || ring);
+        end else if (memory_place < reads_out) begin
+          fetch_ok &= read_payload[3'(memory_place)] == payload &&
+              read_short[3'(memory_place)] == (payload || ring);
         end else begin
-          fetch_ok &= address_payload == payload && address_short == (payload || ring) &&
-              m_axi_arlen == ((payload || ring) ? 8'd1 : 8'd3);
+          fetch_ok &= address_payload[buffer_place] == payload &&
+              address_short[buffer_place] == (payload || ring) &&
+              u_dma.u_address.entry_reg[address_read^buffer_place][71:64] ==
+              ((payload || ring) ? 8'd1 : 8'd3);
         end
         if (payload) begin
           fetch_ok &= address == payload_address(pay_done_count + 16'(position));
@@ -520,17 +578,27 @@ module fsl_ring_formal #(
       !INVARIANTS || !checking || (dec_issued == ring_reads[0] && enc_issued == ring_reads[1] &&
                     payload_count == payload_reads &&
                     u_dma.u_fetch.total_reg == dec_issued + enc_issued + payload_count &&
-                    order_count == reads_out + 4'(fetch_address_valid) &&
+                    order_count == 4'(read_pending) + reads_out + 4'(address_held) &&
+                    address_count == address_held &&
+                    (address_valid == 2'b00 || address_valid[address_read]) &&
+                    u_dma.u_address.write_ptr_reg == (address_read ^ address_valid[0] ^ address_valid[1]) &&
+                    u_dma.read_valid_reg == r_take_q && (!r_last_q || r_take_q) &&
                     order_count <= 4'(READS) && reads_out <= 4'(READS) &&
                     3'(u_dma.u_fetch.order_tail_reg - order_head) == 3'(order_count) &&
                     dec_doomed <= dec_issued && enc_doomed <= enc_issued &&
                     pay_issued_count == pay_done_count + 16'(payload_count)));
   a_fetch_beats : assert property (@(posedge clk)
-      !INVARIANTS || !checking || (u_dma.u_fetch.beat_reg == read_beat && u_dma.u_fetch.error_reg == read_error &&
+      !INVARIANTS || !checking || (u_dma.u_fetch.beat_reg == block_beat && u_dma.u_fetch.error_reg == block_error &&
                     (reads_out != 4'd0 || (read_beat == 2'd0 && !read_error)) &&
                     (!read_short[0] || reads_out == 4'd0 || read_beat <= 2'd1) &&
-                    pay_second == (reads_out != 4'd0 && read_payload[0] && read_beat == 2'd1) &&
-                    (!fetch_retire || (read_beat == 2'd0 && u_dma.u_fetch.retire_error_reg == last_error))));
+                    (!r_take_q || !head_short_q || read_beat_q <= 2'd1) &&
+                    (!r_take_q || u_dma.read_error_reg == beat_error_q) &&
+                    (!r_take_q || read_beat_q != 2'd0 || head_payload_q ||
+                     u_dma.read_data_reg[63:0] == head_addr_q) &&
+                    r_last_q == (r_take_q && read_beat_q == (head_short_q ? 2'd1 : 2'd3)) &&
+                    pay_second == (block_has_head && block_head_payload && block_beat == 2'd1) &&
+                    (!fetch_retire || (u_dma.u_fetch.beat_reg == 2'd0 &&
+                                       u_dma.u_fetch.retire_error_reg == last_error))));
   a_fetch_order : assert property (@(posedge clk) !INVARIANTS || !checking || fetch_ok);
 
   // the fetch unit's contract, which fsl_ring_cpl_formal assumes: a read
@@ -583,8 +651,8 @@ module fsl_ring_formal #(
   a_fetch_first_beat : assert property (@(posedge clk)
       !INVARIANTS || !checking || ((!fetch_retire || ring_doomed(retire_ring) != 4'd0 ||
                      first_beat == ring_address(retire_ring, ring_cons(retire_ring))) &&
-                    (reads_out == 4'd0 || read_beat == 2'd0 || read_payload[0] ||
-                     first_beat == read_addr[0])));
+                    (!block_has_head || block_beat == 2'd0 || block_head_payload ||
+                     first_beat == block_head_addr)));
 
   always_comb begin
     if (COVERS == 1 && checking) begin

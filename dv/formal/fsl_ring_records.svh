@@ -135,12 +135,17 @@
   wire w_take = m_axi_wvalid && m_axi_wready;
   wire b_take = m_axi_bvalid && m_axi_bready;
 
+  // the writer takes a response on the cycle after its handshake
+  logic b_taken;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       aw_count <= '0;
       w_done_count <= '0;
       write_beat <= '0;
+      b_taken <= 1'b0;
     end else begin
+      b_taken <= b_take;
       aw_count <= aw_count + 4'(aw_take) - 4'(b_take);
       w_done_count <= w_done_count + 4'(w_take && write_beat == 2'd3) - 4'(b_take);
       if (w_take) write_beat <= write_beat + 2'd1;
@@ -177,13 +182,14 @@
 
   wire [57:0] cpl_mask = (58'd1 << cpl_size) - 58'd1;
 
-  // records whose first beat is written, and records answered
+  // records whose first beat is written, and records whose response the writer
+  // has taken
   logic [15:0] written_count;
   logic [15:0] answered_count;
 
   wire w_first = w_take && write_beat == 2'd0;
   wire w_encode = m_axi_wdata[`FSL_STATUS_W];
-  wire [15:0] slot_index = cpl_prod + 16'(aw_count);
+  wire [15:0] slot_index = cpl_prod + 16'(aw_count) + 16'(b_taken);
   wire [15:0] slot_ahead = slot_index - cpl_cons;
   wire [63:0] slot_address = {cpl_base + (58'(slot_index) & cpl_mask), 6'd0};
   wire answered_kind = shadow_kind[3'(answered_count)];
@@ -194,7 +200,7 @@
       answered_count <= '0;
     end else begin
       if (w_first) written_count <= written_count + 16'd1;
-      answered_count <= answered_count + 16'(b_take);
+      answered_count <= answered_count + 16'(b_taken);
     end
   end
 
@@ -286,8 +292,8 @@
   a_record_room : assert property (@(posedge clk)
       !checking || !aw_take || 17'(slot_ahead) < (17'd1 << cpl_size));
   a_credit_return : assert property (@(posedge clk)
-      !checking || (enc_result_return == (b_take && answered_kind) &&
-                    dec_result_return == (b_take && !answered_kind)));
+      !checking || (enc_result_return == (b_taken && answered_kind) &&
+                    dec_result_return == (b_taken && !answered_kind)));
 
   // encode records follow the rule on the job picked by enc_mark at its pop: no
   // later job's record of the same or a later class is written before it, and
@@ -339,10 +345,16 @@
       (write_marked && write_class == marked_class));
 
   // every stage of the record path holds its records at their production
-  // numbers, oldest first: the writer's data and address stages, the result
-  // queue (output buffer, RAM read in flight, RAM), the staging register, the
-  // merge's output register and its buffer
+  // numbers, oldest first: the write data buffer, the writer's data and
+  // address stages, the result queue (output buffer, RAM read in flight, RAM),
+  // the staging register, the merge's output register and its buffer
   wire data_staged = `FSL_RING_WRITER.data_staged_reg;
+  wire [1:0] writer_beat = `FSL_RING_WRITER.beat_reg;
+  wire [1:0] data_valid = `FSL_RING_WRITER.u_data.valid_reg;
+  wire data_read = `FSL_RING_WRITER.u_data.read_ptr_reg;
+  wire data_write = `FSL_RING_WRITER.u_data.write_ptr_reg;
+  wire [1:0] data_held = 2'(data_valid[0]) + 2'(data_valid[1]);
+  wire [128:0] data_words[2];
   wire address_staged = `FSL_RING_WRITER.address_staged_reg;
   wire address_done = `FSL_RING_WRITER.address_done_reg;
   wire record_address_valid = `FSL_RING_WRITER.address_valid_reg;
@@ -362,6 +374,8 @@
   wire [415:0] ram_words[16];
   wire [390:0] merge_entries[16];
 
+  assign data_words[0] = `FSL_RING_WRITER.u_data.entry_reg[0];
+  assign data_words[1] = `FSL_RING_WRITER.u_data.entry_reg[1];
   assign buffer_words[0] = `FSL_RING_WRITER.u_queue.g_ram.buffer_reg[0];
   assign buffer_words[1] = `FSL_RING_WRITER.u_queue.g_ram.buffer_reg[1];
 
@@ -374,8 +388,13 @@
     end
   end
 
-  wire [15:0] first_index = written_count - 16'(data_staged && write_beat != 2'd0);
-  wire [15:0] address_index = written_count + 16'(data_staged && write_beat == 2'd0);
+  // the write data buffer holds the beats that follow the last one written, so
+  // a held first beat is at its head when write_beat is 0 and behind it when
+  // write_beat is 3. the data stage's record is the last one whose first beat
+  // was pushed
+  wire head_first = data_held != 2'd0 && write_beat == 2'd0;
+  wire next_first = data_held == 2'd2 && write_beat == 2'd3;
+  wire [15:0] address_index = written_count + 16'(head_first) + 16'(next_first);
   wire [15:0] queue_index = address_index + 16'(address_staged);
   wire [15:0] staged_index = queue_index + 16'(queue_count);
   wire [15:0] output_index = staged_index + 16'(staged_valid);
@@ -398,11 +417,16 @@
   endfunction
 
   a_writer_stages : assert property (@(posedge clk)
-      !INVARIANTS || !checking || (`FSL_RING_WRITER.beat_reg == write_beat && (data_staged || write_beat == 2'd0) &&
+      !INVARIANTS || !checking || (writer_beat == 2'(write_beat + data_held) &&
+                    data_staged == (writer_beat != 2'd0) && data_held <= 2'd2 &&
+                    (data_valid == 2'b00 || data_valid[data_read]) &&
+                    data_write == (data_read ^ data_valid[0] ^ data_valid[1]) &&
                     (!address_done || address_staged) &&
                     (!record_address_valid || (address_staged && !address_done)) &&
-                    writer_pending == 3'(aw_count) + 3'(record_address_valid) &&
-                    aw_count == w_done_count + 4'(data_staged) + 4'(address_staged && address_done) &&
+                    `FSL_RING_WRITER.response_valid_reg == b_taken &&
+                    writer_pending == 3'(aw_count) + 3'(record_address_valid) + 3'(b_taken) &&
+                    aw_count == w_done_count + 4'(write_beat != 2'd0) + 4'(head_first) +
+                        4'(next_first) + 4'(address_staged && address_done) &&
                     2'(`FSL_RING_WRITER.kind_tail_reg - kind_head) == 2'(writer_pending) &&
                     writer_pending <= 3'd4 && aw_count <= 4'd4 && w_done_count <= aw_count &&
                     (!record_address_valid || m_axi_awaddr == slot_address)));
@@ -426,13 +450,14 @@
   a_record_counts : assert property (@(posedge clk)
       !INVARIANTS || !checking || (made_count == merge_index + 16'(merge_held) && merge_held <= 5'd8 &&
                     16'(written_count - answered_count) == 16'(w_done_count) +
-                        16'(data_staged && write_beat != 2'd0)));
+                        16'(write_beat != 2'd0) + 16'(b_taken)));
 
   logic records_ok;
 
   always_comb begin
     records_ok = 1'b1;
-    if (data_staged) records_ok &= stored_ok(`FSL_RING_WRITER.data_record_reg, first_index);
+    if (head_first) records_ok &= stored_ok(416'(data_words[data_read][127:0]), written_count);
+    if (next_first) records_ok &= stored_ok(416'(data_words[!data_read][127:0]), written_count);
     if (address_staged) records_ok &= stored_ok(`FSL_RING_WRITER.address_record_reg, address_index);
     if (buffer_count != 2'd0) records_ok &= stored_ok(buffer_words[buffer_read], queue_index);
     if (buffer_count == 2'd2) records_ok &= stored_ok(buffer_words[!buffer_read], queue_index + 16'd1);

@@ -33,7 +33,8 @@ module fsl_dma_chk (
     input logic [511:0] dec_rec_data,
     input logic pay_valid,
     input logic pay_issue,
-    input logic pay_beat
+    input logic pay_beat,
+    input logic cpl_prod_advance
 );
 
   localparam int READS = 8;
@@ -115,6 +116,10 @@ module fsl_dma_chk (
   wire write_data = m_axi_wvalid && m_axi_wready;
   wire write_response = m_axi_bvalid && m_axi_bready && writes_open != 0;
 
+  // beats and responses reach the logic from the edge registers a cycle later
+  logic payload_beat_due;
+  logic response_due;
+
   always @(posedge clk) begin
     if (rst) begin
       reads_open <= 0;
@@ -128,11 +133,20 @@ module fsl_dma_chk (
       burst_beats.delete();
       issued_kind.delete();
       burst_payload.delete();
+      payload_beat_due <= 1'b0;
+      response_due <= 1'b0;
     end else begin
-      // payload beats are handed to the encoder as they arrive
+      // payload beats are handed to the encoder on the cycle after their handshake
       a_payload_beat :
-      assert (pay_beat == (read_data && burst_payload.size() != 0 && burst_payload[0]))
+      assert (pay_beat == payload_beat_due)
       else $error("fsl_dma payload beat routing differs from the burst in flight");
+      payload_beat_due <= read_data && burst_payload.size() != 0 && burst_payload[0];
+
+      // a write response advances the completion producer on the cycle after it
+      a_response_registered :
+      assert (cpl_prod_advance == response_due)
+      else $error("fsl_dma write response not taken on the cycle after its handshake");
+      response_due <= write_response;
       reads_open <= reads_open + int'(read_address) - int'(read_last);
       if (pay_issue) issued_kind.push_back(2);
       else if (enc_reserve) issued_kind.push_back(1);
@@ -207,6 +221,81 @@ module fsl_dma_chk (
 
 endmodule
 
+module fsl_dma_slice_chk #(
+    parameter int WIDTH = 8
+) (
+    input logic clk,
+    input logic rst,
+    input logic s_valid,
+    input logic s_ready,
+    input logic [WIDTH-1:0] s_data,
+    input logic m_valid,
+    input logic m_ready,
+    input logic [WIDTH-1:0] m_data,
+    input logic [1:0] valid,
+    input logic read_ptr
+);
+
+  logic [WIDTH-1:0] held[$];
+
+  // the logic behind the buffer pushes only into room, and its ready comes from the
+  // entry flags alone
+  a_slice_no_overflow :
+  assert property (@(posedge clk) disable iff (rst) s_valid |-> s_ready);
+
+  a_slice_ready_from_flops :
+  assert property (@(posedge clk) s_ready == !(valid[0] && valid[1]));
+
+  a_slice_head_valid :
+  assert property (@(posedge clk) disable iff (rst) m_valid == valid[read_ptr]);
+
+  a_slice_held :
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
+      m_data
+  ));
+
+  // every pushed entry leaves once, in push order
+  always @(posedge clk) begin
+    if (rst) begin
+      held.delete();
+    end else begin
+      a_slice_count :
+      assert (held.size() == int'(valid[0]) + int'(valid[1]))
+      else
+        $error("fsl_dma_slice holds %0d entries, expected %0d", valid[0] + valid[1], held.size());
+      if (m_valid && m_ready) begin
+        a_slice_order :
+        assert (held.size() != 0 && m_data == held[0])
+        else $error("fsl_dma_slice entry lost, repeated or reordered");
+        if (held.size() != 0) void'(held.pop_front());
+      end
+      if (s_valid && s_ready) held.push_back(s_data);
+    end
+  end
+
+  c_slice_full :
+  cover property (@(posedge clk) disable iff (rst) valid == 2'b11 && m_ready);
+
+  c_slice_push_while_stalled :
+  cover property (@(posedge clk) disable iff (rst) s_valid && s_ready && m_valid && !m_ready);
+
+endmodule
+
+bind fsl_dma_slice fsl_dma_slice_chk #(
+    .WIDTH(WIDTH)
+) u_fsl_dma_slice_chk (
+    .clk(clk),
+    .rst(rst),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .s_data(s_data),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .m_data(m_data),
+    .valid(valid_reg),
+    .read_ptr(read_ptr_reg)
+);
+
 module fsl_dma_record_chk (
     input logic clk,
     input logic rst,
@@ -253,7 +342,8 @@ bind fsl_dma fsl_dma_chk u_fsl_dma_chk (
     .dec_rec_data(dec_rec_data),
     .pay_valid(pay_valid),
     .pay_issue(pay_issue),
-    .pay_beat(pay_beat)
+    .pay_beat(pay_beat),
+    .cpl_prod_advance(cpl_prod_advance)
 );
 
 bind fsl_dma_record fsl_dma_record_chk u_fsl_dma_record_chk (

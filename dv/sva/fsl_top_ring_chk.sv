@@ -69,6 +69,9 @@ module fsl_top_ring_chk (
   wire w_first = m_axi_wvalid && m_axi_wready && write_beat == 2'd0;
   wire b_take = m_axi_bvalid && m_axi_bready;
 
+  // the block takes a write response on the cycle after its handshake
+  logic b_taken;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       read_addr.delete();
@@ -79,6 +82,7 @@ module fsl_top_ring_chk (
       produced.delete();
       write_beat <= '0;
       writes_out <= 0;
+      b_taken <= 1'b0;
     end else begin
       if (ar_take) begin
         read_addr.push_back(m_axi_araddr);
@@ -99,7 +103,8 @@ module fsl_top_ring_chk (
       if (dec_rec_valid) produced.push_back(dec_rec_data[127:0]);
       if (m_axi_wvalid && m_axi_wready) write_beat <= write_beat + 2'd1;
       if (w_first && produced.size() != 0) void'(produced.pop_front());
-      writes_out <= writes_out + (aw_take ? 1 : 0) - (b_take ? 1 : 0);
+      writes_out <= writes_out + (aw_take ? 1 : 0) - (b_taken ? 1 : 0);
+      b_taken <= b_take;
     end
   end
 
@@ -133,7 +138,7 @@ module fsl_top_ring_chk (
       expect_busy <= 1'b0;
     end else begin
       delivered <= delivered + (dec_desc_valid ? 1 : 0) + (enc_desc_valid ? 1 : 0);
-      answered  <= answered + (b_take ? 1 : 0);
+      answered  <= answered + (b_taken ? 1 : 0);
       if (ar_status) begin
         status_pending <= 1'b1;
         expect_busy <= jobs_open;

@@ -228,7 +228,7 @@ module fsl_enc #(
   assign rec_observed[0+:32] = 32'd0;
   assign rec_start_offset[0+:32] = 32'd0;
 
-  // slot contents, with the start offset counted to the cycle the address is presented
+  // slot contents, with the start offset counted to the cycle after the issue
   wire [31:0] start_offset = head_elapsed_reg[31:0] + 1'b1;
   localparam RECORD_W = 16 + 32 + 32;
   localparam JOB_W = `FSL_MODE_W + `FSL_A_W + `FSL_E_W + 16 + CYCLE_W;

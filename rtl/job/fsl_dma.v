@@ -102,6 +102,7 @@ module fsl_dma #(
   localparam [2:0] BEAT_SIZE = 3'd4;
   localparam [1:0] BURST_INCR = 2'd1;
   localparam [3:0] CACHE_NORMAL = 4'b0011;
+  localparam ADDRESS_ENTRY_W = 64 + 8;
 
   // fixed burst attributes
   assign m_axi_arid = 4'd0;
@@ -117,6 +118,46 @@ module fsl_dma #(
   assign m_axi_awprot = 3'd0;
   assign m_axi_wstrb = 16'hffff;
 
+  // read data register, so that the R channel drives flops only
+  reg read_valid_reg;
+  reg read_error_reg;
+  reg [127:0] read_data_reg;
+
+  assign m_axi_rready = !rst;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read_valid_reg <= 1'b0;
+    end else begin
+      read_valid_reg <= m_axi_rvalid;
+    end
+    read_error_reg <= (m_axi_rresp != 2'b00);
+    read_data_reg  <= m_axi_rdata;
+  end
+
+  // read address buffer
+  wire address_valid;
+  wire address_ready;
+  wire [63:0] address;
+  wire [7:0] address_length;
+  wire address_out_valid;
+
+  fsl_dma_slice #(
+      .WIDTH(ADDRESS_ENTRY_W)
+  ) u_address (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(address_valid),
+      .s_ready(address_ready),
+      .s_data({address_length, address}),
+      .m_valid(address_out_valid),
+      .m_ready(m_axi_arready),
+      .m_data({m_axi_arlen, m_axi_araddr})
+  );
+
+  // valid outputs are forced low while rst is high
+  assign m_axi_arvalid = address_out_valid && !rst;
+
   // descriptor fetch, ring 0 decode and ring 1 encode
   wire [  1:0] reserve;
   wire [  1:0] discard;
@@ -131,14 +172,13 @@ module fsl_dma #(
   ) u_fetch (
       .clk(clk),
       .rst(rst),
-      .m_axi_araddr(m_axi_araddr),
-      .m_axi_arlen(m_axi_arlen),
-      .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready),
-      .m_axi_rdata(m_axi_rdata),
-      .m_axi_rresp(m_axi_rresp),
-      .m_axi_rvalid(m_axi_rvalid),
-      .m_axi_rready(m_axi_rready),
+      .address_valid(address_valid),
+      .address_ready(address_ready),
+      .address(address),
+      .address_length(address_length),
+      .read_valid(read_valid_reg),
+      .read_error(read_error_reg),
+      .read_data(read_data_reg),
       .ring_enable({enc_enable, dec_enable}),
       .ring_halted({enc_halted, dec_halted}),
       .ring_base({enc_base, dec_base}),
@@ -160,7 +200,7 @@ module fsl_dma #(
       .pay_beat_error(pay_beat_error)
   );
 
-  assign pay_beat_data = m_axi_rdata;
+  assign pay_beat_data = read_data_reg;
 
   assign dec_reserve = reserve[0];
   assign enc_reserve = reserve[1];

@@ -5,14 +5,14 @@ module fsl_dma_fetch #(
     input wire clk,
     input wire rst,
 
-    output reg [63:0] m_axi_araddr,
-    output reg [7:0] m_axi_arlen,
-    output wire m_axi_arvalid,
-    input wire m_axi_arready,
-    input wire [127:0] m_axi_rdata,
-    input wire [1:0] m_axi_rresp,
-    input wire m_axi_rvalid,
-    output wire m_axi_rready,
+    // reads into the read address buffer, and beats from the read data register
+    output wire address_valid,
+    input wire address_ready,
+    output wire [63:0] address,
+    output wire [7:0] address_length,
+    input wire read_valid,
+    input wire read_error,
+    input wire [127:0] read_data,
 
     input wire [1:0] ring_enable,
     input wire [1:0] ring_halted,
@@ -107,56 +107,40 @@ module fsl_dma_fetch #(
   // issue, at most one descriptor read every three cycles so that the address pipeline
   // and the completion-slot count in fsl_regs have caught up with the previous read
   reg [1:0] spacing_reg;
-  reg address_valid_reg;
   reg last_ring_reg;
   reg [1:0] eligible;
   reg issue;
   reg issue_ring;
-
-  // the address register takes the next read on the cycle its current one is accepted
-  wire address_free = !address_valid_reg || m_axi_arready;
 
   always @* begin
     for (r = 0; r < 2; r = r + 1) begin
       eligible[r] = ((r == 0) || (ENCODER != 0)) && ring_enable[r] && !ring_halted[r]
           && avail_reg[r] && can_reserve[r];
     end
-    issue = address_free && (spacing_reg == 2'b00) && (total_reg != COUNT_MAX)
+    issue = address_ready && (spacing_reg == 2'b00) && (total_reg != COUNT_MAX)
         && (eligible != 2'b00) && !pay_valid;
     issue_ring = (eligible == 2'b10) || ((eligible == 2'b11) && !last_ring_reg);
   end
 
   // a payload read goes ahead of a descriptor read and needs no spacing
-  assign pay_issue = pay_valid && !rst && address_free && (total_reg != COUNT_MAX);
-
-  // valid outputs are forced low while rst is high
-  assign m_axi_arvalid = address_valid_reg && !rst;
+  assign pay_issue = pay_valid && !rst && address_ready && (total_reg != COUNT_MAX);
 
   assign reserve = issue ? (issue_ring ? 2'b10 : 2'b01) : 2'b00;
 
+  assign address_valid = pay_issue || issue;
+  assign address = pay_issue ? {pay_address, 5'd0} : {address_reg[issue_ring], 6'd0};
+  assign address_length = pay_issue ? PAY_BEATS_MINUS_ONE
+      : (issue_ring ? ENC_DESC_BEATS_MINUS_ONE : DESC_BEATS_MINUS_ONE);
+
   always @(posedge clk) begin
     if (rst) begin
-      address_valid_reg <= 1'b0;
-      m_axi_araddr <= 64'd0;
-      m_axi_arlen <= DESC_BEATS_MINUS_ONE;
-      spacing_reg <= 2'b00;
+      spacing_reg   <= 2'b00;
       last_ring_reg <= 1'b0;
     end else begin
-      if (pay_issue) begin
-        address_valid_reg <= 1'b1;
-        m_axi_araddr <= {pay_address, 5'd0};
-        m_axi_arlen <= PAY_BEATS_MINUS_ONE;
-        spacing_reg <= {1'b0, spacing_reg[1]};
-      end else if (issue) begin
-        address_valid_reg <= 1'b1;
-        m_axi_araddr <= {address_reg[issue_ring], 6'd0};
-        m_axi_arlen <= issue_ring ? ENC_DESC_BEATS_MINUS_ONE : DESC_BEATS_MINUS_ONE;
-        spacing_reg <= 2'b11;
+      if (issue) begin
+        spacing_reg   <= 2'b11;
         last_ring_reg <= issue_ring;
       end else begin
-        if (m_axi_arready) begin
-          address_valid_reg <= 1'b0;
-        end
         spacing_reg <= {1'b0, spacing_reg[1]};
       end
     end
@@ -180,25 +164,23 @@ module fsl_dma_fetch #(
   reg retire_ring_reg;
   reg retire_error_reg;
 
-  wire beat = m_axi_rvalid && m_axi_rready && (order_count_reg != {COUNT_W{1'b0}});
+  wire beat = read_valid && (order_count_reg != {COUNT_W{1'b0}});
   wire head_payload = order_payload_reg[order_head_reg];
   wire head_short = head_payload || order_reg[order_head_reg];
   wire last_beat = beat && (beat_reg == (head_short ? 2'd1 : 2'd3));
   wire desc_last_beat = last_beat && !head_payload;
-  wire beat_error = (m_axi_rresp != 2'b00);
+  wire beat_error = read_error;
 
   assign pay_beat = beat && head_payload;
   assign pay_beat_error = beat_error;
-
-  assign m_axi_rready = !rst;
 
   // bytes 0x2c onwards of a decode descriptor are not used
   always @(posedge clk) begin
     if (beat && !head_payload) begin
       case (beat_reg)
-        2'd0: beat0_reg <= m_axi_rdata;
-        2'd1: beat1_reg <= m_axi_rdata;
-        2'd2: beat2_reg <= m_axi_rdata[95:0];
+        2'd0: beat0_reg <= read_data;
+        2'd1: beat1_reg <= read_data;
+        2'd2: beat2_reg <= read_data[95:0];
         default: ;
       endcase
     end

@@ -37,6 +37,7 @@ module fsl_dma_record #(
 );
 
   localparam STORE_W = 416;
+  localparam BEAT_W = 128;
   localparam KIND_BIT = `FSL_REC_KIND_BIT;
   localparam COUNT_W = $clog2(QUEUE_DEPTH) + 1;
   localparam WRITE_W = $clog2(WRITES + 1);
@@ -106,23 +107,26 @@ module fsl_dma_record #(
   end
 
   // Two records are in flight: one waits for its address handshake while the one
-  // before it sends its data. Addresses start at most one every three cycles, which
-  // covers the address pipeline.
+  // before it passes its beats to the write data buffer. Addresses start at most one
+  // every three cycles, which covers the address pipeline.
   reg address_staged_reg;
   reg address_valid_reg;
   reg address_done_reg;
   reg [STORE_W-1:0] address_record_reg;
   reg [1:0] spacing_reg;
   reg data_staged_reg;
-  reg [STORE_W-1:0] data_record_reg;
+  reg [STORE_W-BEAT_W-1:0] data_record_reg;
   reg [1:0] beat_reg;
+  wire beat_room;
 
+  // the first beat goes out on the hand-over cycle, so a record is handed over
+  // only when the buffer has room for it
   wire address_fire = m_axi_awvalid && m_axi_awready;
-  wire beat_fire = m_axi_wvalid && m_axi_wready;
-  wire record_done = beat_fire && (beat_reg == 2'd3);
   wire address_start = address_staged_reg && !address_done_reg && !address_valid_reg
       && cpl_enable && (spacing_reg == 2'b00) && (pending_reg != WRITE_MAX);
-  wire hand_over = address_staged_reg && address_done_reg && (!data_staged_reg || record_done);
+  wire hand_over = address_staged_reg && address_done_reg && !data_staged_reg && beat_room;
+  wire beat_push = hand_over || (data_staged_reg && beat_room);
+  wire last_push = data_staged_reg && beat_room && (beat_reg == 2'd3);
 
   assign queue_pop = queue_valid && (!address_staged_reg || hand_over);
 
@@ -131,7 +135,7 @@ module fsl_dma_record #(
       address_record_reg <= queue_data;
     end
     if (hand_over) begin
-      data_record_reg <= address_record_reg;
+      data_record_reg <= address_record_reg[STORE_W-1:BEAT_W];
     end
   end
 
@@ -167,42 +171,69 @@ module fsl_dma_record #(
       end
       if (hand_over) begin
         data_staged_reg <= 1'b1;
-      end else if (record_done) begin
+      end else if (last_push) begin
         data_staged_reg <= 1'b0;
       end
-      if (beat_fire) begin
+      if (beat_push) begin
         beat_reg <= beat_reg + 1'b1;
       end
     end
   end
 
   // data beats, only for a record whose address handshake is done
-  reg [127:0] beat_data;
+  reg [BEAT_W-1:0] beat_data;
 
   always @* begin
     case (beat_reg)
-      2'd0: beat_data = data_record_reg[127:0];
-      2'd1: beat_data = {32'd0, data_record_reg[223:128]};
-      2'd2: beat_data = data_record_reg[351:224];
-      default: beat_data = {64'd0, data_record_reg[415:352]};
+      2'd0: beat_data = address_record_reg[BEAT_W-1:0];
+      2'd1: beat_data = {32'd0, data_record_reg[95:0]};
+      2'd2: beat_data = data_record_reg[223:96];
+      default: beat_data = {64'd0, data_record_reg[287:224]};
     endcase
   end
 
+  // write data buffer
+  wire data_out_valid;
+
+  fsl_dma_slice #(
+      .WIDTH(BEAT_W + 1)
+  ) u_data (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(beat_push),
+      .s_ready(beat_room),
+      .s_data({beat_reg == 2'd3, beat_data}),
+      .m_valid(data_out_valid),
+      .m_ready(m_axi_wready),
+      .m_data({m_axi_wlast, m_axi_wdata})
+  );
+
   // valid outputs are forced low while rst is high
   assign m_axi_awvalid = address_valid_reg && !rst;
-  assign m_axi_wvalid  = data_staged_reg && !rst;
-  assign m_axi_wdata   = beat_data;
-  assign m_axi_wlast   = (beat_reg == 2'd3);
+  assign m_axi_wvalid  = data_out_valid && !rst;
+
+  // response register, so that the B channel drives flops only
+  reg response_valid_reg;
+  reg response_error_reg;
+
+  assign m_axi_bready = !rst;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      response_valid_reg <= 1'b0;
+    end else begin
+      response_valid_reg <= m_axi_bvalid;
+    end
+    response_error_reg <= (m_axi_bresp != 2'b00);
+  end
 
   // responses in address order
   reg [WRITES-1:0] kind_reg;
   reg [PTR_W-1:0] kind_head_reg;
   reg [PTR_W-1:0] kind_tail_reg;
 
-  wire response = m_axi_bvalid && m_axi_bready && (pending_reg != {WRITE_W{1'b0}});
+  wire response = response_valid_reg && (pending_reg != {WRITE_W{1'b0}});
   wire response_kind = kind_reg[kind_head_reg];
-
-  assign m_axi_bready = !rst;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -225,7 +256,7 @@ module fsl_dma_record #(
   assign cpl_prod_advance = response;
   assign dec_result_return = response && !response_kind;
   assign enc_result_return = response && response_kind;
-  assign record_write_error = response && (m_axi_bresp != 2'b00);
+  assign record_write_error = response && response_error_reg;
   assign cpl_busy = staged_valid_reg || queue_valid || address_staged_reg || data_staged_reg
       || (pending_reg != {WRITE_W{1'b0}});
 
