@@ -444,6 +444,9 @@ module fsl_ring_formal #(
       !checking || !ar_take || reads_out < 4'(READS));
   a_read_length : assert property (@(posedge clk)
       !checking || !ar_take || m_axi_arlen == (address_short[0] ? 8'd1 : 8'd3));
+  // a descriptor read is issued only into an empty read address buffer
+  a_descriptor_into_empty : assert property (@(posedge clk)
+      !checking || !(dec_reserve || enc_reserve) || address_count == 2'd0);
   a_desc_in_order : assert property (@(posedge clk)
       !checking || !dec_desc_valid || dec_desc_data[63:0] == ring_address(1'b0, dec_cons));
   a_desc_good : assert property (@(posedge clk) !checking || !dec_desc_valid || !last_error);

@@ -82,6 +82,15 @@ module fsl_dma_chk (
   a_payload_first :
   assert property (@(posedge clk) disable iff (rst) pay_valid |-> !dec_reserve && !enc_reserve);
 
+  // a descriptor read goes only into an empty read address buffer, so it is presented on
+  // the next cycle and only payload reads wait behind another address
+  a_descriptor_into_empty :
+  assert property (@(posedge clk) disable iff (rst) dec_reserve || enc_reserve |-> !m_axi_arvalid);
+
+  a_descriptor_presented_next :
+  assert property (@(posedge clk) disable iff (rst) dec_reserve || enc_reserve
+      |=> m_axi_arvalid && m_axi_arlen == ($past(enc_reserve) ? 8'd1 : 8'd3));
+
   a_write_aligned :
   assert property (@(posedge clk) disable iff (rst) m_axi_awvalid
       |-> m_axi_awaddr[5:0] == 6'd0 && m_axi_awlen == 8'd3);
@@ -410,6 +419,7 @@ module fsl_dma_record_state_chk #(
     input logic address_valid,
     input logic address_done,
     input logic data_staged,
+    input logic hand_over,
     input logic [1:0] beat,
     input logic [COUNT_W-1:0] queue_count,
     input logic [1:0] buffer_count,
@@ -430,6 +440,11 @@ module fsl_dma_record_state_chk #(
   a_writer_stages :
   assert property (@(posedge clk) disable iff (rst) (!address_valid || (address_staged && !address_done))
       && (!address_done || address_staged) && (data_staged || beat == 2'd0));
+
+  // a record's beats go to the write data buffer only after its own address handshake
+  a_hand_over_after_address :
+  assert property (@(posedge clk) disable iff (rst) hand_over |-> address_done && !address_valid
+      && !data_staged);
 
   // the result queue's words are in its output buffer, its RAM read and its RAM,
   // and the buffer is full whenever the RAM holds a word
@@ -479,6 +494,7 @@ bind fsl_dma_record fsl_dma_record_state_chk #(
     .address_valid(address_valid_reg),
     .address_done(address_done_reg),
     .data_staged(data_staged_reg),
+    .hand_over(hand_over),
     .beat(beat_reg),
     .queue_count(queue_count),
     .buffer_count(u_queue.g_ram.buffer_count_reg),

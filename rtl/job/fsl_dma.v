@@ -141,6 +141,7 @@ module fsl_dma #(
   wire [63:0] address;
   wire [7:0] address_length;
   wire address_out_valid;
+  wire address_empty = !address_out_valid;
 
   fsl_dma_slice #(
       .WIDTH(ADDRESS_ENTRY_W)
@@ -174,6 +175,7 @@ module fsl_dma #(
       .rst(rst),
       .address_valid(address_valid),
       .address_ready(address_ready),
+      .address_empty(address_empty),
       .address(address),
       .address_length(address_length),
       .read_valid(read_valid_reg),

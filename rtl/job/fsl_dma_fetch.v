@@ -8,6 +8,7 @@ module fsl_dma_fetch #(
     // reads into the read address buffer, and beats from the read data register
     output wire address_valid,
     input wire address_ready,
+    input wire address_empty,
     output wire [63:0] address,
     output wire [7:0] address_length,
     input wire read_valid,
@@ -104,8 +105,10 @@ module fsl_dma_fetch #(
     end
   end
 
-  // issue, at most one descriptor read every three cycles so that the address pipeline
-  // and the completion-slot count in fsl_regs have caught up with the previous read
+  // Issue at most one descriptor read every three cycles, so that the address pipeline
+  // and the completion-slot count in fsl_regs have caught up with the previous read. A
+  // descriptor read goes only into an empty address buffer, so that only a payload read
+  // ever waits there and every encode start follows from the port handshakes.
   reg [1:0] spacing_reg;
   reg last_ring_reg;
   reg [1:0] eligible;
@@ -117,7 +120,7 @@ module fsl_dma_fetch #(
       eligible[r] = ((r == 0) || (ENCODER != 0)) && ring_enable[r] && !ring_halted[r]
           && avail_reg[r] && can_reserve[r];
     end
-    issue = address_ready && (spacing_reg == 2'b00) && (total_reg != COUNT_MAX)
+    issue = address_empty && (spacing_reg == 2'b00) && (total_reg != COUNT_MAX)
         && (eligible != 2'b00) && !pay_valid;
     issue_ring = (eligible == 2'b10) || ((eligible == 2'b11) && !last_ring_reg);
   end

@@ -162,7 +162,7 @@ been measured again. `make gates` passed on the present RTL.
 | encoder interval, first beats of DCI jobs k and k + 2 (N = 256, E = 216) | 9 cycles at most | 2I = 9 | `make test-top` (`top_enc_rate_32`) |
 | fixed point at L = 8 against the floating-point CA-SCL decoder with exact f, Es/N0 gap at FER 1e-2 (DCI, UCI, short UCI) | 0.015, 0.095, 0.003 dB | 0.25 dB | `make fer` (seed 1) |
 | line and branch coverage of the RTL, per build | 99.7 % and 99.4 % | 90 % | `make coverage` |
-| mutants | 30 killed, 8 equivalent, 2 waived | 30 rows, at most 2 waived | `make mutants` |
+| mutants | 30 killed, 8 equivalent, 1 waived | 30 rows, at most 2 waived | `make mutants` |
 | formal runs in CI, among them the completion ring lossless and ordered for decode and encode records and the scheduler's decision contract and launch, unbounded | 28 of 28 passed | all pass | `make formal-ci` |
 | worst setup slack before placement at 480 MHz, UE and gNB engines | +585 ps, +537 ps | 0 | `make synth-dec` |
 | worst setup slack before placement at 480 MHz, UE and gNB tops | +21 ps, +68 ps | 0 | `make synth-top` |
