@@ -8,6 +8,11 @@ module fsl_llr_buf_chk #(
     input logic s_axis_llr_tlast,
     input logic s_axis_llr_tvalid,
     input logic s_axis_llr_tready,
+    input logic port_occasion_reg,
+    input logic beat_valid_reg,
+    input logic beat_last_reg,
+    input logic [15:0] beat_seq_reg,
+    input logic [95:0] beat_data_reg,
     input logic llr_rd_en,
     input logic llr_rd_buffer,
     input logic store_request,
@@ -35,17 +40,43 @@ module fsl_llr_buf_chk #(
   wire [1:0] pending = {|store_bank_write[3:2], |store_bank_write[1:0]};
   wire [1:0] request_bank = {store_request_buffer, store_request_odd};
   wire beat = s_axis_llr_tvalid && s_axis_llr_tready;
+  wire [1:0] free = ~(held_reg | draining_reg);
+  wire one_beat_waiting = beat_valid_reg && beat_last_reg && !in_occasion_reg;
 
   // stream handshake
   a_ready_low_in_reset :
   assert property (@(posedge clk) rst |-> !s_axis_llr_tready);
 
   a_ready_through_occasion :
-  assert property (@(posedge clk) disable iff (rst) in_occasion_reg |-> s_axis_llr_tready);
+  assert property (@(posedge clk) disable iff (rst) port_occasion_reg |-> s_axis_llr_tready);
 
+  // a one-beat occasion still to be judged counts as taking a buffer
   a_ready_between_occasions :
-  assert property (@(posedge clk) disable iff (rst) !in_occasion_reg
-      |-> s_axis_llr_tready == ((held_reg | draining_reg) != 2'b11));
+  assert property (@(posedge clk) disable iff (rst) !port_occasion_reg
+      |-> s_axis_llr_tready == (one_beat_waiting ? free == 2'b11 : free != 2'b00));
+
+  // edge register: every accepted beat is handled once, on the next cycle, as it was accepted
+  a_beat_registered :
+  assert property (@(posedge clk) disable iff (rst) beat |=> beat_valid_reg
+      && beat_data_reg == $past(
+      s_axis_llr_tdata
+  ) && beat_seq_reg == $past(
+      s_axis_llr_tuser
+  ) && beat_last_reg == $past(
+      s_axis_llr_tlast
+  ));
+
+  a_beat_not_invented :
+  assert property (@(posedge clk) disable iff (rst) !beat |=> !beat_valid_reg);
+
+  a_handled_occasion_follows_port :
+  assert property (@(posedge clk) disable iff (rst) !rst |=> in_occasion_reg == $past(
+      port_occasion_reg
+  ));
+
+  a_first_beat_finds_buffer :
+  assert property (@(posedge clk) disable iff (rst) beat_valid_reg && !in_occasion_reg
+      |-> free != 2'b00);
 
   a_master_beat_held :
   assert property (@(posedge clk) disable iff (rst) s_axis_llr_tvalid && !s_axis_llr_tready
@@ -107,7 +138,7 @@ module fsl_llr_buf_chk #(
   // a complete buffer can still wait for its last beat only
   a_complete_waits_for_last_beat :
   assert property (@(posedge clk) disable iff (rst) (pending & complete_reg) != 2'b00 |-> $past(
-      beat && s_axis_llr_tlast
+      beat_valid_reg && beat_last_reg
   ));
 
   // the read port and the write stage never meet in one buffer, so no read is served
@@ -145,6 +176,11 @@ bind fsl_llr_buf fsl_llr_buf_chk #(
     .s_axis_llr_tlast(s_axis_llr_tlast),
     .s_axis_llr_tvalid(s_axis_llr_tvalid),
     .s_axis_llr_tready(s_axis_llr_tready),
+    .port_occasion_reg(port_occasion_reg),
+    .beat_valid_reg(beat_valid_reg),
+    .beat_last_reg(beat_last_reg),
+    .beat_seq_reg(beat_seq_reg),
+    .beat_data_reg(beat_data_reg),
     .llr_rd_en(llr_rd_en),
     .llr_rd_buffer(llr_rd_buffer),
     .store_request(store_first || next_write),

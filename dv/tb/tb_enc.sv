@@ -323,8 +323,18 @@ module tb_enc;
   int first_beat[int];
   int stream_job = -1;
   int stream_beat = 0;
+  int last_beat_cycle = -1;
+  int last_beat_tag = -1;
 
   always @(negedge clk) tready <= !rst && (($urandom % 100) < ready_percent);
+
+  // the last beat of each job, whose DONE record is due on the next cycle
+  always @(posedge clk) begin
+    if (!rst && tvalid && tready && tlast) begin
+      last_beat_cycle <= int'(cycle);
+      last_beat_tag <= int'(tuser);
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst && tvalid && tready) begin
@@ -389,11 +399,12 @@ module tb_enc;
         if (offset != s.issue_cycle + 1 - tick || offset > s.latest || offset < 1)
           fail($sformatf("job %0d START_OFFSET %0d, issued %0d after tick %0d, latest %0d", tag,
                          offset, s.issue_cycle, tick, s.latest));
-        if (observed != cycle - tick)
+        if (observed != last_beat_cycle - tick)
           fail($sformatf("job %0d OBSERVED %0d, last beat %0d cycles after the tick", tag,
-                         observed, cycle - tick));
-        if (!(tvalid && tready && tlast && tuser == 16'(tag)))
-          fail($sformatf("job %0d DONE not on its last beat", tag));
+                         observed, last_beat_cycle - tick));
+        if (last_beat_cycle + 1 != int'(cycle) || last_beat_tag != tag)
+          fail($sformatf("job %0d DONE at cycle %0d, not on the cycle after its last beat", tag,
+                         cycle));
       end
       `FSL_STATUS_LATE: begin
         if (source != 0) fail("LATE from another source");

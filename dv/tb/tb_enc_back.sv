@@ -119,6 +119,18 @@ module tb_enc_back;
     return ($urandom % 100) < percent;
   endfunction
 
+  // the last-beat pulse follows the handshake of each last beat by one cycle
+  logic last_taken = 1'b0;
+
+  always @(posedge clk) begin
+    last_taken <= !rst && tvalid && tready && tlast;
+    if (!rst && last_beat !== last_taken) begin
+      $display("FAIL tb_enc_back: last-beat pulse at cycle %0d, a last beat taken before: %b",
+               cycle, last_taken);
+      errors++;
+    end
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst) begin
@@ -147,10 +159,6 @@ module tb_enc_back;
                   expect_job, jobs[expect_job].mode, jobs[expect_job].e, jobs[expect_job].n_log,
                   expect_beat, tdata, tuser, tlast, jobs[expect_job].beats[expect_beat],
                   16'(jobs[expect_job].tag), expect_beat == jobs[expect_job].beats.size() - 1);
-            errors++;
-          end
-          if (last_beat !== tlast) begin
-            $display("FAIL tb_enc_back: last-beat pulse differs from tlast");
             errors++;
           end
           if (expect_beat == jobs[expect_job].beats.size() - 1) begin

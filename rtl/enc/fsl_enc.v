@@ -440,12 +440,13 @@ module fsl_enc #(
       .last_beat(job_finish)
   );
 
-  // done record on the cycle the last beat is accepted
+  // done record on the cycle after the last beat is accepted
+  // OBSERVED counts to the handshake a cycle earlier, now - 1 - tick
   wire [15:0] done_tag;
   wire [31:0] done_start;
   wire [CYCLE_W-1:0] done_tick;
   wire [31:0] done_offset;
-  wire [CYCLE_W-1:0] done_observed = now - done_tick;
+  wire [CYCLE_W-1:0] done_observed = now + ~done_tick;
 
   assign {done_tag, done_start, done_tick, done_offset} = done_data;
 

@@ -44,21 +44,39 @@ module fsl_enc_back_stream (
     end
   end
 
-  // output register
-  reg out_valid_reg;
-  reg out_last_reg;
-  reg [63:0] out_data_reg;
-  reg [15:0] out_tag_reg;
+  // output slice
+  // The back end writes while the slice is not full, a test of registers only, so
+  // m_axis_enc_tready loads just the read pointer and the last-beat register. The pointers
+  // count 0, 1, 3, 2 so that each bit only loads or holds.
+  reg [1:0] slice_write_reg;
+  reg [1:0] slice_read_reg;
+  reg [1:0] slice_last_reg;
+  reg [63:0] slice_data0_reg;
+  reg [63:0] slice_data1_reg;
+  reg [15:0] slice_tag0_reg;
+  reg [15:0] slice_tag1_reg;
+  reg last_taken_reg;
 
-  assign out_free = !out_valid_reg || m_axis_enc_tready;
+  wire load = word_beat || pack_emit;
+  wire [1:0] write_count = {slice_write_reg[1], ^slice_write_reg};
+  wire [1:0] read_count = {slice_read_reg[1], ^slice_read_reg};
+  wire [1:0] slice_count = write_count - read_count;
+  wire write_entry = ^slice_write_reg;
+  wire read_entry = ^slice_read_reg;
+  wire slice_valid = (slice_count != 2'd0);
+  wire unload = slice_valid && m_axis_enc_tready;
 
-  assign m_axis_enc_tvalid = out_valid_reg && !rst;
-  assign m_axis_enc_tdata = out_data_reg;
-  assign m_axis_enc_tuser = out_tag_reg;
-  assign m_axis_enc_tlast = out_last_reg;
-  assign last_beat = m_axis_enc_tvalid && m_axis_enc_tready && out_last_reg;
+  assign out_free = (slice_count != 2'd2);
 
-  // stream stage, free once its last beat has been loaded into the output register
+  assign m_axis_enc_tvalid = slice_valid && !rst;
+  assign m_axis_enc_tdata = read_entry ? slice_data1_reg : slice_data0_reg;
+  assign m_axis_enc_tuser = read_entry ? slice_tag1_reg : slice_tag0_reg;
+  assign m_axis_enc_tlast = slice_last_reg[read_entry];
+
+  // the done record follows the last beat's handshake by one cycle
+  assign last_beat = last_taken_reg;
+
+  // stream stage, free once its last beat has been loaded into the output slice
   reg stream_busy_reg;
   reg stream_uci_reg;
 
@@ -83,32 +101,41 @@ module fsl_enc_back_stream (
     end
   end
 
-  // beats into the output register
-  assign last_load = (word_beat || pack_emit) && beat_last;
+  // beats into the output slice
+  assign last_load = load && beat_last;
 
   always @(posedge clk) begin
     if (rst) begin
-      out_valid_reg <= 1'b0;
+      slice_write_reg <= 2'd0;
+      slice_read_reg <= 2'd0;
+      last_taken_reg <= 1'b0;
       beat_reg <= {BEAT_W{1'b0}};
     end else begin
-      if (word_beat || pack_emit) begin
-        out_valid_reg <= 1'b1;
-      end else if (m_axis_enc_tready) begin
-        out_valid_reg <= 1'b0;
+      if (load) begin
+        slice_write_reg <= {slice_write_reg[0], !slice_write_reg[1]};
       end
+      if (unload) begin
+        slice_read_reg <= {slice_read_reg[0], !slice_read_reg[1]};
+      end
+      last_taken_reg <= unload && m_axis_enc_tlast;
       if (transfer) begin
         beat_reg <= {BEAT_W{1'b0}};
-      end else if (word_beat || pack_emit) begin
+      end else if (load) begin
         beat_reg <= beat_reg + 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (word_beat || pack_emit) begin
-      out_data_reg <= word_beat ? word_data : pack_data;
-      out_last_reg <= beat_last;
-      out_tag_reg  <= tag_reg;
+    if (load) begin
+      slice_last_reg[write_entry] <= beat_last;
+      if (write_entry) begin
+        slice_data1_reg <= word_beat ? word_data : pack_data;
+        slice_tag1_reg  <= tag_reg;
+      end else begin
+        slice_data0_reg <= word_beat ? word_data : pack_data;
+        slice_tag0_reg  <= tag_reg;
+      end
     end
   end
 

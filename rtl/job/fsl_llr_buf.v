@@ -73,23 +73,59 @@ module fsl_llr_buf #(
   reg watermark_valid_reg;
   reg [31:0] drops_reg;
 
+  // edge register
+  // The port loads only these flops. Each accepted beat is handled on the next cycle, the
+  // beat's cycle of the interface specification.
+  reg port_occasion_reg;
+  reg beat_valid_reg;
+  reg beat_last_reg;
+  reg [15:0] beat_seq_reg;
+  reg [95:0] beat_data_reg;
+
+  // ready from registers
+  // A one-beat occasion in the edge register is judged on this cycle and may take a buffer,
+  // so the port then waits for two free buffers. Otherwise a second first beat could follow
+  // at once with no buffer left for it.
   wire [1:0] free = ~held_reg & ~draining_reg;
-  wire beat = s_axis_llr_tvalid && s_axis_llr_tready;
+  wire one_beat_waiting = beat_valid_reg && beat_last_reg && !in_occasion_reg;
+  wire port_room = one_beat_waiting ? (free == 2'b11) : (free != 2'b00);
+
+  assign s_axis_llr_tready = !rst && (port_occasion_reg || port_room);
+
+  wire accept = s_axis_llr_tvalid && s_axis_llr_tready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      port_occasion_reg <= 1'b0;
+      beat_valid_reg <= 1'b0;
+    end else begin
+      if (accept) begin
+        port_occasion_reg <= !s_axis_llr_tlast;
+      end
+      beat_valid_reg <= accept;
+    end
+  end
+
+  always @(posedge clk) begin
+    beat_last_reg <= s_axis_llr_tlast;
+    beat_seq_reg  <= s_axis_llr_tuser;
+    beat_data_reg <= s_axis_llr_tdata;
+  end
+
+  wire beat = beat_valid_reg;
   wire first_beat = beat && !in_occasion_reg;
   wire next_beat = beat && in_occasion_reg;
   wire arrival_buffer = !free[0];
 
-  assign s_axis_llr_tready = !rst && (in_occasion_reg || (free != 2'b00));
-
   // jobs that still have to load, answered by the scheduler
   assign occ_need_seq0 = seq_reg[15:0];
   assign occ_need_seq1 = seq_reg[31:16];
-  assign occ_need_seq2 = s_axis_llr_tuser;
+  assign occ_need_seq2 = beat_seq_reg;
 
   // first beat: duplicate, or covered with no job left to load from it
-  wire duplicate = (held_reg[0] && (seq_reg[15:0] == s_axis_llr_tuser))
-      || (held_reg[1] && (seq_reg[31:16] == s_axis_llr_tuser));
-  wire covered = watermark_valid_reg && at_or_below(s_axis_llr_tuser, watermark_reg);
+  wire duplicate = (held_reg[0] && (seq_reg[15:0] == beat_seq_reg))
+      || (held_reg[1] && (seq_reg[31:16] == beat_seq_reg));
+  wire covered = watermark_valid_reg && at_or_below(beat_seq_reg, watermark_reg);
   wire drop = duplicate || (covered && !occ_need[2]);
   wire store_first = first_beat && !drop;
 
@@ -102,7 +138,7 @@ module fsl_llr_buf #(
       release_now[b] = held_reg[b] && watermark_valid_reg &&
           at_or_below(seq_reg[16*b+:16], watermark_reg) && !occ_need[b];
       arriving_after[b] = in_occasion_reg && stored_reg && (target_reg == b[0])
-          && !(next_beat && s_axis_llr_tlast);
+          && !(next_beat && beat_last_reg);
     end
   end
 
@@ -120,7 +156,7 @@ module fsl_llr_buf #(
       .write(store_first || next_write),
       .write_buffer(first_beat ? arrival_buffer : target_reg),
       .write_beat(first_beat ? {BEAT_W{1'b0}} : target_length[BEAT_W-1:0]),
-      .write_data(s_axis_llr_tdata),
+      .write_data(beat_data_reg),
       .read(llr_rd_en),
       .read_buffer(llr_rd_buffer),
       .read_offset(llr_rd_addr),
@@ -134,7 +170,7 @@ module fsl_llr_buf #(
       stored_reg <= 1'b0;
       target_reg <= 1'b0;
     end else if (beat) begin
-      in_occasion_reg <= !s_axis_llr_tlast;
+      in_occasion_reg <= !beat_last_reg;
       if (first_beat) begin
         stored_reg <= !drop;
         target_reg <= arrival_buffer;
@@ -159,12 +195,12 @@ module fsl_llr_buf #(
           bad_reg[b] <= 1'b0;
         end else if (store_first && (arrival_buffer == b[0])) begin
           held_reg[b] <= 1'b1;
-          complete_reg[b] <= s_axis_llr_tlast;
+          complete_reg[b] <= beat_last_reg;
           bad_reg[b] <= 1'b0;
-          seq_reg[16*b+:16] <= s_axis_llr_tuser;
+          seq_reg[16*b+:16] <= beat_seq_reg;
           length_reg[(BEAT_W+1)*b+:BEAT_W+1] <= {{BEAT_W{1'b0}}, 1'b1};
         end else if (next_beat && stored_reg && (target_reg == b[0])) begin
-          if (s_axis_llr_tlast) begin
+          if (beat_last_reg) begin
             draining_reg[b] <= 1'b0;
             complete_reg[b] <= held_reg[b];
           end
