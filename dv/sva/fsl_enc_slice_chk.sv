@@ -19,6 +19,12 @@ module fsl_enc_slice_chk (
   // beats held, from the loads and handshakes alone
   logic [80:0] beats[$];
 
+  a_outputs_low_in_reset :
+  assert property (@(posedge clk) rst |-> !m_axis_enc_tvalid && !last_beat);
+
+  a_slice_empty_after_reset :
+  assert property (@(posedge clk) $past(rst) && !rst |-> !m_axis_enc_tvalid && out_free);
+
   a_slice_no_overflow :
   assert property (@(posedge clk) disable iff (rst) load |-> out_free);
 

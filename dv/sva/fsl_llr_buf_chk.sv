@@ -50,6 +50,23 @@ module fsl_llr_buf_chk #(
   a_ready_through_occasion :
   assert property (@(posedge clk) disable iff (rst) port_occasion_reg |-> s_axis_llr_tready);
 
+  // occasion at the port, from the handshakes alone: a gap in tvalid keeps the ready high
+  logic port_inside;
+
+  always_ff @(posedge clk) begin
+    if (rst) port_inside <= 1'b0;
+    else if (beat) port_inside <= !s_axis_llr_tlast;
+  end
+
+  a_ready_inside_port_occasion :
+  assert property (@(posedge clk) disable iff (rst) port_inside |-> s_axis_llr_tready);
+
+  a_ready_after_reset :
+  assert property (@(posedge clk) $past(rst) && !rst |-> s_axis_llr_tready);
+
+  a_no_beat_handled_in_reset :
+  assert property (@(posedge clk) rst |-> !store_request);
+
   // a one-beat occasion still to be judged counts as taking a buffer
   a_ready_between_occasions :
   assert property (@(posedge clk) disable iff (rst) !port_occasion_reg

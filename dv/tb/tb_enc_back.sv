@@ -108,6 +108,7 @@ module tb_enc_back;
   // driver and sink settings
   int feed_percent = 100;
   int ready_percent = 100;
+  bit ready_in_reset = 1'b0;
   int send_job = 0;
   int send_word = 0;
   int send_last = 0;
@@ -124,6 +125,11 @@ module tb_enc_back;
 
   always @(posedge clk) begin
     last_taken <= !rst && tvalid && tready && tlast;
+    if (rst && (tvalid || last_beat)) begin
+      $display("FAIL tb_enc_back: tvalid %b or last-beat pulse %b in reset at cycle %0d", tvalid,
+               last_beat, cycle);
+      errors++;
+    end
     if (!rst && last_beat !== last_taken) begin
       $display("FAIL tb_enc_back: last-beat pulse at cycle %0d, a last beat taken before: %b",
                cycle, last_taken);
@@ -177,7 +183,7 @@ module tb_enc_back;
   int side_pushed = 0;
 
   always @(negedge clk) begin
-    tready <= !rst && chance(ready_percent);
+    tready <= (ready_in_reset || !rst) && chance(ready_percent);
     if (rst) begin
       cw_valid <= 1'b0;
     end else if (!cw_valid || fired) begin
@@ -300,6 +306,28 @@ module tb_enc_back;
     run_to(reset_job + 3, 20000);
     $display("tb_enc_back: reset in mid-stream at job %0d, then jobs %0d and %0d", reset_job,
              reset_job + 1, reset_job + 2);
+
+    // reset with a last beat offered and tready high through the reset
+    ready_in_reset = 1'b1;
+    ready_percent = 100;
+    @(negedge clk);
+    while (!(tvalid && tlast) && expect_job + 3 < jobs.size()) @(negedge clk);
+    if (expect_job + 3 >= jobs.size()) $fatal(1, "tb_enc_back: too few jobs for the reset cases");
+    reset_job = expect_job;
+    rst <= 1'b1;
+    repeat (3) @(posedge clk);
+    send_job = reset_job + 1;
+    side_pushed = reset_job + 1;
+    send_word = 0;
+    send_last = reset_job + 1;
+    expect_job = reset_job + 1;
+    expect_beat = 0;
+    @(negedge clk);
+    rst <= 1'b0;
+    ready_in_reset = 1'b0;
+    run_to(reset_job + 3, 20000);
+    $display("tb_enc_back: reset with the last beat of job %0d offered, then jobs %0d and %0d",
+             reset_job, reset_job + 1, reset_job + 2);
 
     // back-to-back runs of one configuration: the interval between first beats
     @(negedge clk);

@@ -64,7 +64,7 @@ module fsl_enc_back_stream (
   wire write_entry = ^slice_write_reg;
   wire read_entry = ^slice_read_reg;
   wire slice_valid = (slice_count != 2'd0);
-  wire unload = slice_valid && m_axis_enc_tready;
+  wire unload = m_axis_enc_tvalid && m_axis_enc_tready;
 
   assign out_free = (slice_count != 2'd2);
 
@@ -74,7 +74,7 @@ module fsl_enc_back_stream (
   assign m_axis_enc_tlast = slice_last_reg[read_entry];
 
   // the done record follows the last beat's handshake by one cycle
-  assign last_beat = last_taken_reg;
+  assign last_beat = last_taken_reg && !rst;
 
   // stream stage, free once its last beat has been loaded into the output slice
   reg stream_busy_reg;

@@ -112,7 +112,8 @@ module fsl_llr_buf #(
     beat_data_reg <= s_axis_llr_tdata;
   end
 
-  wire beat = beat_valid_reg;
+  // a beat is not handled in reset, whatever the edge register took on the cycle before
+  wire beat = beat_valid_reg && !rst;
   wire first_beat = beat && !in_occasion_reg;
   wire next_beat = beat && in_occasion_reg;
   wire arrival_buffer = !free[0];

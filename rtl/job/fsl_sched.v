@@ -752,7 +752,11 @@ module fsl_sched #(
   assign src_tick_slot[32*DEC_SOURCES+:32*ENC_SOURCES] = enc_rec_tick_slot;
   assign src_predicted[32*DEC_SOURCES+:32*ENC_SOURCES] = {(32 * ENC_SOURCES) {1'b0}};
   assign src_observed[32*DEC_SOURCES+:32*ENC_SOURCES] = enc_rec_observed;
-  assign src_done_slot[32*DEC_SOURCES+:32*ENC_SOURCES] = {ENC_SOURCES{latest_slot}};
+  // A done record comes a cycle after its last beat, so its slot is the held one, which
+  // counts a strobe on the beat's cycle and not one on the record's.
+  assign src_done_slot[32*DEC_SOURCES+:32*ENC_SOURCES] = {
+    strobe_slot, {(ENC_SOURCES - 1) {latest_slot}}
+  };
   assign src_start_offset[32*DEC_SOURCES+:32*ENC_SOURCES] = enc_rec_start_offset;
   assign src_payload[`FSL_A_MAX*DEC_SOURCES+:`FSL_A_MAX*ENC_SOURCES] =
       {(`FSL_A_MAX * ENC_SOURCES) {1'b0}};
