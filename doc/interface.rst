@@ -443,10 +443,25 @@ The sequence number on the first beat names the occasion in decode
 descriptors. The rules for storing, dropping and releasing occasions are given
 under Occasion buffers.
 
-``s_axis_llr_tready`` is low in reset. Between occasions it is high while an
-occasion buffer is free. Once the first beat of an occasion has been accepted
-it stays high until that occasion's last beat has been accepted, whether the
-occasion is stored or discarded.
+The block registers every accepted beat at its edge and takes it on the
+cycle after its handshake. That later cycle is the beat's cycle in every rule
+about occasions: the judgement of a first beat, the release of a buffer that
+an occasion is still arriving into, the input status at load start, and the
+registers ``OCC_STATUS``, ``OCC_SEQ``, ``OCC_DROPS`` and ``LLR_OVERFLOW``.
+The state of the occasion buffers changes at the end of the beat's cycle.
+
+``s_axis_llr_tready`` depends only on registers and ``rst``, never on the
+stream's inputs in the same cycle. It is low on every cycle on which ``rst``
+is high and on every cycle the block is in reset, cycles a to b + 1 when
+``rst`` is high on cycles a to b, so no beat is accepted on those cycles. On
+the first cycle after reset both buffers are free and it is high. Between
+occasions it is high while an occasion buffer is free. Once the first beat of
+an occasion has been accepted it stays high until that occasion's last beat
+has been accepted, whether the occasion is stored or discarded. A first beat
+that is also the last beat of its occasion is judged on the cycle after its
+handshake, while the stream is already between occasions, and may take a
+buffer then. On that cycle ``s_axis_llr_tready`` is therefore high only when
+both buffers are free.
 
 Encoder stream
 --------------
@@ -456,6 +471,14 @@ order, with ``m_axis_enc_tlast`` on its last beat and the job's ``TAG`` on
 ``m_axis_enc_tuser``. Coded bit j is bit j of the rate-matched
 output of 38.212 5.4.1 (after coded-bit interleaving for UCI). Bits of the last
 beat beyond E are zero. Back-pressure on this stream stalls only the encoder.
+
+The stream leaves the block through an output register slice of two beats, so
+``m_axis_enc_tready`` reaches only the slice's registers and the stream runs
+at one beat per cycle while it is high. The slice adds no cycle to an
+unstalled stream. While the stream is stalled the encoder can place one more
+beat in the slice. ``m_axis_enc_tvalid`` is low on every cycle on which
+``rst`` is high and on every cycle the block is in reset, so no beat is
+accepted on those cycles, and the beats held in the slice are discarded.
 
 
 Register map
@@ -708,7 +731,8 @@ W1C (write one to clear) and WO (write only, reads return zero).
    * - [4]
      - ``LLR_OVERFLOW``
      - A stored occasion is longer than an occasion buffer. Set on the
-       cycle after the beat that does not fit.
+       cycle after the cycle of the beat that does not fit (see LLR
+       stream), two cycles after that beat's handshake.
    * - [5]
      - ``TIMING``
      - An engine's completion misses its predicted cycle, as given under
@@ -760,7 +784,7 @@ W1C (write one to clear) and WO (write only, reads return zero).
      - The buffer holds an occasion, complete or arriving.
    * - [4b+1]
      - ``COMPLETE``
-     - Its last beat has been accepted.
+     - Its last beat has been taken (see LLR stream).
    * - [4b+2]
      - ``BAD``
      - It overflowed.
@@ -1249,7 +1273,9 @@ A record is 64 bytes. Bytes that no field covers are written as zero.
      - [31:0]
      - ``DONE_SLOT``
      - ``slot_time`` of the latest strobe on the cycle the record is
-       produced, counting a strobe on that cycle.
+       produced, counting a strobe on that cycle. For ``DONE`` the cycle
+       is the one on which the last beat is accepted, the cycle before the
+       record is produced.
    * - 0x18
      - [31:0]
      - ``START_OFFSET``
@@ -1338,7 +1364,7 @@ A record is 64 bytes. Bytes that no field covers are written as zero.
    * - ``DONE``
      - 0, 0, last beat - tick
      - 0
-     - last beat accepted
+     - the cycle after the last beat is accepted
    * - ``BUS_ERROR``
      - 0, 0, 0
      - 0
@@ -1358,7 +1384,7 @@ this order: the decode refusal, then engine results by engine index, then the
 encoder's records (a refusal, a ``BUS_ERROR``, a ``DONE``). They are passed to
 the record writer one per cycle, so a record can be written some cycles later
 than one produced alone.
-``DONE_SLOT`` is still taken on the production cycle. Per engine, results
+``DONE_SLOT`` is still taken on the cycle its field names. Per engine, results
 leave in admission order, which is decode-ring order, and none is lost or
 duplicated.
 
@@ -1845,10 +1871,13 @@ address buffer holds two reads. A job that waits at the head for its tick,
 with a free slot, fewer than eight reads outstanding and fewer than two reads
 in the read address buffer, therefore starts on tick + 2, and its ``START_OFFSET`` is 2. ``START_OFFSET`` counts
 from the tick to the start.
-At most twelve encode jobs are started and without their ``DONE`` or
-``BUS_ERROR`` record at a time, four in the payload slots and eight between
-the encoder's front end and the stream, so a job cannot start while twelve
-jobs ahead of it wait for their last beats.
+An encode job counts toward the encoder's limit from its start through the
+cycle on which its ``DONE`` or ``BUS_ERROR`` record is produced, so a job
+whose record is produced on cycle x no longer counts from x + 1. On the
+cycle a job starts at most eleven other jobs count, which makes twelve with
+it: four in the payload slots and eight between the encoder's front end and
+their ``DONE`` record. A start can also wait while fewer jobs count, as
+given above for the payload slots.
 
 A payload slot is taken from the start. It is free again from the cycle
 after the job leaves it for the encoder's front end, which is two cycles after
@@ -1891,8 +1920,10 @@ presented.
 
 A job that can start on cycle tick + ``LATEST_START`` still starts. A job
 refused ``LATE`` has no payload read and no beat, and ``LATEST_START`` below 2
-always refuses it. The ``DONE`` record is produced when the last beat is
-accepted. The encoder has no latency commitment beyond these rules.
+always refuses it. The ``DONE`` record is produced on the cycle after the
+last beat is accepted, and its ``OBSERVED`` counts from the tick to the
+cycle on which the last beat is accepted. The encoder has no latency
+commitment beyond these rules.
 
 Jobs of one configuration submitted back to back stream at an interval with a
 closed form.
@@ -1940,8 +1971,9 @@ the other.
 Storing
 -------
 
-The first beat of an occasion is accepted only when a buffer is free. On that
-cycle the occasion q is dropped when a buffer already holds q, or when q is
+The first beat of an occasion is accepted only when a buffer is free, as
+given under LLR stream, and is judged on its beat's cycle. On that cycle the
+occasion q is dropped when a buffer already holds q, or when q is
 at or below the release watermark and no job still has to load from
 q. A dropped occasion's beats are accepted and discarded through its last
 beat, ``OCC_DROPS`` counts it, and no buffer is used. Otherwise it is stored
@@ -1972,10 +2004,11 @@ from its occasion from cycle d_k + D_ADM through its reserved
 load_start + T_rr, or through d_k + D_ADM when that is later. A held occasion
 at or below the watermark is released on the first cycle on which no job
 still has to load from it. Its buffer is then
-free. If the occasion is still arriving, its remaining beats are accepted and
+free. If the occasion is still arriving, because the cycle of its last beat
+comes after the release, its remaining beats are accepted and
 discarded, its ``HELD``, ``COMPLETE`` and ``BAD`` bits read 0 from the cycle
-after the release, and the buffer becomes free after its last beat. A
-released occasion is not counted as a drop.
+after the release, and the buffer becomes free on the cycle after its last
+beat's cycle. A released occasion is not counted as a drop.
 
 These rules keep an occasion that jobs still need even when it
 arrives after the watermark has passed it. This happens when it was held back
@@ -1985,8 +2018,9 @@ Input status at load start
 --------------------------
 
 At load_start the job's occasion is checked. The job is cancelled
-``INPUT_MISSING`` when no buffer holds its occasion, or the occasion's last
-beat was not accepted before the load_start cycle. Otherwise it is cancelled
+``INPUT_MISSING`` when no buffer holds its occasion, or the cycle of the
+occasion's last beat is not before the load_start cycle, that is when the
+last beat's handshake is later than load_start - 2. Otherwise it is cancelled
 ``INPUT_ERROR`` when the occasion is bad or the job's extent exceeds the
 occasion's length. The extent is one past the highest LLR the job reads. It is
 ``LLR_OFFSET`` + E when ``PDCCH`` is clear, and
@@ -2086,14 +2120,16 @@ register read on its read cycle.
        ``BUS_ERROR`` and ``DONE``.
    * - ``OCC_RELEASE`` write and a decision that moves the watermark
      - The watermark moves to the later of the two values.
-   * - Watermark update and the first beat of a new occasion
-     - The occasion is judged against the watermark at the start of the
-       cycle. If it is stored and the new watermark covers it, the release
-       rule then applies to it.
+   * - Watermark update and the cycle of the first beat of a new occasion
+     - The occasion is judged against the watermark at the start of its
+       beat's cycle, so an update on the beat's handshake cycle counts and
+       one on the beat's cycle does not. If it is stored and the new
+       watermark covers it, the release rule then applies to it.
    * - Admission of a job naming q, or a reservation by a late job naming
        q, and the release of q
      - The job counts, and q is kept.
-   * - Load start of a job and the last beat of its occasion
+   * - Load start of a job and the cycle of the last beat of its occasion
+       (the cycle after the beat's handshake)
      - The occasion is incomplete, and the job ends ``INPUT_MISSING``.
    * - Payload read and descriptor read ready together
      - The payload read is issued first.
