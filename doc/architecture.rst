@@ -167,6 +167,68 @@ bits to macros and keep smaller ones in flops, a FIFO, and one bound
 SystemVerilog checker per unit.
 
 
+Reset and register slave
+========================
+
+Reset
+-----
+
+fsl_top registers ``rst`` in one flop per unit instance: fsl_regs, fsl_dma,
+fsl_llr_buf, fsl_enc, fsl_sched, fsl_ratercv, and one for each decoder
+engine, shared by its fsl_dec and fsl_construct. Every copy loads the port
+on every cycle, so the copies carry the same value, and each unit takes its
+copy as its ``rst``. The port drives only these flops and the clear of the
+timer input registers, and each unit's reset tree starts from a flop with a
+whole cycle to spread.
+
+Each unit resets synchronously and forces its readies and valid outputs low
+from its own ``rst``, which is the registered copy, so the block is in reset
+one cycle after the port, and no output follows ``rst`` within a cycle.
+
+The timer input registers of fsl_top are cleared by the port itself. A
+strobe on the port lands in them on the next cycle, which is the cycle on
+which the block is in reset exactly when ``rst`` was high with the strobe.
+Cleared by a registered copy, they would instead drop a strobe that arrives
+on the first cycle with ``rst`` low after a reset, whose strobe's cycle is
+the first cycle after reset.
+
+Register slave
+--------------
+
+fsl_regs takes each AXI4-Lite request channel into a holding register of one
+entry. The write address register keeps the word address, the write data
+register keeps the data and one flag that all four strobes were set, and the
+read address register keeps the word address. Each has a full flag, cleared
+in reset, and each ready is the inverse of its full flag, gated by reset.
+So ``s_axil_awvalid``, ``s_axil_wvalid`` and ``s_axil_arvalid`` drive only
+their full flags, and the address, data and strobe ports drive only the
+holding registers.
+
+.. list-table:: Register slave cycles
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Cycle
+     - Condition and action
+   * - Write cycle
+     - Both write holding registers are full, no write response is waiting
+       and the unit is not in reset. The decode, the doorbell and index
+       checks, the register and ring updates, ``OCC_RELEASE`` and the
+       timer clear of a ``CPL_CONS`` write all act from the holding
+       registers, the response register loads, and both holding registers
+       empty.
+   * - Read cycle
+     - The read address register is full, no read response is waiting and
+       the unit is not in reset. The read multiplexer selects from the held address into the read
+       data register, and the holding register empties.
+
+``s_axil_bready`` and ``s_axil_rready`` only clear their response
+registers, and a write or read cycle waits for a cycle on which the response
+register is already empty, so neither ready reaches the register map. A
+write and its response take two cycles, and so does a read, so with the
+response readies high each channel takes a new request every second cycle.
+
+
 Memories
 ========
 

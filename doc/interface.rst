@@ -90,7 +90,8 @@ Ports
    * - ``rst``
      - in
      - 1
-     - Synchronous reset, active high.
+     - Synchronous reset, active high, registered at the block's edge
+       (see Reset).
    * - ``slot_time``
      - in
      - 32
@@ -325,14 +326,31 @@ Ports
 AXI4-Lite slave
 ---------------
 
-The slave handles one write and one read at a time, and the two proceed
-independently. It asserts ``s_axil_awready`` and ``s_axil_wready`` together,
-on a cycle where both ``s_axil_awvalid`` and ``s_axil_wvalid`` are high and
-no write response is waiting, so address and data may arrive in either order.
-A write takes effect at the end of its handshake cycle, and ``s_axil_bvalid``
-rises on the next cycle. ``s_axil_arready`` is high while no read response is
-waiting. Read data is the register's value on the read handshake cycle and is
-returned with ``s_axil_rvalid`` on the next cycle. Reads have no side effects.
+The slave takes the write address, the write data and the read address
+into holding registers of one entry each, and writes and reads proceed
+independently. ``s_axil_awready`` is high while the address holding register
+is empty, ``s_axil_wready`` while the data holding register is empty, and
+``s_axil_arready`` while the read address holding register is empty. No
+ready depends on a valid or on the other channel, so address and data are
+accepted separately and in either order.
+
+A write is performed on its write cycle, the first cycle on which both of its
+holding registers are full and no write response is waiting (``s_axil_bvalid``
+is low). It takes effect at the end of that cycle, both holding registers are
+empty from the next cycle, and ``s_axil_bvalid`` rises on the next cycle. A
+read is performed on its read cycle, the first cycle after its address
+handshake on which no read response is waiting (``s_axil_rvalid`` is low).
+Read data is the register's value on the read cycle and is returned with
+``s_axil_rvalid`` on the next cycle, when the holding register is empty again.
+Reads have no side effects.
+
+With ``s_axil_bready`` and ``s_axil_rready`` high, the write cycle is the
+cycle after the later of the two write handshakes, and the read cycle is the
+cycle after the read handshake. ``s_axil_bvalid`` then rises two cycles after
+the later write handshake and ``s_axil_rvalid`` two cycles after the read
+handshake, and each channel can take a new write or read every second cycle.
+Every rule of this specification that counts from a register write or read
+counts from its write cycle or read cycle.
 
 A write whose ``s_axil_wstrb`` is not 4'b1111, and any access to an offset
 that the register map does not list, gets SLVERR. Such a write changes
@@ -567,7 +585,7 @@ W1C (write one to clear) and WO (write only, reads return zero).
      - ``CYCLE``
      - RO
      - 0
-     - Cycle counter on the read handshake cycle.
+     - Cycle counter on the read cycle.
 
 .. list-table:: ``BUILD`` fields
    :header-rows: 1
@@ -794,7 +812,7 @@ Doorbells and index writes
 
 While a ring is enabled, a write of value D to the producer index of a
 submission ring is legal when (P - C) mod 2^16 <= (D - C) mod 2^16 <= 2^S,
-with P and C as they stand at the start of the write's cycle. A write of D to
+with P and C as they stand at the start of the write cycle. A write of D to
 the completion consumer index is legal when
 (D - C) mod 2^16 <= (P - C) mod 2^16. An illegal write is ignored and sets
 ``DOORBELL``. Writes to the index that the block owns are
@@ -1383,15 +1401,14 @@ edge, so the block takes a strobe on the cycle after the one on which
 ``symbol_strobe`` is high. That later cycle is the strobe's cycle everywhere
 in this specification. It is the counter value held for the strobe, the tick
 of a job whose ``START`` the strobe carries, and the cycle meant by every rule
-that counts a strobe on its own cycle. A strobe is ignored when ``rst`` is
-high on the cycle of ``symbol_strobe`` or on the strobe's cycle, so a strobe
-on the last cycle before a reset is lost as well as one during it.
+that counts a strobe on its own cycle. A strobe is ignored when the block is
+in reset on the strobe's cycle, that is when ``rst`` is high on the cycle of
+``symbol_strobe``.
 
 The block holds the cycle and ``slot_time`` of the latest strobe
 (``STROBE_CYCLE``, ``SLOT_TIME``), with a flag that one has been taken since
 reset (``STROBE_SEEN``). These change at the end of the strobe's cycle. A
-read returns the latest strobe whose cycle is before the read's handshake
-cycle.
+read returns the latest strobe whose cycle is before its read cycle.
 
 A job's start tick, tick_k for the k-th decode job, is the cycle of the
 strobe whose ``slot_time`` equals the job's ``START``.
@@ -1532,8 +1549,8 @@ For example, let ``symbol_strobe`` be high on cycle 1000 with ``slot_time``
 at or before 1001. The strobe's cycle is 1001, so a_k = s_k = d_k = 1001. The
 job leaves the queue on 1002, its tick is 1001, its earliest load start is
 1005, and its record counts ``PREDICTED`` and ``OBSERVED`` from 1001.
-``STROBE_CYCLE`` reads 1001 and ``SLOT_TIME`` 7 for a read whose handshake is
-on 1002. An encode job with ``START`` 7 that passes its checks and has a
+``STROBE_CYCLE`` reads 1001 and ``SLOT_TIME`` 7 for a read whose read cycle
+is 1002. An encode job with ``START`` 7 that passes its checks and has a
 ``LATEST_START`` of 2 or more, waiting at the head with a free payload slot
 and the read address channel free, presents its payload read address on
 1003, with ``START_OFFSET`` 2.
@@ -1880,7 +1897,7 @@ below it. It moves to q, or stays where it is if it is already at or past q,
 on two events. The first is the decision of a decode job whose
 ``LAST_OF_OCCASION`` is set and whose ``OCCASION`` is q, whatever the outcome
 except ``BAD_DESCRIPTOR``, on cycle d_k + D_ADM. The second is a firmware
-write of q to ``OCC_RELEASE``, on its handshake cycle. The watermark takes its
+write of q to ``OCC_RELEASE``, on its write cycle. The watermark takes its
 new value at the end of the event's cycle, and the release rule and the
 judgement of a first beat use the new value from the next cycle.
 
@@ -1923,9 +1940,9 @@ errors are never coalesced.
 
 ``CPL`` is coalesced. Let pending be (``CPL_PROD`` - ``CPL_CONS``) mod 2^16.
 A timer counts strobes while pending is not zero. It is cleared when pending
-is zero and on every write to ``CPL_CONS`` with all four write strobes,
-including an illegal one that is ignored and sets ``DOORBELL``. It stops at
-2^16 - 1.
+is zero and on the write cycle of every write to ``CPL_CONS`` with all four
+write strobes, including an illegal one that is ignored and sets
+``DOORBELL``. It stops at 2^16 - 1.
 ``CPL`` is set while ``IRQ_COUNT`` is not zero and pending is at least
 ``IRQ_COUNT``, or while ``IRQ_TIMEOUT`` is not zero and the timer is at least
 ``IRQ_TIMEOUT``. Firmware clears it by consuming records.
@@ -1935,19 +1952,31 @@ Reset
 =====
 
 The block has one clock domain and one reset, and the reset applies to the
-whole block. Reset clears every job, queue, credit, ring index, base and size,
-the occasion buffers and watermark, the drop counter, the registered
-strobe, the held strobe, the kept strobes, the cycle counter, all
-free-times, the schedule term and their busy and held flags, the coalescing
-timer, ``ERROR``, and the interrupt registers to the reset values of the
-register map. Every job in flight, decode or encode, is abandoned without a
-record. After reset every ring is disabled until firmware programs and
-enables it.
+whole block. ``rst`` passes through one register at the block's edge, so the
+block is in reset on every cycle that follows a cycle on which ``rst`` is
+high. When ``rst`` is high on cycles a to b, the block is in reset on
+cycles a + 1 to b + 1, and the first cycle after reset is b + 2. Every rule of this
+specification that names reset, a cycle in reset or the first cycle after
+reset counts these cycles of the block, not the cycles of the port. On the
+first cycle on which ``rst`` is high the block runs as outside reset.
 
-While ``rst`` is high no port accepts a transfer. ``s_axil_awready``,
+Reset clears every job, queue, credit, ring index, base and size, the register
+slave's holding registers and responses, the occasion buffers and watermark,
+the drop counter, the registered strobe, the held strobe, the kept strobes,
+the cycle counter, all free-times, the schedule term and their busy and held
+flags, the coalescing timer, ``ERROR``, and the interrupt registers to the
+reset values of the register map. Every job in flight, decode or encode, is
+abandoned without a record. After reset every ring is disabled until firmware
+programs and enables it.
+
+While the block is in reset no port accepts a transfer. ``s_axil_awready``,
 ``s_axil_wready``, ``s_axil_arready``, ``s_axis_llr_tready``,
 ``m_axi_rready`` and ``m_axi_bready`` are low, and every valid output is low,
-from the first cycle on which ``rst`` is high.
+on every cycle in reset. No output depends on ``rst`` within its own cycle,
+so on the first cycle on which ``rst`` is high the outputs are those of a
+block outside reset, and a transfer that completes on that cycle is
+abandoned with the rest. The peers, which are reset on that cycle with the
+block, must ignore the block's valid outputs on it.
 
 A reset in mid-operation abandons outstanding AXI transactions, a partly
 received occasion and a partly streamed encode job. The AXI peers (the
@@ -1955,17 +1984,20 @@ interconnect and memory on ``m_axi``, the register master, the demapper and the
 modulator) must be reset with the block. Read data and write responses that
 arrive while no transaction is outstanding are accepted and ignored.
 
-A transfer presented on the first cycle after reset is accepted, on that
-cycle or a later one, and sees the reset state. A register read returns the
-reset value (or, for ``CYCLE``, the counter on its handshake cycle). An LLR
-beat is the first beat of a new occasion.
+A transfer presented on cycle b + 1, while the block is still in reset,
+waits. A transfer presented then or on the first cycle after reset is
+accepted, on the first cycle after reset or a later one, and sees
+the reset state. A register read returns the reset value (or, for ``CYCLE``,
+the counter on its read cycle). An LLR beat is the first beat of a new
+occasion.
 
 
 Concurrent requests
 ===================
 
 Where two requests meet on one register, index or resource in the same cycle,
-the outcome is as follows.
+the outcome is as follows. A register write is on its write cycle and a
+register read on its read cycle.
 
 .. list-table:: Outcomes of concurrent requests
    :header-rows: 1
@@ -2018,7 +2050,7 @@ the outcome is as follows.
    * - A strobe's cycle and a read of ``SLOT_TIME``, ``STROBE_CYCLE`` or
        ``STATUS``
      - The read does not see that strobe. It returns the latest strobe
-       whose cycle is before the read's handshake cycle, and
+       whose cycle is before its read cycle, and
        ``STROBE_SEEN`` as it was before that strobe.
    * - Doorbell write and a descriptor read error of the same ring
      - Both take effect. The ring halts with the new producer index.
