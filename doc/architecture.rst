@@ -1325,33 +1325,52 @@ Rate recovery and the LLR buffer
 fsl_llr_buf stores an occasion in buffer 0 when both buffers are free and
 otherwise in the free one, and keeps it until the release watermark passes it
 and no job still has to load from it. fsl_sched answers the second
-question every cycle, by a parallel compare of the held and arriving sequence
-numbers with the occasions of its admitted jobs and reservations that have not
-finished loading. The buffer is banked so that one read port delivers 16 LLRs from any
+question every cycle, by a parallel compare of the held sequence numbers and
+the registered one of an arriving first beat with the occasions of its
+admitted jobs and reservations that have not finished loading. The buffer is banked so that one read port delivers 16 LLRs from any
 LLR offset per cycle, two cycles after the request, and candidates that
 overlap read the same stored LLRs.
 
-Each stored beat is registered with its bank enable and word address and is
-written into its bank on the cycle after its handshake, so
-``s_axis_llr_tdata`` drives only flops and the macros' write pins are driven
-from flops. The
-buffer state (``HELD``, ``COMPLETE``, ``BAD``, the length and the sequence
-number) still changes at the end of the handshake cycle, and the port and
-register behaviour is that of a buffer written on the handshake.
+The stream port feeds an edge register and nothing else. The data, the
+sequence number and the last flag are loaded on every cycle, and a valid bit
+records whether that cycle was a handshake, so the data inputs drive only
+flops and ``s_axis_llr_tvalid`` drives the valid bit and the ready register.
+The beat is handled on the next cycle, the beat's cycle of the interface
+specification. A first beat is judged then: its registered sequence number
+goes to the duplicate and watermark tests and to fsl_sched's compare, and the
+drop counter and the buffer state (``HELD``, ``COMPLETE``, ``BAD``, the length
+and the sequence number) change at the end of that cycle. The handling side
+keeps its own occasion flag, which follows the port's flag one cycle later.
+
+``s_axis_llr_tready`` is a register. Its next value is high when the beat
+accepted on the current cycle leaves the port inside an occasion, or when the
+buffers free at the end of the current cycle outnumber the first beats that
+are accepted and not yet judged. Only a first beat accepted on the current
+cycle can be such a beat, and between occasions it is a one-beat occasion,
+so after it the ready needs two free buffers. Without the guard a one-beat
+occasion followed at once by another first beat could leave the second one
+without a buffer when the first is stored. The free count is taken after the
+current cycle's releases, judgement and last beat, so a release raises the
+ready on the next cycle as before.
+
+Each stored beat is then registered again with its bank enable and word
+address and is written into its bank on the cycle after its beat's cycle, two
+cycles after its handshake, so the macros' write pins are driven from flops.
 
 The late write matters only to a read of the same buffer, where it would
 either return the old word or take the single-port bank from the read. A
 buffer is read only while it is complete, so the one beat that can still be
 in the write stage is its last. A load start sees the occasion complete no
-earlier than the cycle after the last beat, which is the cycle on which that
-beat is written, and fsl_ratercv issues its first read two or more cycles
-after load start. A buffer that is released and stored again can meet the
-old occasion's last write, but that write lands on the cycle the new first
-beat is accepted, a cycle before the new beat is written. The bound checker
-asserts that a read never meets a write in the stage to the same buffer
-(``a_read_write_apart``). Reset clears the stage's enables. A beat accepted
-on the cycle before reset is still written, on the first reset cycle, into a
-buffer that the reset empties.
+earlier than the cycle after the last beat's cycle, which is the cycle on
+which that beat is written, and fsl_ratercv issues its first read two or more
+cycles after load start. A buffer that is released and stored again can meet
+the old occasion's last write, but that write lands no later than the
+handshake of the new first beat, two cycles before the new beat is written.
+The bound checker asserts that a read never meets a write in the stage to the
+same buffer (``a_read_write_apart``). Reset clears the edge register's valid
+bit, the ready register and the write stage's enables. A beat accepted on the
+cycle before reset is dropped, and a beat already in the write stage on the
+first reset cycle is still written into a buffer that the reset empties.
 
 PDCCH scrambling restarts at each candidate's first bit, so one CCE is
 scrambled differently in overlapping candidates of different aggregation
@@ -1587,10 +1606,10 @@ order, because every read uses ID 0.
 Slots pass their jobs to fsl_enc_front in order, the payload masked to A bits.
 A slot whose read returned an error produces ``BUS_ERROR`` on its last beat and
 is dropped when it reaches the front of the slots. At most eight jobs are
-between the front end's input and their last beat. Two FIFOs of that depth
+between the front end's input and their ``DONE`` record. Two FIFOs of that depth
 carry each job's E, mode and tag to fsl_enc_back and its tag, start, tick and
 start offset to the ``DONE`` record. The head refusal, the read error and the
-last beat are three record sources, so records of one cycle need no
+registered last beat are three record sources, so records of one cycle need no
 arbitration.
 
 fsl_dma keeps the kind of every read in flight (decode descriptor, encode
@@ -1633,9 +1652,20 @@ row and column of coded bit E - 1. The walk then reads the triangle column by
 column in segments of 16 rows that never straddle a column, each lane
 selecting its bit of y directly, and an 80-bit packer turns the segments into
 64-bit beats. A UCI job takes T cycles of setup and one cycle per segment.
-Each beat goes through one output register, so back-pressure on
-``m_axis_enc`` stops only the back end, and the fill register and the front
-end stop behind it.
+
+Each beat goes into a two-entry output slice, two beat registers written and
+read in turn by a write and a read pointer with a count. The back end may
+write while the count is below two, which depends only on registers, and the
+ports show the entry under the read pointer. ``m_axis_enc_tready`` therefore
+loads only the read pointer, the count and the last-beat flag, and never the
+back end's stall logic. An unstalled stream passes through with the count at
+one and a beat a cycle, so the slice adds no cycle to it. Back-pressure stops
+only the back end, once the slice is full, and the fill register and the
+front end stop behind it. The handshake of a beat with ``m_axis_enc_tlast``
+is registered, and that register produces the ``DONE`` record and retires the
+job from the encoder's count on the next cycle. The record's ``OBSERVED`` is
+the counter minus one minus the tick, which is the counter plus the tick's
+complement.
 
 fsl_enc_back is split along this pipeline into five modules. The split adds
 no register, so every cycle figure of the back end is that of the single
@@ -1658,7 +1688,8 @@ module.
    * - fsl_enc_back_uci_read
      - The 16 lanes that read their cells of y and the segment register.
    * - fsl_enc_back_stream
-     - Stream busy flag, beat counter, job tag and the output register.
+     - Stream busy flag, beat counter, job tag, the output slice and the
+       registered last beat.
 
 
 Reference model

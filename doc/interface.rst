@@ -416,10 +416,21 @@ The sequence number on the first beat names the occasion in decode
 descriptors. The rules for storing, dropping and releasing occasions are given
 under Occasion buffers.
 
-``s_axis_llr_tready`` is low in reset. Between occasions it is high while an
-occasion buffer is free. Once the first beat of an occasion has been accepted
-it stays high until that occasion's last beat has been accepted, whether the
-occasion is stored or discarded.
+The block registers every accepted beat at its edge and takes it on the
+cycle after its handshake. That later cycle is the beat's cycle in every rule
+about occasions: the judgement of a first beat, the release of a buffer that
+an occasion is still arriving into, the input status at load start, and the
+registers ``OCC_STATUS``, ``OCC_SEQ``, ``OCC_DROPS`` and ``LLR_OVERFLOW``.
+The state of the occasion buffers changes at the end of the beat's cycle.
+
+``s_axis_llr_tready`` is driven from a register and is low in reset. Between
+occasions it is high while an occasion buffer is free. Once the first beat of
+an occasion has been accepted it stays high until that occasion's last beat
+has been accepted, whether the occasion is stored or discarded. A first beat
+that is also the last beat of its occasion is judged on the cycle after its
+handshake, while the stream is already between occasions, and may take a
+buffer then. On that cycle ``s_axis_llr_tready`` is therefore high only when
+both buffers are free.
 
 Encoder stream
 --------------
@@ -429,6 +440,12 @@ order, with ``m_axis_enc_tlast`` on its last beat and the job's ``TAG`` on
 ``m_axis_enc_tuser``. Coded bit j is bit j of the rate-matched
 output of 38.212 5.4.1 (after coded-bit interleaving for UCI). Bits of the last
 beat beyond E are zero. Back-pressure on this stream stalls only the encoder.
+
+The stream leaves the block through an output register slice of two beats, so
+``m_axis_enc_tready`` reaches only the slice's registers and the stream runs
+at one beat per cycle while it is high. The slice adds no cycle to an
+unstalled stream. While the stream is stalled the encoder can place one more
+beat in the slice.
 
 
 Register map
@@ -677,7 +694,8 @@ W1C (write one to clear) and WO (write only, reads return zero).
    * - [4]
      - ``LLR_OVERFLOW``
      - A stored occasion is longer than an occasion buffer. Set on the
-       cycle after the beat that does not fit.
+       cycle after the cycle of the beat that does not fit (see LLR
+       stream), two cycles after that beat's handshake.
    * - [5]
      - ``TIMING``
      - An engine's completion misses its predicted cycle, as given under
@@ -729,7 +747,7 @@ W1C (write one to clear) and WO (write only, reads return zero).
      - The buffer holds an occasion, complete or arriving.
    * - [4b+1]
      - ``COMPLETE``
-     - Its last beat has been accepted.
+     - Its last beat has been taken (see LLR stream).
    * - [4b+2]
      - ``BAD``
      - It overflowed.
@@ -1300,7 +1318,7 @@ A record is 64 bytes. Bytes that no field covers are written as zero.
    * - ``DONE``
      - 0, 0, last beat - tick
      - 0
-     - last beat accepted
+     - the cycle after the last beat is accepted
    * - ``BUS_ERROR``
      - 0, 0, 0
      - 0
@@ -1805,8 +1823,8 @@ and the read channel free, therefore starts on tick + 2, and its
 ``START_OFFSET`` is 2. ``START_OFFSET`` counts from the tick to the start.
 At most twelve encode jobs are started and without their ``DONE`` or
 ``BUS_ERROR`` record at a time, four in the payload slots and eight between
-the encoder's front end and the stream, so a job cannot start while twelve
-jobs ahead of it wait for their last beats.
+the encoder's front end and their ``DONE`` record, so a job cannot start
+while twelve jobs ahead of it wait for their records.
 
 .. list-table:: Refusals of an encode job
    :header-rows: 1
@@ -1829,8 +1847,10 @@ jobs ahead of it wait for their last beats.
 
 A job that can start on cycle tick + ``LATEST_START`` still starts. A job
 refused ``LATE`` has no payload read and no beat, and ``LATEST_START`` below 2
-always refuses it. The ``DONE`` record is produced when the last beat is
-accepted. The encoder has no latency commitment beyond these rules.
+always refuses it. The ``DONE`` record is produced on the cycle after the
+last beat is accepted, and its ``OBSERVED`` counts from the tick to the
+cycle on which the last beat is accepted. The encoder has no latency
+commitment beyond these rules.
 
 Jobs of one configuration submitted back to back stream at an interval with a
 closed form.
@@ -1876,8 +1896,9 @@ the other.
 Storing
 -------
 
-The first beat of an occasion is accepted only when a buffer is free. On that
-cycle the occasion q is dropped when a buffer already holds q, or when q is
+The first beat of an occasion is accepted only when a buffer is free, as
+given under LLR stream, and is judged on its beat's cycle. On that cycle the
+occasion q is dropped when a buffer already holds q, or when q is
 at or below the release watermark and no job still has to load from
 q. A dropped occasion's beats are accepted and discarded through its last
 beat, ``OCC_DROPS`` counts it, and no buffer is used. Otherwise it is stored
@@ -1908,10 +1929,11 @@ from its occasion from cycle d_k + D_ADM through its reserved
 load_start + T_rr, or through d_k + D_ADM when that is later. A held occasion
 at or below the watermark is released on the first cycle on which no job
 still has to load from it. Its buffer is then
-free. If the occasion is still arriving, its remaining beats are accepted and
+free. If the occasion is still arriving, because the cycle of its last beat
+comes after the release, its remaining beats are accepted and
 discarded, its ``HELD``, ``COMPLETE`` and ``BAD`` bits read 0 from the cycle
-after the release, and the buffer becomes free after its last beat. A
-released occasion is not counted as a drop.
+after the release, and the buffer becomes free on the cycle after its last
+beat's cycle. A released occasion is not counted as a drop.
 
 These rules keep an occasion that jobs still need even when it
 arrives after the watermark has passed it. This happens when it was held back
@@ -1921,8 +1943,9 @@ Input status at load start
 --------------------------
 
 At load_start the job's occasion is checked. The job is cancelled
-``INPUT_MISSING`` when no buffer holds its occasion, or the occasion's last
-beat was not accepted before the load_start cycle. Otherwise it is cancelled
+``INPUT_MISSING`` when no buffer holds its occasion, or the cycle of the
+occasion's last beat is not before the load_start cycle, that is when the
+last beat's handshake is later than load_start - 2. Otherwise it is cancelled
 ``INPUT_ERROR`` when the occasion is bad or the job's extent exceeds the
 occasion's length. The extent is one past the highest LLR the job reads. It is
 ``LLR_OFFSET`` + E when ``PDCCH`` is clear, and
@@ -1979,7 +2002,9 @@ abandoned with the rest. The peers, which are reset on that cycle with the
 block, must ignore the block's valid outputs on it.
 
 A reset in mid-operation abandons outstanding AXI transactions, a partly
-received occasion and a partly streamed encode job. The AXI peers (the
+received occasion and a partly streamed encode job. An LLR beat whose cycle
+falls on a reset cycle is discarded, and an encode job whose last beat is
+accepted on the cycle before reset gets no ``DONE`` record. The AXI peers (the
 interconnect and memory on ``m_axi``, the register master, the demapper and the
 modulator) must be reset with the block. Read data and write responses that
 arrive while no transaction is outstanding are accepted and ignored.
@@ -2022,14 +2047,16 @@ register read on its read cycle.
        ``BUS_ERROR`` and ``DONE``.
    * - ``OCC_RELEASE`` write and a decision that moves the watermark
      - The watermark moves to the later of the two values.
-   * - Watermark update and the first beat of a new occasion
-     - The occasion is judged against the watermark at the start of the
-       cycle. If it is stored and the new watermark covers it, the release
-       rule then applies to it.
+   * - Watermark update and the cycle of the first beat of a new occasion
+     - The occasion is judged against the watermark at the start of its
+       beat's cycle, so an update on the beat's handshake cycle counts and
+       one on the beat's cycle does not. If it is stored and the new
+       watermark covers it, the release rule then applies to it.
    * - Admission of a job naming q, or a reservation by a late job naming
        q, and the release of q
      - The job counts, and q is kept.
-   * - Load start of a job and the last beat of its occasion
+   * - Load start of a job and the cycle of the last beat of its occasion
+       (the cycle after the beat's handshake)
      - The occasion is incomplete, and the job ends ``INPUT_MISSING``.
    * - Payload read and descriptor read ready together
      - The payload read is issued first.
