@@ -76,7 +76,7 @@ to fsl_sched, which merges the records of one cycle in the specified order,
 the encoder's three record sources last, and passes them to the result queue
 one per cycle through a sixteen-entry buffer. fsl_dma writes each record and
 keeps two in its write path, one waiting for or past its address handshake
-while the one before it sends its data.
+while the one before it passes its beats to the write data buffer.
 
 The buffer has no back-pressure, so its depth (parameter ``DEPTH`` of
 fsl_sched_record, 16 in both builds) is a bound that the scheduler relies on:
@@ -440,6 +440,51 @@ Keeping the port cycle as the strobe's cycle instead would need every
 decision that counts the strobe to be taken speculatively and confirmed a
 cycle later, with its pop, schedule term and refusal record put back on the
 cycles that the specification gives them.
+
+Memory port registers
+---------------------
+
+Every input of ``m_axi`` drives flops of fsl_dma only. The block never stalls
+read data or write responses, so the R and B channels take a plain register
+stage: ``m_axi_rvalid`` and ``m_axi_bvalid`` into valid flops cleared in
+reset, ``m_axi_rresp`` and ``m_axi_bresp`` into error flops, and
+``m_axi_rdata`` into a data register loaded on every cycle, so that the valid
+port has no load beyond its own flop. ``m_axi_rid``, ``m_axi_rlast`` and
+``m_axi_bid`` have no load. The fetch logic, fsl_enc's payload slots, the
+record writer's response count and, through it, the credits and the
+completion producer index of fsl_regs take each beat and response from these
+registers, on the cycle after its handshake. No unit logic behind them
+changes, so every cycle that the interface specification counts from a read
+beat or a write response is one cycle later than before the register.
+
+The AR and W channels each have a two-entry output buffer (fsl_dma_slice),
+written on the push side and read at its head, which drives the channel. Its
+ready to the logic behind it is a flop that says the buffer begins the cycle
+with fewer than two entries, so ``m_axi_arready`` and ``m_axi_wready`` load
+only the buffer's read pointer and count flops. An entry pushed on cycle t is
+presented from t + 1 when the buffer was empty or its head was accepted on t,
+which is the cycle on which the former single address register presented it,
+so while the ready stays high the ports show the same cycles as before. When
+the ready is low the buffer takes one more entry behind its head, which keeps
+the full rate: payload reads issued on consecutive cycles, and the four beats
+of a record, go out on consecutive cycles while the ready is high.
+
+A read enters the AR buffer on its issue cycle, with the reservation of its
+queue entry, credit and completion slot and, for a payload read, the encode
+job's leaving the head. The encode start stays the cycle after the issue, so
+that ``LATEST_START`` and ``START_OFFSET`` are decided when the job leaves the
+head. A payload read that waits in the buffer behind an address that has not
+been accepted is presented after its start, and the interface specification
+gives how the start is seen at the ports then.
+
+The record writer pushes the first beat of a record into the W buffer on its
+hand-over cycle, from the address-stage record, and the three others on the
+next cycles from the data-stage record, each while the buffer has room. It
+hands over the next record once the last beat of the previous one has been
+pushed, not accepted, so the hand-over and the result queue's pop never wait
+for ``m_axi_wready``. The AW channel keeps its single address register,
+because ``m_axi_awready`` already loads only its valid and handshake flops,
+and record addresses start at most once every three cycles.
 
 Late reservation
 ----------------
@@ -1615,11 +1660,12 @@ arbitration.
 fsl_dma keeps the kind of every read in flight (decode descriptor, encode
 descriptor or payload) in its issue-order queue and counts four beats for a
 decode descriptor and two for an encode descriptor or a payload, since an
-encode descriptor has no field past byte 0x1B. Payload beats go to fsl_enc as
-they arrive. The read address register takes the next read on the cycle its
-current one is accepted. A payload read is issued whenever that register is
-free and fewer than eight reads are outstanding, without the three-cycle
-spacing of descriptor reads, and blocks a descriptor read on the same cycle.
+encode descriptor has no field past byte 0x1B. Payload beats go to fsl_enc
+from the read data register, a cycle after their handshake. A payload read
+is issued whenever the read address buffer begins the cycle with fewer than
+two entries and fewer than eight reads are outstanding, without the
+three-cycle spacing of descriptor reads, and blocks a descriptor read on the
+same cycle (see Memory port registers).
 An encode job thus moves four beats on the read data channel, which bounds a
 run whose descriptors are read while it streams to one job every four
 cycles. Records are

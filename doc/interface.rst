@@ -393,16 +393,37 @@ aligned to its own size and never crosses a 4 KB boundary.
 
 At most eight read bursts and four write bursts are outstanding.
 ``m_axi_rready`` and ``m_axi_bready`` are high on every cycle outside reset,
-so the block never stalls read data or write responses. The W beats of a burst
-follow the order of the write addresses, and ``m_axi_wvalid`` for a burst is
-asserted no earlier than the cycle after its address handshake. Descriptor
-read addresses are issued at most once every three cycles, and so are record
-write addresses. When a payload
-read and a descriptor read are both ready on one cycle, the payload read is
-issued first. Payload reads need no spacing. They count toward the eight
-outstanding reads, so a payload read waits only while eight reads are
-outstanding, and read data is never stalled. The order in which the two
-submission rings get their descriptor reads is free.
+so the block never stalls read data or write responses. Read data
+(``m_axi_rvalid``, ``m_axi_rdata`` and ``m_axi_rresp``) and write responses
+(``m_axi_bvalid`` and ``m_axi_bresp``) pass through one register at the
+block's edge, so the block acts on a read beat or a write response on the
+cycle after its handshake. The rules of this specification name the
+handshake cycle and count from it.
+
+A read is issued into a read address buffer of two entries, whose first entry
+is the address presented on ``m_axi_araddr`` with ``m_axi_arvalid`` high. A
+read issued on cycle t is presented from cycle t + 1 when on cycle t no
+address was presented or the presented address was accepted. Otherwise it
+waits behind the presented address and is presented from the cycle after that
+address's handshake. A read is issued only on a cycle that begins with fewer
+than two reads in the buffer, so while ``m_axi_arready`` is high a read can be
+issued on every cycle and each is presented on the cycle after its issue.
+Descriptor reads are issued at most once every three cycles, so their
+addresses are first presented at least three cycles apart while
+``m_axi_arready`` is high. After a cycle on which a presented address was not
+accepted, the address waiting behind it can follow it on the cycle after its
+handshake. When a payload read and a descriptor read are both ready on one
+cycle, the payload read is issued first. Payload reads need no spacing. They
+count toward the eight outstanding reads, so a payload read waits only while
+eight reads are outstanding or the cycle begins with two reads in the buffer,
+and read data is never stalled. The order in which the two submission rings
+get their descriptor reads is free.
+
+A record write address is first presented at least three cycles after the
+previous one. The W beats of a burst follow the order of the write addresses,
+and ``m_axi_wvalid`` for a burst is asserted no earlier than the cycle after
+its address handshake. The four beats of a burst are presented on consecutive
+cycles while ``m_axi_wready`` stays high.
 
 LLR stream
 ----------
@@ -775,8 +796,8 @@ After reset every ring is disabled. Firmware programs each ring's base and
 size, sets ``CPL_EN`` and then ``DEC_EN`` and ``ENC_EN``. To submit, it writes
 descriptors into the slots from the producer index on and then writes the new
 producer index (the doorbell). The block reads descriptors in ring order. It
-advances the consumer index past a descriptor on the cycle after the last
-beat of its read is accepted, and from then on firmware may overwrite that
+advances the consumer index past a descriptor two cycles after the handshake
+of the last beat of its read, and from then on firmware may overwrite that
 slot.
 
 Before each descriptor read the block reserves three things: an entry of that
@@ -784,14 +805,14 @@ ring's job queue, one of that ring's result credits, and one completion slot.
 A descriptor read is issued only when all three are available, the ring is
 enabled and not halted, and fewer than eight reads are outstanding. An entry
 of the job queue is returned when the job leaves the queue. A result credit is
-returned when the job's record write has been answered. A decode job refused
-``LATE`` that reserved time (see Late jobs) also keeps its credit through the
-end of its reservation's wait, cycle max(load_start, d_k + D_ADM) of its
-reserved load start, and the credit is returned on the later of that cycle and
-the cycle of the write response. A completion slot is
-returned when firmware moves the completion consumer index past it. The
-credits of a failed or discarded descriptor read are returned as given under
-Halt on a read error.
+returned on the cycle after the handshake of the write response of the job's
+record. A decode job refused ``LATE`` that reserved time (see Late jobs) also
+keeps its credit through the end of its reservation's wait, cycle
+max(load_start, d_k + D_ADM) of its reserved load start, and the credit is
+returned on the later of that cycle and the cycle after the write response's
+handshake. A completion slot is returned when firmware moves the completion
+consumer index past it. The credits of a failed or discarded descriptor read
+are returned as given under Halt on a read error.
 
 .. list-table:: Queue and credit sizes
    :header-rows: 1
@@ -821,9 +842,10 @@ credits at once, so that neither waits for completion slots.
 
 Records are written into the completion ring in the order they are produced,
 at consecutive slots from the completion producer index. The block advances
-the completion producer index past a record when its write response has been
-received, whatever the response. A completion slot is assigned when the record
-is produced, not at reservation, so the ring order is the production order.
+the completion producer index past a record on the cycle after the handshake
+of its write response, whatever the response. A completion slot is assigned
+when the record is produced, not at reservation, so the ring order is the
+production order.
 
 Doorbells and index writes
 --------------------------
@@ -850,13 +872,13 @@ idle, that is with ``CPL_EN`` clear and ``CPL_BUSY`` clear. A base or size
 write at any other time is ignored, as given above, and answered OKAY.
 
 ``CPL_BUSY`` is set while any completion slot is reserved. A slot counts from
-the cycle after its reservation to the cycle of the write response of the
-record that uses it, or to the cycle on which a failed or discarded descriptor
-read returns it. ``CPL_BUSY`` is therefore set while a fetched job waits for
-its tick or runs, while its record passes through the block to the writer,
-and while the record's write is outstanding. A slot is reserved only while
-``CPL_EN`` is set, so once ``CPL_EN`` is clear, ``CPL_BUSY`` can fall but not
-rise.
+the cycle after its reservation to the cycle after the handshake of the write
+response of the record that uses it, or to the cycle on which a failed or
+discarded descriptor read returns it. ``CPL_BUSY`` is therefore set while a
+fetched job waits for its tick or runs, while its record passes through the
+block to the writer, and while the record's write is outstanding. A slot is
+reserved only while ``CPL_EN`` is set, so once ``CPL_EN`` is clear,
+``CPL_BUSY`` can fall but not rise.
 
 To move or resize the completion ring, firmware clears ``DEC_EN`` and
 ``ENC_EN``, polls ``STATUS`` until ``CPL_BUSY`` reads clear, consumes the
@@ -873,13 +895,14 @@ Halt on a read error
 --------------------
 
 A descriptor read that returns an error on any beat halts its ring. The error
-is acted on when the read's last beat has been accepted. On the next cycle
-the ring's ``*_FETCH`` error and ``*_HALTED`` status are set, the ring issues
-no more reads, and the failed read's credits are returned. The consumer index
-stays at the failed descriptor. Every later read of that ring that was issued
-by then is discarded on the cycle after its own last beat, whatever its
-response, and its credits are returned on that cycle. Those descriptors are
-read again on restart. Jobs fetched before the error run normally.
+is acted on two cycles after the handshake of the read's last beat. On that
+cycle the ring's ``*_FETCH`` error and ``*_HALTED`` status are set, the ring
+issues no more reads, and the failed read's credits are returned. The consumer
+index stays at the failed descriptor. Every later read of that ring that was
+issued by then is discarded two cycles after the handshake of its own last
+beat, whatever its response, and its credits are returned on that cycle. Those
+descriptors are read again on restart. Jobs fetched before the error run
+normally.
 
 ``*_HALTED`` is cleared by a ``CTRL`` write whose enable bit for that ring is
 0, not by the enable being low. Firmware clears the ring's enable, repairs the
@@ -1322,7 +1345,8 @@ A record is 64 bytes. Bytes that no field covers are written as zero.
    * - ``BUS_ERROR``
      - 0, 0, 0
      - 0
-     - last beat of the failed payload read accepted
+     - the cycle after the handshake of the last beat of the failed
+       payload read
    * - ``LATE``, ``BAD_DESCRIPTOR`` (encode)
      - 0, 0, 0
      - 0
@@ -1553,7 +1577,7 @@ tick.
 The time from a doorbell to r_k depends on memory latency and on the
 scheduler's construction cache, which keeps the figures of eight
 configurations keyed by mode, A and E. A descriptor enters the decode job
-queue two cycles after the fourth beat of its read is accepted. The
+queue three cycles after the handshake of the fourth beat of its read. The
 scheduler then computes the figures of the queued jobs in order, in 4 cycles
 for a cache hit or a descriptor that fails its checks and in T_cons + 5 cycles
 for a miss, or 14 cycles for a miss whose N exceeds ``DEC_N_MAX``. An
@@ -1570,8 +1594,9 @@ job leaves the queue on 1002, its tick is 1001, its earliest load start is
 ``STROBE_CYCLE`` reads 1001 and ``SLOT_TIME`` 7 for a read whose read cycle
 is 1002. An encode job with ``START`` 7 that passes its checks and has a
 ``LATEST_START`` of 2 or more, waiting at the head with a free payload slot
-and the read address channel free, presents its payload read address on
-1003, with ``START_OFFSET`` 2.
+and an empty read address buffer, issues its payload read on 1002 and starts
+on 1003, with ``START_OFFSET`` 2. Its payload read address is presented from
+1003.
 
 Latency
 -------
@@ -1815,16 +1840,28 @@ start.
 The tick of the job is seen on the first cycle c at or after h_k on which the
 latest strobe, counting a strobe on that cycle, carries ``START``. An encode
 job starts on the first cycle at or after its tick on which the encoder can
-take it, and its start is the cycle on which its payload read address is first
-presented on ``m_axi``. The earliest start is c + 2, and a later one follows
-when all four payload slots of the encoder are taken or the read address
-channel is busy. A job that waits at the head for its tick, with a free slot
-and the read channel free, therefore starts on tick + 2, and its
-``START_OFFSET`` is 2. ``START_OFFSET`` counts from the tick to the start.
+take it. It issues its payload read (see AXI4 master) on the cycle before its
+start, which is the cycle on which it leaves the head. The earliest start is
+c + 2, and a later one follows when all four payload slots of the encoder are
+taken, when eight reads are outstanding, or when the cycle before the start
+would begin with two reads in the read address buffer. A job that waits at
+the head for its tick, with a free slot and the read channel free, therefore
+starts on tick + 2, and its ``START_OFFSET`` is 2. ``START_OFFSET`` counts
+from the tick to the start.
 At most twelve encode jobs are started and without their ``DONE`` or
 ``BUS_ERROR`` record at a time, four in the payload slots and eight between
 the encoder's front end and their ``DONE`` record, so a job cannot start
 while twelve jobs ahead of it wait for their records.
+
+The payload read's address is presented on ``m_axi`` from the start cycle,
+unless an address was presented and not accepted on the cycle before the
+start. The payload read then waits behind that address and is presented from
+the cycle after that address's handshake, with no other address between them.
+Seen at the ports, let p be the first cycle on which the payload read's
+address is presented. When no address was presented on p - 1, the start is
+p. Otherwise let q be the first cycle on which the address presented on p - 1
+was presented. The start is then a cycle from q + 1 to p, and it is p when
+q = p - 1. While ``m_axi_arready`` is high the start is always p.
 
 .. list-table:: Refusals of an encode job
    :header-rows: 1
@@ -1878,9 +1915,11 @@ stalled, no decode descriptor is read during the run, and each read returns
 its first beat two cycles after its address. It also depends on how soon
 memory answers record writes. With at most four writes outstanding, the
 record writer keeps up with one record every I cycles only while each write
-is answered within 4I cycles of its address handshake. Each job also holds
-one of the 16 encode result credits from its descriptor read until its record
-write is answered, and that span must be at most 16I cycles. The first job of
+is answered within 4I - 1 cycles of its address handshake, because the block
+takes each response on the cycle after its handshake. Each job also holds
+one of the 16 encode result credits from its descriptor read until the cycle
+after the handshake of its record's write response, and that span must be at
+most 16I cycles. The first job of
 a run of a new configuration also waits for the construction of its code in
 the front end, whose time the architecture document gives.
 
@@ -2007,7 +2046,9 @@ falls on a reset cycle is discarded, and an encode job whose last beat is
 accepted on the cycle before reset gets no ``DONE`` record. The AXI peers (the
 interconnect and memory on ``m_axi``, the register master, the demapper and the
 modulator) must be reset with the block. Read data and write responses that
-arrive while no transaction is outstanding are accepted and ignored.
+arrive while no transaction is outstanding are accepted and ignored. A read
+beat or write response accepted on the last cycle before reset is abandoned
+with its transaction.
 
 A transfer presented on cycle b + 1, while the block is still in reset,
 waits. A transfer presented then or on the first cycle after reset is
