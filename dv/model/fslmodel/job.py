@@ -30,6 +30,8 @@ C_SCH = 32
 D_ADM = 4
 N_STROBE = 4
 STROBE_DELAY = 1
+# an LLR beat is taken on the cycle after its handshake
+BEAT_DELAY = 1
 OCC_BUFFERS = 2
 OCC_BUFFER_LLRS = 16384
 LLRS_PER_BEAT = 16
@@ -476,9 +478,12 @@ class Timer:
     @classmethod
     def from_port(cls, strobes):
         """Timer of strobes given on the cycles symbol_strobe is high, each taken
-        STROBE_DELAY cycles later by the register at the block's edge.  A cycle below
-        zero lies in the reset before the first cycle, and its strobe is ignored."""
-        return cls((int(c) + STROBE_DELAY, s) for c, s in strobes if int(c) >= 0)
+        STROBE_DELAY cycles later by the register at the block's edge.  Cycles below zero
+        lie in the reset before the first cycle: -1 is the last cycle in reset, on which
+        rst is already low, so its strobe is taken on cycle 0, and a strobe on an earlier
+        cycle comes with rst high and is ignored."""
+        return cls((int(c) + STROBE_DELAY, s) for c, s in strobes
+                   if int(c) + STROBE_DELAY >= 0)
 
     def latest(self, cycle):
         """(cycle, slot_time) of the latest strobe at or before cycle, or None."""
@@ -501,10 +506,10 @@ class Timer:
         return latest[1] if latest else 0
 
 
-def strobe_registers(strobes, handshake):
-    """(STROBE_SEEN, SLOT_TIME, STROBE_CYCLE) of a read whose handshake is on cycle
-    handshake, from port strobes: the latest strobe whose cycle is before the handshake."""
-    latest = Timer.from_port(strobes).latest(handshake - 1)
+def strobe_registers(strobes, read_cycle):
+    """(STROBE_SEEN, SLOT_TIME, STROBE_CYCLE) of a register read performed on read_cycle,
+    from port strobes: the latest strobe whose cycle is before the read cycle."""
+    latest = Timer.from_port(strobes).latest(read_cycle - 1)
     return (1, latest[1], latest[0]) if latest else (0, 0, 0)
 
 
@@ -836,10 +841,15 @@ def decide_all_true_time(jobs, timer, engines=2, cycle_bits=32):
 DEC_CREDITS = 64
 
 
+# the block takes a read beat or a write response on the cycle after its handshake
+RESPONSE_DELAY = 1
+
+
 def credit_return(decision, answer):
-    """Cycle on which a job's decode result credit comes back when its record write is
-    answered answer cycles after the record is produced."""
-    answered = decision.produced + answer
+    """Cycle on which a job's decode result credit comes back when the write response of its
+    record is handed over answer cycles after the record is produced: the cycle after that
+    handshake, or the end of a reservation's wait when that is later."""
+    answered = decision.produced + answer + RESPONSE_DELAY
     if decision.credit_hold is None:
         return answered
     return max(answered, decision.credit_hold)
@@ -917,6 +927,9 @@ class Occasion:
 
 @dataclass
 class OccasionFate:
+    """first_beat and last_beat are handshake cycles; the block takes each beat on the cycle
+    after its handshake (BEAT_DELAY), judges a first beat then, and frees a released
+    buffer for a first beat from free_at on."""
     seq: int
     first_beat: Optional[int]
     last_beat: Optional[int]
@@ -924,6 +937,15 @@ class OccasionFate:
     bad: bool
     length: int = 0
     released: Optional[int] = None
+    free_at: Optional[int] = None
+
+    @property
+    def judged(self):
+        return None if self.first_beat is None else self.first_beat + BEAT_DELAY
+
+    @property
+    def taken_last(self):
+        return None if self.last_beat is None else self.last_beat + BEAT_DELAY
 
 
 def seq_at_or_below(q, mark):
@@ -937,12 +959,21 @@ def simulate_occasions(occasions, decisions, descs, releases=(), stretch=1.0, fi
     first_delay is added to the first beat; the generator runs both ends of
     the bench's range and requires the same outcome.
     Returns (fates, input_status by job index).
+
+    Every event is applied on the cycle from which the rules see it: a watermark move on
+    the cycle after its event, a job's hold on an occasion from d_k + D_ADM through the
+    last cycle it loads.  The state on cycle t is then every event of cycle t or earlier.
+    A first beat is judged on its beat's cycle against that state, a release takes effect
+    at the end of its cycle, so a first beat can take the buffer from the next cycle (or
+    from the cycle after the last beat's cycle of an occasion that was still arriving),
+    and a first beat that is also a last beat needs both buffers free on the cycle after
+    its handshake.
     """
     events = []
     for k, dec in enumerate(decisions):
         desc = descs[k]
         if dec.status != BAD_DESCRIPTOR and desc.last_of_occasion and dec.decision is not None:
-            events.append((dec.decision + D_ADM, 0, "mark", desc.occasion))
+            events.append((dec.decision + D_ADM + 1, 0, "mark", desc.occasion))
         if dec.admitted and dec.load_start is not None and dec.status != DEADLINE:
             events.append((dec.decision + D_ADM, 1, "need", k))
             events.append((dec.load_start, 2, "load", k))
@@ -952,7 +983,7 @@ def simulate_occasions(occasions, decisions, descs, releases=(), stretch=1.0, fi
             events.append((dec.decision + D_ADM, 1, "need", k))
             events.append((end + 1, 1, "unneed", desc.occasion))
     for cycle, q in releases:
-        events.append((cycle, 0, "mark", q))
+        events.append((cycle + 1, 0, "mark", q))
 
     mark = None
     need = {}
@@ -961,85 +992,95 @@ def simulate_occasions(occasions, decisions, descs, releases=(), stretch=1.0, fi
     status = {}
     pending = sorted(occasions, key=lambda o: o.present)
     events.sort(key=lambda item: (item[0], item[1]))
+    state = {"index": 0, "cycle": None}
 
     def release_ready(now):
         for fate in held:
             if fate.released is None and seq_at_or_below(fate.seq, mark) and need.get(fate.seq, 0) == 0:
-                fate.released = max(now, fate.last_beat)
+                fate.released = now
+                fate.free_at = max(now + 1, fate.taken_last + 1)
 
-    def free_at(now):
-        busy = [f for f in held if f.released is None or f.released > now]
-        return len(busy) < OCC_BUFFERS
+    def holding(now):
+        """Occasions stored before cycle now whose buffer is not yet free for a first beat."""
+        return [f for f in held if f.judged < now and (f.free_at is None or f.free_at > now)]
 
-    def next_free_cycle(now):
-        times = sorted(f.released for f in held if f.released is not None and f.released > now)
-        if len([f for f in held if f.released is None or f.released > now]) < OCC_BUFFERS:
-            return now
-        return times[0] if times else None
+    def apply_through(cycle):
+        """Apply every event of cycle or earlier, with the release rule after each cycle."""
+        nonlocal mark
+        while state["index"] < len(events) and events[state["index"]][0] <= cycle:
+            at, _, kind, value = events[state["index"]]
+            state["index"] += 1
+            if kind == "mark":
+                if mark is None or serial_before(mark, value, SEQ_BITS):
+                    mark = value
+            elif kind == "need":
+                q = descs[value].occasion
+                need[q] = need.get(q, 0) + 1
+            elif kind == "unneed":
+                need[value] -= 1
+            elif kind == "load":
+                desc = descs[value]
+                fate = next((f for f in held if f.seq == desc.occasion and f.judged < at
+                             and (f.released is None or f.released >= at)), None)
+                if fate is None or fate.taken_last >= at:
+                    status[value] = INPUT_MISSING
+                    end = at
+                elif fate.bad or max(candidate_llr_offsets(desc)) >= fate.length:
+                    status[value] = INPUT_ERROR
+                    end = at
+                else:
+                    status[value] = None
+                    end = at + decisions[value].t_rr
+                # the job holds its occasion through cycle end inclusive
+                events.append((end + 1, 1, "unneed", desc.occasion))
+                events[state["index"]:] = sorted(events[state["index"]:],
+                                                 key=lambda item: (item[0], item[1]))
+            if state["index"] >= len(events) or events[state["index"]][0] > at:
+                release_ready(at)
+        state["cycle"] = cycle
 
-    event_index = 0
-    now = 0
     stream_free = 0
-    while pending or event_index < len(events):
-        occasion = pending[0] if pending else None
-        candidate = None
-        if occasion is not None:
-            start = max(occasion.present + first_delay, now, stream_free)
-            free = next_free_cycle(start)
-            if free is not None:
-                candidate = free
-        next_event = events[event_index][0] if event_index < len(events) else None
-        if candidate is not None and (next_event is None or candidate <= next_event):
-            now = candidate
-            pending.pop(0)
-            duration = int(occasion.beats * stretch + 0.999999)
-            last = now + max(0, duration - 1)
-            stream_free = last + 1
-            dropped = any(f.seq == occasion.seq and (f.released is None or f.released > now) for f in held) \
-                or (seq_at_or_below(occasion.seq, mark) and need.get(occasion.seq, 0) == 0)
-            fate = OccasionFate(occasion.seq, now, last, not dropped,
-                                occasion.length > OCC_BUFFER_LLRS, occasion.length)
-            fates.append(fate)
-            if not dropped:
-                held.append(fate)
-                release_ready(now)
-            continue
-        if next_event is None:
+    one_beat_at = None
+    for occasion in pending:
+        start = max(occasion.present + first_delay, stream_free, 0)
+        accepted = None
+        while accepted is None:
+            # the state at the start of start is every event before it
+            apply_through(start - 1)
+            busy = len(holding(start))
+            if one_beat_at is not None and one_beat_at == start - 1:
+                busy += 1
+            if busy < OCC_BUFFERS:
+                accepted = start
+                break
+            later = [f.free_at for f in held if f.free_at is not None and f.free_at > start]
+            upcoming = events[state["index"]][0] + 1 if state["index"] < len(events) else None
+            options = [c for c in later + [upcoming] if c is not None]
+            if one_beat_at is not None and one_beat_at == start - 1:
+                options.append(start + 1)
+            if not options:
+                break
+            start = max(start + 1, min(options))
+        if accepted is None:
             # an occasion that never finds a free buffer is never accepted
-            for occasion in pending:
-                fates.append(OccasionFate(occasion.seq, None, None, False, False))
-            break
-        cycle, _, kind, value = events[event_index]
-        event_index += 1
-        now = max(now, cycle)
-        if kind == "mark":
-            if mark is None or serial_before(mark, value, SEQ_BITS):
-                mark = value
-        elif kind == "need":
-            q = descs[value].occasion
-            need[q] = need.get(q, 0) + 1
-        elif kind == "load":
-            dec = decisions[value]
-            desc = descs[value]
-            fate = next((f for f in held if f.seq == desc.occasion
-                         and (f.released is None or f.released >= cycle)), None)
-            if fate is None or fate.last_beat is None or fate.last_beat >= cycle:
-                status[value] = INPUT_MISSING
-                end = cycle
-            elif fate.bad or max(candidate_llr_offsets(desc)) >= fate.length:
-                status[value] = INPUT_ERROR
-                end = cycle
-            else:
-                status[value] = None
-                end = cycle + dec.t_rr
-            # the job holds its occasion through cycle end inclusive
-            events.append((end + 1, 1, "unneed", desc.occasion))
-            events[event_index:] = sorted(events[event_index:], key=lambda item: (item[0], item[1]))
-        elif kind == "unneed":
-            need[value] -= 1
-        # every event of a cycle lands before the release rule looks at it
-        if event_index >= len(events) or events[event_index][0] > cycle:
-            release_ready(now)
+            fates.append(OccasionFate(occasion.seq, None, None, False, False))
+            continue
+        duration = int(occasion.beats * stretch + 0.999999)
+        last = accepted + max(0, duration - 1)
+        stream_free = last + 1
+        one_beat_at = accepted if occasion.beats == 1 else None
+        judged = accepted + BEAT_DELAY
+        apply_through(judged)
+        dropped = any(f.seq == occasion.seq and (f.released is None or f.released >= judged)
+                      for f in held) \
+            or (seq_at_or_below(occasion.seq, mark) and need.get(occasion.seq, 0) == 0)
+        fate = OccasionFate(occasion.seq, accepted, last, not dropped,
+                            occasion.length > OCC_BUFFER_LLRS, occasion.length)
+        fates.append(fate)
+        if not dropped:
+            held.append(fate)
+            release_ready(judged)
+    apply_through(float("inf"))
     return fates, status
 
 
@@ -1187,6 +1228,10 @@ ENC_IN_FLIGHT = 12
 # A job whose tick is seen on cycle c starts (presents its payload read address)
 # on c + 2 at the earliest, so a LATEST_START below 2 always refuses it
 ENC_START_DELAY = 2
+
+# The DONE record is produced on the cycle after the last beat is accepted, and the job
+# leaves the encoder's count of jobs in flight then
+ENC_DONE_DELAY = 1
 
 
 def uci_interleaver_cost(e):
@@ -1357,6 +1402,8 @@ def encode_run(jobs, strobes, read_latency=(4, 4), stall=(), ready_percent=100):
             pipeline = slow * ENC_PIPELINE_MAX
             data_at = start + read_latency[slow] + 2
             if item.read_error:
+                # produced on the cycle after the handshake of the read's last beat
+                data_at += RESPONSE_DELAY
                 outcome.append((BUS_ERROR, start, data_at + pipeline))
                 done.append(data_at + pipeline)
                 if slow:
@@ -1367,8 +1414,8 @@ def encode_run(jobs, strobes, read_latency=(4, 4), stall=(), ready_percent=100):
             for first, last in stall:
                 if first <= end and last >= start:
                     end = max(end, last + 1) + slow * (last + 1 - max(first, start))
-            outcome.append((DONE, start, end))
-            done.append(end)
+            outcome.append((DONE, start, end + ENC_DONE_DELAY))
+            done.append(end + ENC_DONE_DELAY)
             stream_free = end
             if slow:
                 encoder_free = end + 1

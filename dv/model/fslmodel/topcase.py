@@ -43,6 +43,7 @@ REG_OCC_DROPS = 0x0A8
 REG_OCC_STATUS = 0x0AC
 REG_SLOT_TIME = 0x0C0
 REG_STROBE_CYCLE = 0x0C4
+REG_CYCLE = 0x0C8
 
 ID_VALUE = 0x46530100
 BUILD_UE = 0x00080902
@@ -64,12 +65,12 @@ CPL_BASE = 0x0002_0000
 READY_MARGIN = 3000
 
 # A descriptor read that the bench holds answers its four beats from the hold cycle on. The
-# job enters the queue two cycles after the fourth, has its figure 4 cycles later on a cache
-# hit, and is at the head 3 cycles after that (Decisions), so a held job of a cached
-# configuration is ready HELD_HIT_READY cycles after the hold, and each job queued right
-# behind it 4 cycles after the one ahead.
+# job enters the queue three cycles after the handshake of the fourth, has its figure 4
+# cycles later on a cache hit, and is at the head 3 cycles after that (Decisions), so a held
+# job of a cached configuration is ready HELD_HIT_READY cycles after the hold, and each job
+# queued right behind it 4 cycles after the one ahead.
 DESC_BEATS = 4
-QUEUE_ENTRY = 2
+QUEUE_ENTRY = 3
 FIGURE_HIT = 4
 HEAD_DELAY = 3
 HELD_HIT_READY = DESC_BEATS - 1 + QUEUE_ENTRY + FIGURE_HIT + HEAD_DELAY
@@ -87,6 +88,11 @@ CREDIT_READ_MARGIN = 48
 
 # cycle limit of a case: the bench's first reset, and the margin after each phase's last event
 RESET_CYCLES = 8
+
+# A register write that the bench starts after a wait has its handshakes on that cycle at the
+# earliest, and is performed on its write cycle, the cycle after them with the response
+# channel idle (AXI4-Lite slave), so the model places a firmware release there.
+WRITE_CYCLE_DELAY = 1
 CYCLE_MARGIN = 10_000
 
 
@@ -159,13 +165,19 @@ class TopCase:
         self.fw.append(f"R {address:03x} {value & mask:x} {mask:x}")
 
     def expect_strobe_read(self, cycle, address):
-        """A read of SLOT_TIME, STROBE_CYCLE or STATUS whose address handshake is on cycle,
-        checked against the strobes of this phase given so far."""
+        """A read of SLOT_TIME, STROBE_CYCLE, STATUS or CYCLE performed on read cycle cycle,
+        checked against the strobes of this phase given so far. The bench presents it so that
+        its address handshake falls on the cycle before."""
         seen, slot, taken = job.strobe_registers(self.phase.strobes, cycle)
         value, mask = {REG_SLOT_TIME: (slot, 0xFFFFFFFF),
                        REG_STROBE_CYCLE: (taken % (1 << self.build.cycle_bits), 0xFFFFFFFF),
-                       REG_STATUS: (STATUS_STROBE_SEEN if seen else 0, STATUS_STROBE_SEEN)}[address]
+                       REG_STATUS: (STATUS_STROBE_SEEN if seen else 0, STATUS_STROBE_SEEN),
+                       REG_CYCLE: (cycle % (1 << self.build.cycle_bits), 0xFFFFFFFF)}[address]
         self.fw.append(f"Z {cycle} {address:03x} {value:x} {mask:x}")
+
+    def expect_read_on(self, cycle, address, value, mask=0xFFFFFFFF):
+        """Any register read performed on read cycle cycle, with its expected value."""
+        self.fw.append(f"Z {cycle} {address:03x} {value & mask:x} {mask:x}")
 
     def poll(self, address, value, mask=0xFFFFFFFF, timeout=20000):
         self.fw.append(f"P {address:03x} {value & mask:x} {mask:x} {timeout}")
@@ -238,7 +250,9 @@ class TopCase:
             self.expect_reg(REG_DEC_CONS, self.producer)
         self.fw.append("Q")
 
-    # timer and stream, strobe giving the cycle on which symbol_strobe is high
+    # timer and stream, strobe giving the cycle on which symbol_strobe is high: -1 is the last
+    # cycle of the block's reset before the phase, rst already low, and -2 the last cycle with
+    # rst high
     def strobe(self, cycle, slot):
         self.phase.strobes.append((cycle, slot))
 
@@ -276,7 +290,7 @@ class TopCase:
     def release(self, cycle, q):
         self.wait(cycle)
         self.write(REG_OCC_RELEASE, q)
-        self.phase.releases.append((cycle, q))
+        self.phase.releases.append((cycle + WRITE_CYCLE_DELAY, q))
 
     # soft bits
     def noise(self, count, sigma=1.0):

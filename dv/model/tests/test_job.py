@@ -427,17 +427,18 @@ def test_late_reservation_holds_its_credit_until_its_load_start():
     assert [d.decision for d in decisions] == [1300, 1304, 1308, 1312]
     assert [d.reserved[2] for d in decisions] == [1004, 1104, 1604, 2104]
     assert [d.credit_hold for d in decisions] == [1304, 1308, 1604, 2104]
-    assert [job.credit_return(d, 20) for d in decisions] == [1324, 1328, 1604, 2104]
-    assert [job.credit_return(d, 300) for d in decisions] == [1604, 1608, 1612, 2104]
+    # a credit comes back on the cycle after the handshake of the record's write response
+    assert [job.credit_return(d, 20) for d in decisions] == [1325, 1329, 1604, 2104]
+    assert [job.credit_return(d, 300) for d in decisions] == [1605, 1609, 1613, 2104]
     assert same(decisions, reference)
 
 
 def test_read_waits_for_the_earliest_returned_credit():
     decisions, _ = decide([plain(7, 5000) for _ in range(4)], [(1000, 7)], ready=1300, engines=1)
     assert [job.credit_bound(decisions, k, 20, credits=2) for k in range(5)] == \
-        [None, None, 1324, 1328, 1604]
+        [None, None, 1325, 1329, 1604]
     assert [job.credit_bound(decisions, k, 300, credits=2) for k in range(5)] == \
-        [None, None, 1604, 1608, 1612]
+        [None, None, 1605, 1609, 1613]
     assert job.credit_bound(decisions, 3, 20) is None
 
 
@@ -446,9 +447,9 @@ def test_credit_without_reservation_comes_back_with_the_record():
     decisions, reference = decide(descs, [(1000, 7)], ready=[1010, 0])
     refused, admitted = decisions
     assert (refused.status, refused.reserved, refused.credit_hold) == (job.LATE, None, None)
-    assert job.credit_return(refused, 10) == 1010 + job.D_ADM + 10
+    assert job.credit_return(refused, 10) == 1010 + job.D_ADM + 10 + job.RESPONSE_DELAY
     assert (admitted.status, admitted.done, admitted.credit_hold) == (None, 1636, None)
-    assert job.credit_return(admitted, 10) == 1646
+    assert job.credit_return(admitted, 10) == 1647
     assert same(decisions, reference)
 
 
@@ -572,9 +573,10 @@ def test_late_occasion_kept_for_admitted_job():
     assert [f.stored for f in fates] == [True, True, True]
     decisions = sorted((r.decision for r in results), key=lambda d: d.index)
     assert decisions[2].decision + 4 < fates[2].first_beat
-    # occasion 1 is released on the cycle after job 0 has read it
+    # occasion 1 is released on the cycle after job 0 has read it, and its buffer takes a
+    # first beat from the next cycle
     assert fates[0].released == decisions[0].load_start + decisions[0].t_rr + 1
-    assert fates[2].first_beat == fates[0].released
+    assert fates[2].first_beat == fates[0].released + 1
     assert fates[2].last_beat < decisions[2].load_start
     assert [r.status for r in sorted(results, key=lambda r: r.index)] == [job.FOUND] * 3
 
@@ -850,8 +852,9 @@ def test_bad_encode_refused_at_head_without_waiting_for_the_encoder():
 # timer inputs taken through the edge register
 
 def test_port_strobe_is_taken_a_cycle_later():
-    timer = job.Timer.from_port([(-1, 4), (0, 5), (1000, 7)])
-    assert timer.strobes == [(1, 5), (1001, 7)]
+    # -2 is the last cycle with rst high, -1 the last cycle of the block's reset
+    timer = job.Timer.from_port([(-2, 3), (-1, 4), (0, 5), (1000, 7)])
+    assert timer.strobes == [(0, 4), (1, 5), (1001, 7)]
 
 
 def test_read_of_consecutive_strobes_returns_the_strobe_before_the_handshake():
