@@ -109,6 +109,10 @@ module tb_top;
   localparam bit [31:0] ERROR_TIMING = 32'h20;
   // an encode job seen at its tick presents its payload read two cycles later at the earliest
   localparam longint ENC_START_DELAY = 2;
+  // a DONE record is produced on the cycle after the last beat is accepted
+  localparam longint ENC_DONE_DELAY = 1;
+  // the block takes a read beat or a write response on the cycle after its handshake
+  localparam longint RESPONSE_DELAY = 1;
 
   // ports
   logic clk;
@@ -284,6 +288,7 @@ module tb_top;
   int bvalid_percent;
   int llr_percent;
   int axil_percent;
+  int axil_order;
   int read_latency_min;
   int read_latency_max;
   int write_latency_min;
@@ -294,18 +299,25 @@ module tb_top;
     if (errors <= 40) $display("tb_top ERROR cycle %0d phase %0d: %s", cyc, phase, text);
   endtask
 
-  // clock and the cycle counter, equal to the block's counter on every cycle
+  // clock and the cycle counter, equal to the block's counter on every cycle outside reset.
+  // The block registers rst, so it is in reset on each cycle after one with rst high
+  // (in_reset), and its counter is zero on the cycle after that. The bench's counter reads -1
+  // on the cycles in reset, so that the last of them, on which rst is already low, is -1.
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  logic in_reset;
+
   always @(posedge clk) begin
-    cyc <= rst ? 0 : cyc + 1;
+    in_reset <= rst;
+    cyc <= rst ? -1 : cyc + 1;
     total_cycles <= total_cycles + 1;
   end
 
   // timer, with the cycles on which symbol_strobe is high. The block registers the strobe,
   // so it takes each one STROBE_DELAY cycles later. Cycle -1 of a phase is the last cycle of
-  // the reset before it, whose strobe the block must ignore.
+  // the block's reset before it, with rst low, whose strobe the block takes on cycle 0, and
+  // cycle -2 is the last cycle with rst high, whose strobe the block must ignore.
   localparam longint STROBE_DELAY = 1;
   int timer_phase[$];
   longint timer_cycle[$];
@@ -316,7 +328,7 @@ module tb_top;
 
   function automatic longint tick_cycle(int in_phase, longint unsigned slot);
     for (int i = 0; i < timer_slot.size(); i++)
-    if (timer_phase[i] == in_phase && timer_slot[i] == slot && timer_cycle[i] >= 0)
+    if (timer_phase[i] == in_phase && timer_slot[i] == slot && timer_cycle[i] + STROBE_DELAY >= 0)
       return timer_cycle[i] + STROBE_DELAY;
     return -1;
   endfunction
@@ -329,7 +341,7 @@ module tb_top;
     slot_time = 32'(cyc) * 32'h9E37_79B9;
     if (rst && started && reset_edges == reset_length - 1) begin
       for (int i = timer_index; i < timer_cycle.size(); i++)
-      if (timer_phase[i] == phase + 1 && timer_cycle[i] == -1) begin
+      if (timer_phase[i] == phase + 1 && timer_cycle[i] == -2) begin
         symbol_strobe = 1'b1;
         slot_time = timer_slot[i][31:0];
       end
@@ -501,7 +513,7 @@ module tb_top;
       read_beat = 0;
       reads_outstanding = 0;
     end else if (started) begin
-      if (m_axi_rready !== 1'b1) fail("m_axi_rready low outside reset");
+      if (m_axi_rready !== 1'b1 && !in_reset) fail("m_axi_rready low outside reset");
       if (m_axi_arvalid && m_axi_arready) begin
         burst_t burst;
         if (trace) $display("tb_top trace cycle %0d: AR %h len %0d", cyc, m_axi_araddr, m_axi_arlen);
@@ -572,7 +584,7 @@ module tb_top;
       write_beat = 0;
       writes_outstanding = 0;
     end else if (started) begin
-      if (m_axi_bready !== 1'b1) fail("m_axi_bready low outside reset");
+      if (m_axi_bready !== 1'b1 && !in_reset) fail("m_axi_bready low outside reset");
       if (m_axi_awvalid && m_axi_awready) begin
         burst_t burst;
         if (trace) $display("tb_top trace cycle %0d: AW %h len %0d", cyc, m_axi_awaddr, m_axi_awlen);
@@ -612,9 +624,9 @@ module tb_top;
     end
   end
 
-  // nothing moves in reset
+  // nothing moves in reset, on the cycles after those with rst high
   always @(posedge clk) begin
-    if (rst && started) begin
+    if (in_reset && started) begin
       if (s_axil_awready || s_axil_wready || s_axil_arready || s_axis_llr_tready ||
           m_axi_rready || m_axi_bready)
         fail("a ready output is high in reset");
@@ -622,7 +634,7 @@ module tb_top;
           m_axis_enc_tvalid)
         fail("a valid output is high in reset");
     end
-    if (!rst && started && irq === 1'bx) fail("irq unknown");
+    if (!rst && !in_reset && started && irq === 1'bx) fail("irq unknown");
   end
 
   // the former modulator's draw, kept so that the LLR stream's random sequence is unchanged
@@ -638,10 +650,28 @@ module tb_top;
     s_axil_wstrb = 4'hF;
   endtask
 
+  // The slave takes address, data and read address into holding registers whose readies
+  // come from their empty flags, so with this master's one access at a time each ready is
+  // high on every cycle outside reset until its handshake. A write is performed on the cycle
+  // after its later handshake and a read on the cycle after its handshake, and each response
+  // rises on the cycle after that (AXI4-Lite slave).
+  localparam longint AXIL_RESPONSE_DELAY = 2;
+
   task automatic axil_write(input bit [11:0] address, input bit [31:0] data,
                             output bit [1:0] resp, input bit [3:0] strobes = 4'hF);
     int waited = 0;
     int data_delay = rng_axil.chance(axil_percent) ? 0 : rng_axil.range(1, 3);
+    int address_delay = 0;
+    bit address_done = 1'b0;
+    bit data_done = 1'b0;
+    longint now;
+    longint handshake = -1;
+    longint response = -1;
+    bit reset_now;
+    if (axil_order != 0 && rng_axil.chance(50)) begin
+      address_delay = rng_axil.range(1, 3);
+      data_delay = 0;
+    end
     case (address)
       12'h060: enc_ring_base[31:0] = {data[31:6], 6'd0};
       12'h064: enc_ring_base[63:32] = data;
@@ -650,20 +680,36 @@ module tb_top;
     endcase
     @(negedge clk);
     s_axil_awaddr = address;
-    s_axil_awvalid = 1'b1;
     s_axil_wdata = data;
     s_axil_wstrb = strobes;
+    s_axil_awvalid = address_delay == 0;
     s_axil_wvalid = data_delay == 0;
     forever begin
+      now = cyc;
+      reset_now = in_reset;
       @(posedge clk);
-      if (s_axil_awready != s_axil_wready) fail("awready and wready differ");
-      if (s_axil_awvalid && s_axil_wvalid && s_axil_awready && s_axil_wready) break;
+      if (!reset_now && !address_done && !s_axil_awready)
+        fail($sformatf("awready low on cycle %0d with the address holding register empty", now));
+      if (!reset_now && !data_done && !s_axil_wready)
+        fail($sformatf("wready low on cycle %0d with the data holding register empty", now));
+      if (s_axil_awvalid && s_axil_awready) begin
+        address_done = 1'b1;
+        handshake = now;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        data_done = 1'b1;
+        if (now > handshake) handshake = now;
+      end
+      if (address_done && data_done) break;
       if (++waited > 10000) begin
         fail($sformatf("register write %h never accepted", address));
         break;
       end
       @(negedge clk);
-      if (waited >= data_delay) s_axil_wvalid = 1'b1;
+      if (address_done) s_axil_awvalid = 1'b0;
+      else if (waited >= address_delay) s_axil_awvalid = 1'b1;
+      if (data_done) s_axil_wvalid = 1'b0;
+      else if (waited >= data_delay) s_axil_wvalid = 1'b1;
     end
     @(negedge clk);
     s_axil_awvalid = 1'b0;
@@ -671,7 +717,9 @@ module tb_top;
     waited = 0;
     forever begin
       s_axil_bready = rng_axil.chance(axil_percent);
+      now = cyc;
       @(posedge clk);
+      if (s_axil_bvalid && response < 0) response = now;
       if (s_axil_bvalid && s_axil_bready) break;
       if (++waited > 10000) begin
         fail($sformatf("register write %h got no response", address));
@@ -679,6 +727,9 @@ module tb_top;
       end
       @(negedge clk);
     end
+    if (response != handshake + AXIL_RESPONSE_DELAY)
+      fail($sformatf("register write %h: bvalid rose on cycle %0d, its handshake was on %0d",
+                     address, response, handshake));
     resp = s_axil_bresp;
     @(negedge clk);
     s_axil_bready = 1'b0;
@@ -687,23 +738,35 @@ module tb_top;
   task automatic axil_read(input bit [11:0] address, output bit [31:0] data,
                            output bit [1:0] resp);
     int waited = 0;
+    longint now;
+    longint handshake = -1;
+    longint response = -1;
+    bit reset_now;
     @(negedge clk);
     s_axil_araddr = address;
     s_axil_arvalid = 1'b1;
     forever begin
+      now = cyc;
+      reset_now = in_reset;
       @(posedge clk);
       if (s_axil_arready) break;
+      if (!reset_now)
+        fail($sformatf("arready low on cycle %0d with the read address holding register empty",
+                       now));
       if (++waited > 10000) begin
         fail($sformatf("register read %h never accepted", address));
         break;
       end
     end
+    handshake = now;
     @(negedge clk);
     s_axil_arvalid = 1'b0;
     waited = 0;
     forever begin
       s_axil_rready = rng_axil.chance(axil_percent);
+      now = cyc;
       @(posedge clk);
+      if (s_axil_rvalid && response < 0) response = now;
       if (s_axil_rvalid && s_axil_rready) break;
       if (++waited > 10000) begin
         fail($sformatf("register read %h got no data", address));
@@ -711,6 +774,9 @@ module tb_top;
       end
       @(negedge clk);
     end
+    if (response != handshake + AXIL_RESPONSE_DELAY)
+      fail($sformatf("register read %h: rvalid rose on cycle %0d, its handshake was on %0d",
+                     address, response, handshake));
     data = s_axil_rdata;
     resp = s_axil_rresp;
     @(negedge clk);
@@ -724,16 +790,17 @@ module tb_top;
                                       resp));
   endtask
 
-  // a read whose address handshake is on the given cycle
+  // a read performed on the given read cycle, so with its address handshake on the cycle before
   task automatic read_on_cycle(longint at, bit [11:0] address, output bit [31:0] data);
     int waited = 0;
     @(negedge clk);
-    if (cyc > at) fail($sformatf("read of %h for cycle %0d reached on cycle %0d", address, at, cyc));
-    while (cyc < at) @(negedge clk);
+    if (cyc > at - 1)
+      fail($sformatf("read of %h for read cycle %0d reached on cycle %0d", address, at, cyc));
+    while (cyc < at - 1) @(negedge clk);
     s_axil_araddr = address;
     s_axil_arvalid = 1'b1;
     @(posedge clk);
-    if (!s_axil_arready) fail($sformatf("read of %h not accepted on cycle %0d", address, at));
+    if (!s_axil_arready) fail($sformatf("read of %h not accepted on cycle %0d", address, at - 1));
     @(negedge clk);
     s_axil_arvalid = 1'b0;
     s_axil_rready = 1'b1;
@@ -745,11 +812,50 @@ module tb_top;
         break;
       end
     end
+    if (waited != 1)
+      fail($sformatf("read of %h: rvalid %0d cycles after the handshake, expected %0d", address,
+                     waited + 1, AXIL_RESPONSE_DELAY));
     data = s_axil_rdata;
     if (s_axil_rresp != 2'b00) fail($sformatf("register read %h got response %0d", address,
                                               s_axil_rresp));
     @(negedge clk);
     s_axil_rready = 1'b0;
+  endtask
+
+  // a write performed on the given write cycle, so with both handshakes on the cycle before
+  task automatic write_on_cycle(longint at, bit [11:0] address, bit [31:0] data);
+    int waited = 0;
+    @(negedge clk);
+    if (cyc > at - 1)
+      fail($sformatf("write of %h for write cycle %0d reached on cycle %0d", address, at, cyc));
+    while (cyc < at - 1) @(negedge clk);
+    s_axil_awaddr = address;
+    s_axil_wdata = data;
+    s_axil_wstrb = 4'hF;
+    s_axil_awvalid = 1'b1;
+    s_axil_wvalid = 1'b1;
+    @(posedge clk);
+    if (!s_axil_awready || !s_axil_wready)
+      fail($sformatf("write of %h not accepted on cycle %0d", address, at - 1));
+    @(negedge clk);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    s_axil_bready = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (s_axil_bvalid) break;
+      if (++waited > 10000) begin
+        fail($sformatf("register write %h got no response", address));
+        break;
+      end
+    end
+    if (waited != 1)
+      fail($sformatf("write of %h: bvalid %0d cycles after the handshakes, expected %0d", address,
+                     waited + 1, AXIL_RESPONSE_DELAY));
+    if (s_axil_bresp != 2'b00) fail($sformatf("register write %h got response %0d", address,
+                                              s_axil_bresp));
+    @(negedge clk);
+    s_axil_bready = 1'b0;
   endtask
 
   task automatic reg_read(bit [11:0] address, output bit [31:0] data);
@@ -1038,6 +1144,10 @@ module tb_top;
             fail($sformatf("register %h read on cycle %0d gives %h, expected %h under mask %h",
                            address, count, value, data, mask));
         end
+        "D": begin
+          void'($fscanf(fd, "%d %h %h", count, address, data));
+          write_on_cycle(count, address[11:0], data);
+        end
         "P": begin
           void'($fscanf(fd, "%h %h %h %d", address, data, mask, timeout));
           poll(address[11:0], data, mask, timeout);
@@ -1166,6 +1276,12 @@ module tb_top;
   longint enc_first_cycle[int];
   longint enc_last_cycle[int];
   longint enc_request_cycle[longint unsigned];
+  // first cycle of the address presented on the cycle before each payload read's, or -1
+  longint enc_request_behind[longint unsigned];
+  bit ar_prev_valid;
+  bit ar_prev_accepted;
+  longint ar_prev_first;
+  longint ar_first;
   bit [63:0] enc_captured[int][$];
 
   bit [511:0] enc_expect_record[$];
@@ -1328,6 +1444,8 @@ module tb_top;
       enc_stalled = 1'b0;
       enc_request_open = 1'b0;
       enc_request_cycle.delete();
+      enc_request_behind.delete();
+      ar_prev_valid = 1'b0;
       enc_response_cycle.delete();
       enc_first_cycle.delete();
       enc_last_cycle.delete();
@@ -1336,10 +1454,18 @@ module tb_top;
       enc_reset_seen = 1'b0;
       if (m_axi_arvalid && m_axi_arlen == 8'd1 && !in_enc_ring(m_axi_araddr) &&
           !enc_request_open) begin
-        if (!enc_request_cycle.exists(m_axi_araddr)) enc_request_cycle[m_axi_araddr] = cyc;
+        if (!enc_request_cycle.exists(m_axi_araddr)) begin
+          enc_request_cycle[m_axi_araddr] = cyc;
+          enc_request_behind[m_axi_araddr] = ar_prev_valid ? ar_prev_first : -1;
+        end
         enc_request_open = 1'b1;
       end
       if (m_axi_arvalid && m_axi_arready) enc_request_open = 1'b0;
+      // the first cycle of the address on the port, kept for the next cycle
+      ar_first = ar_prev_valid && !ar_prev_accepted ? ar_prev_first : cyc;
+      ar_prev_valid = m_axi_arvalid;
+      ar_prev_accepted = m_axi_arvalid && m_axi_arready;
+      ar_prev_first = ar_first;
       if (enc_stalled) begin
         if (!m_axis_enc_tvalid) fail("m_axis_enc_tvalid fell before its beat was accepted");
         else if ({m_axis_enc_tlast, m_axis_enc_tuser, m_axis_enc_tdata} != enc_stalled_beat)
@@ -1351,16 +1477,14 @@ module tb_top;
     end
   end
 
-  function automatic bit [31:0] slot_seen(int in_phase, longint cycle, bit [31:0] seen);
-    bit [31:0] earlier = 0;
+  // slot_time of the latest strobe on the production cycle, counting a strobe on that cycle
+  function automatic bit [31:0] slot_seen(int in_phase, longint cycle);
     bit [31:0] latest = 0;
     foreach (timer_cycle[i])
-    if (timer_phase[i] == in_phase && timer_cycle[i] >= 0) begin
-      if (timer_cycle[i] + STROBE_DELAY < cycle) earlier = timer_slot[i][31:0];
-      if (timer_cycle[i] + STROBE_DELAY <= cycle) latest = timer_slot[i][31:0];
-    end
-    // a strobe on the production cycle itself may or may not be the latest one
-    return seen == earlier ? earlier : latest;
+    if (timer_phase[i] == in_phase && timer_cycle[i] + STROBE_DELAY >= 0 &&
+        timer_cycle[i] + STROBE_DELAY <= cycle)
+      latest = timer_slot[i][31:0];
+    return latest;
   endfunction
 
   // Records enter the ring in production order, so a refusal may pass the DONE or BUS_ERROR
@@ -1412,23 +1536,32 @@ module tb_top;
       if (!enc_request_cycle.exists(address)) begin
         fail($sformatf("encode job %h has no payload read at %h", tag, address));
       end else begin
+        // The start is the first cycle the payload address is presented, unless it waited
+        // behind an address that was still presented; then it lies after that address's
+        // first cycle (Encode timing), and the record's own value is checked against that.
         longint start = enc_request_cycle[address] - tick;
+        longint behind = enc_request_behind[address];
+        longint reported = longint'(record[223:192]);
+        if (behind >= 0 && behind < enc_request_cycle[address] - 1 &&
+            reported >= behind + 1 - tick && reported <= start)
+          start = reported;
         expected[223:192] = 32'(start);
         if (start < ENC_START_DELAY || start > enc_expect_latest[slot])
           fail($sformatf("encode job %h started %0d cycles from its tick, earliest %0d, latest %0d",
                          tag, start, ENC_START_DELAY, enc_expect_latest[slot]));
       end
-      if (expected[3:0] == 4'd8 && enc_last_cycle.exists(tag)) produced = enc_last_cycle[tag];
+      if (expected[3:0] == 4'd8 && enc_last_cycle.exists(tag))
+        produced = enc_last_cycle[tag] + ENC_DONE_DELAY;
       if (expected[3:0] == 4'd9 && enc_response_cycle.exists(address))
-        produced = enc_response_cycle[address];
+        produced = enc_response_cycle[address] + RESPONSE_DELAY;
       if (produced < 0) begin
         fail($sformatf("encode record of job %h before its last beat or read", tag));
         // the times hang on the missing port event, so they are not compared again
         expected[159:128] = record[159:128];
         expected[191:160] = record[191:160];
       end else begin
-        if (expected[3:0] == 4'd8) expected[159:128] = 32'(produced - tick);
-        expected[191:160] = slot_seen(phase, produced, record[191:160]);
+        if (expected[3:0] == 4'd8) expected[159:128] = 32'(produced - ENC_DONE_DELAY - tick);
+        expected[191:160] = slot_seen(phase, produced);
       end
     end else if (enc_request_cycle.exists(address)) begin
       fail($sformatf("refused encode job %h read its payload", tag));
@@ -1544,6 +1677,7 @@ module tb_top;
     bvalid_percent = int'(cfg.get("bvalid_percent", 100));
     llr_percent = int'(cfg.get("llr_percent", 100));
     axil_percent = int'(cfg.get("axil_percent", 100));
+    axil_order = int'(cfg.get("axil_order", 0));
     read_latency_min = int'(cfg.get("read_latency_min", 4));
     read_latency_max = int'(cfg.get("read_latency_max", 4));
     write_latency_min = int'(cfg.get("write_latency_min", 4));

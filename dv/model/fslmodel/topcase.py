@@ -179,6 +179,13 @@ class TopCase:
         """Any register read performed on read cycle cycle, with its expected value."""
         self.fw.append(f"Z {cycle} {address:03x} {value & mask:x} {mask:x}")
 
+    def write_on(self, cycle, address, value):
+        """A register write performed on write cycle cycle, its handshakes on the cycle
+        before. A release written this way acts on that exact cycle."""
+        self.fw.append(f"D {cycle} {address:03x} {value & 0xFFFFFFFF:x}")
+        if address == REG_OCC_RELEASE:
+            self.phase.releases.append((cycle, value & 0xFFFF))
+
     def poll(self, address, value, mask=0xFFFFFFFF, timeout=20000):
         self.fw.append(f"P {address:03x} {value & mask:x} {mask:x} {timeout}")
 
@@ -369,7 +376,7 @@ class TopCase:
             elif words[0] == "Y":
                 ends[number] = max(ends[number], int(words[2]))
                 number += 1
-            elif words[0] == "T":
+            elif words[0] in ("T", "Z", "D"):
                 ends[number] = max(ends[number], int(words[1]))
         for number, phase in enumerate(self.phases):
             for occasion in phase.occasions:
