@@ -591,8 +591,10 @@ STROBE_RESET_AT = 4000
 
 
 def strobe_reset():
-    """Strobes on the last cycle before a reset, on the last cycle of the reset and on the
-    first cycle after it."""
+    """Strobes on the two cycles before a reset, which the reset clears, on the last cycle with
+    rst high, which is ignored, on the last cycle of the block's reset, with rst low, which is
+    taken on cycle 0, and on the first cycle after it. The reads are four cycles apart, the
+    closest that the bench's reads follow each other."""
     case = TopCase("top_strobe_reset", 91)
     case.program()
     case.strobe(1000, 5)
@@ -601,12 +603,13 @@ def strobe_reset():
     case.strobe(STROBE_RESET_AT + 1, 9)
     case.wait(STROBE_RESET_AT)
     case.reset(5)
+    case.strobe(-2, 12)
     case.strobe(-1, 10)
     case.strobe(0, 11)
     case.expect_strobe_read(1, REG_STATUS)
-    case.expect_strobe_read(4, REG_SLOT_TIME)
-    case.expect_strobe_read(8, REG_STROBE_CYCLE)
-    case.expect_strobe_read(12, REG_STATUS)
+    case.expect_strobe_read(5, REG_SLOT_TIME)
+    case.expect_strobe_read(9, REG_STROBE_CYCLE)
+    case.expect_strobe_read(13, REG_STATUS)
     case.program()
     case.finish()
     return case
@@ -1287,13 +1290,14 @@ def late_occasion_hold(name="top_late_occasion_hold_ue", seed=82):
     held = records[1].decision
     assert held.status == job.LATE and held.reserved is not None
     end = held.reserved[2] + held.t_rr
-    assert fates[1].released == end + 1 and fates[2].first_beat == end + 1
+    # the release on end + 1 frees the buffer for a first beat from the next cycle
+    assert fates[1].released == end + 1 and fates[2].first_beat == end + 2
     assert records[2].status == job.INPUT_MISSING and records[2].decision.load_start == end
     assert records[3].status == job.FOUND
     assert records[3].decision.load_start == held.reserved[3]
     # released on d_k + D_ADM + 1 instead, occasion 2 would be complete before job 2 loads
     slowest = math.ceil(fates[2].length // job.LLRS_PER_BEAT * case.stretch[1])
-    assert held.decision + job.D_ADM + 1 + slowest < end
+    assert held.decision + job.D_ADM + 2 + slowest + job.BEAT_DELAY < end
     return check_late_run(case, {1})
 
 
@@ -2051,8 +2055,9 @@ LAST_BEAT_E = 36
 
 def last_beat_at_load(name, seed, build, shift, occasion, tag):
     """Two jobs of one tick read the same 36 LLRs, which end an occasion of eight beats.
-    The occasion's last beat is accepted on the cycle before the first job's load start
-    (shift 0), where both jobs decode it, or on that load start (shift 1), where the first job
+    The block takes the occasion's last beat on the cycle after its handshake. That beat's
+    cycle is the cycle before the first job's load start (shift 0), where both jobs decode
+    it, the load start itself (shift 1), or the cycle after it (shift 2), where the first job
     finds the occasion incomplete and is cancelled INPUT_MISSING and the second job, which
     loads later, still decodes it."""
     case = TopCase(name, seed, build)
@@ -2078,7 +2083,7 @@ def last_beat_at_load(name, seed, build, shift, occasion, tag):
 
     # the decisions do not depend on the stream, so the first load start places it
     first = min(case.run_model(0, case.phase, False)[0], key=lambda r: r.index).decision
-    last_beat = first.load_start - 1 + shift
+    last_beat = first.load_start - 1 - job.BEAT_DELAY + shift
     case.phase.occasions[0].present = last_beat - LAST_BEAT_BEATS + 1
     case.consume(2)
     case.expect_last_beat(occasion, last_beat)
@@ -2495,7 +2500,9 @@ def timer_irq_strobes(name, seed, build):
     return case
 
 
-ENC_HELD_HEAD = 5
+# a held encode descriptor's second beat comes a cycle after the hold, the job enters the empty
+# queue three cycles after that handshake and is at the head two cycles later
+ENC_HELD_HEAD = 6
 
 
 def timer_enc_tick_on_head(name, seed, build):
@@ -2503,7 +2510,8 @@ def timer_enc_tick_on_head(name, seed, build):
     its own tick: a strobe on h with LATEST_START 2 starts on h + 2; a strobe on h - 1 with
     LATEST_START 2 is refused LATE on h + 2, and with LATEST_START 3 starts on its latest
     start; a strobe on h + 1 with LATEST_START 2 starts on h + 3. A job's descriptor enters
-    the empty queue two cycles after its second beat, and is at the head two cycles later."""
+    the empty queue three cycles after the handshake of its second beat, and is at the head
+    two cycles later."""
     case = encode_case(name, seed, build=build)
     rounds = ((0, 2), (-1, 2), (-1, 3), (1, 2))
     expect = []

@@ -840,8 +840,9 @@ class RandomCase:
         if access == 0:
             case.expect_reg(REG_ID, ID_VALUE)
         elif access == 1:
-            # the read handshake comes on the first cycle, on which the counter is zero
-            case.expect_reg(REG_CYCLE, 0)
+            # the read is presented on the last cycle in reset, its handshake comes on the first
+            # cycle after it, on which the counter is zero, and it is performed on cycle 1
+            case.expect_reg(REG_CYCLE, 1)
         elif access == 2:
             case.expect_reg(REG_STATUS, 0, 0x3F)
         elif access == 3:
