@@ -2608,6 +2608,292 @@ for _number, (_kind, _builder) in enumerate(TIMER_SCENARIOS):
             timer_scenario(_number, _kind, _builder, _build_name, _build))
 
 
+# cycles that the registered inputs at the block's edge moved, each aimed at from one cycle
+# early, on it and one cycle late
+
+EDGE_E = 36
+OCC_STATUS_HELD = 1
+OCC_STATUS_COMPLETE = 2
+REG_OCC_SEQ = 0x0B0
+REG_IRQ_COUNT = 0x01C
+
+
+def small_dci(start, occasion, tag, offset, last=False, budget=BIG_BUDGET):
+    """A DCI job of A = 12 and E = 36 without the PDCCH mapping, the cheapest decode."""
+    return job.DecodeDescriptor(mode=0, a=12, e=EDGE_E, start=start, budget=budget,
+                                occasion=occasion, tag=tag, last_of_occasion=last, rnti_count=2,
+                                rntis=(UE_RNTI, CS_RNTI, 0, 0), llr_offset=offset)
+
+
+def fates_by_seq(case, phase=0):
+    """Fates of a phase's occasions at the exact stream, by sequence number, the last of each."""
+    return {f.seq: f for f in case.phases[phase].fates}
+
+
+def edge_reset_first_cycle(name="top_edge_reset_first_cycle_ue", seed=120):
+    """Accesses on the last cycle of the block's reset, on which rst is already low. A strobe
+    with rst high is ignored and one on that last cycle is taken on cycle 0. A read of CYCLE
+    presented then is accepted on cycle 0 and performed on cycle 1, and an occasion presented
+    then has its first beat accepted on cycle 0. After a reset of one cycle a write presented
+    on the last cycle in reset lands, and the register master sends the address after the
+    data on about half of the writes."""
+    case = TopCase(name, seed, axil_order=1)
+    case.program()
+    case.tick(1000, 3)
+    case.expect_strobe_read(1100, REG_SLOT_TIME)
+    case.wait(2000)
+    case.reset(6)
+
+    case.strobe(-2, 9)
+    case.strobe(-1, 7)
+    case.expect_reg(topcase.REG_CYCLE, 1)
+    case.pin_stream()
+    case.occasion(5, case.noise(2 * job.LLRS_PER_BEAT), present=-1)
+    case.expect_last_beat(5, 1)
+    case.expect_strobe_read(5, REG_SLOT_TIME)
+    case.expect_strobe_read(9, REG_STROBE_CYCLE)
+    case.expect_strobe_read(13, REG_STATUS)
+    case.expect_read_on(17, REG_OCC_STATUS, OCC_STATUS_HELD | OCC_STATUS_COMPLETE, 0x77)
+    case.expect_reg(REG_OCC_SEQ, 5, 0xFFFF)
+    case.expect_strobe_read(30, topcase.REG_CYCLE)
+    case.wait(200)
+    case.reset(1)
+
+    case.write(REG_IRQ_COUNT, 0x77)
+    case.expect_reg(REG_IRQ_COUNT, 0x77)
+    case.expect_strobe_read(20, topcase.REG_CYCLE)
+    case.expect_reg(REG_OCC_STATUS, 0)
+    case.expect_reg(REG_STATUS, 0, STATUS_STROBE_SEEN)
+    case.program()
+    case.finish()
+    case.solve()
+    fates, _ = job.simulate_occasions(case.phases[1].occasions, [], [], (), 1.0, 0)
+    assert (fates[0].first_beat, fates[0].last_beat, fates[0].stored) == (0, 1, True)
+    assert job.Timer.from_port(case.phases[1].strobes).strobes == [(0, 7)]
+    return case
+
+
+def edge_llr_watermark(name="top_edge_llr_watermark_ue", seed=121):
+    """A decode job that is the last of occasion 10 r + 10 moves the release watermark on its
+    d_k + D_ADM, and the first beat of occasion 10 r + 5, which no job names, is accepted one
+    cycle before that cycle (stored, then released), on it (dropped) and one cycle after it
+    (dropped). The beat is judged on the cycle after its handshake against the watermark at the
+    start of that cycle. OCC_DROPS and OCC_SEQ show each outcome."""
+    case = TopCase(name, seed)
+    case.program()
+    offsets = (-1, 0, 1)
+    descs = []
+    for number, offset in enumerate(offsets):
+        held = 10 * number + 10
+        llrs = case.noise(LAST_BEAT_BEATS * job.LLRS_PER_BEAT)
+        desc = small_dci(number + 1, held, 0x7C80 + 16 * seed + number, len(llrs) - EDGE_E,
+                         last=True)
+        case.transmit(llrs, desc, rnti=UE_RNTI, es_n0_db=10.0)
+        tick = 5000 + 20000 * number
+        case.occasion(held, llrs, present=tick - 3000)
+        case.occasion(held - 5, case.noise(job.LLRS_PER_BEAT), present=tick)
+        case.tick(tick, number + 1)
+        descs.append(desc)
+    case.submit(descs, 300)
+    case.pin_stream()
+    first = {r.index: r.decision for r in case.run_model(0, case.phase, False)[0]}
+    marks = []
+    for number, offset in enumerate(offsets):
+        mark = first[number].decision + job.D_ADM
+        case.phase.occasions[2 * number + 1].present = mark + offset
+        marks.append(mark)
+    drops = 0
+    for number, offset in enumerate(offsets):
+        case.wait(marks[number] + 1000)
+        drops += offset >= 0
+        case.expect_reg(REG_OCC_DROPS, drops)
+        case.expect_reg(REG_OCC_SEQ, (10 * number + 10) | 5 << 16)
+    case.consume(len(descs))
+    case.poll(REG_OCC_STATUS, 0)
+    case.finish()
+    case.solve()
+    fates = case.phase.fates
+    for number, offset in enumerate(offsets):
+        probe = fates[2 * number + 1]
+        assert probe.seq == 10 * number + 5 and probe.first_beat == marks[number] + offset
+        assert probe.stored == (offset < 0), (number, probe)
+        assert {r.index: r.status for r in case.records(0)}[number] == job.FOUND, case.records(0)
+    return case
+
+
+def edge_llr_status(name="top_edge_llr_status_ue", seed=122):
+    """Occasion buffer registers read on the cycles around the cycle of a beat, one after its
+    handshake: HELD of a first beat and COMPLETE of a last beat read on the beat's cycle and on
+    the next, OCC_DROPS of two duplicates read on the cycle of the first beat and on the next.
+    Then a release while an occasion arrives frees its buffer for a first beat presented right
+    after its last beat only on the cycle after that last beat's cycle."""
+    case = TopCase(name, seed)
+    case.program()
+    case.pin_stream()
+    length = 20
+    both = OCC_STATUS_HELD | OCC_STATUS_COMPLETE
+
+    # read cycles h + 1 and last + 1 see neither beat, h + 2 and last + 2 see them
+    case.occasion(1, case.noise(length * job.LLRS_PER_BEAT), present=2000)
+    case.expect_read_on(2001, REG_OCC_STATUS, 0, 0x77)
+    case.expect_read_on(2000 + length, REG_OCC_STATUS, OCC_STATUS_HELD, 0x77)
+    case.occasion(8, case.noise(length * job.LLRS_PER_BEAT), present=3000)
+    case.expect_read_on(3002, REG_OCC_STATUS, both | OCC_STATUS_HELD << 4, 0x77)
+    case.expect_read_on(3001 + length, REG_OCC_STATUS, both | both << 4, 0x77)
+
+    # two duplicates of 8 after 1 is released, dropped on the cycle after their handshakes
+    case.write_on(4000, topcase.REG_OCC_RELEASE, 1)
+    case.occasion(8, case.noise(4 * job.LLRS_PER_BEAT), present=5000)
+    case.expect_read_on(5001, REG_OCC_DROPS, 0)
+    case.occasion(8, case.noise(4 * job.LLRS_PER_BEAT), present=6000)
+    case.expect_read_on(6002, REG_OCC_DROPS, 2)
+
+    # occasion 3 released while it arrives, and occasion 9 presented right after its last beat
+    long = 40
+    case.occasion(3, case.noise(long * job.LLRS_PER_BEAT), present=7000)
+    case.write_on(7010, topcase.REG_OCC_RELEASE, 3)
+    last = 7000 + long - 1
+    case.occasion(9, case.noise(job.LLRS_PER_BEAT), present=last + 1)
+    case.wait(8000)
+    case.expect_last_beat(9, last + 2)
+    case.expect_reg(REG_OCC_DROPS, 2)
+    case.write(topcase.REG_OCC_RELEASE, 9)
+    case.poll(REG_OCC_STATUS, 0)
+    case.expect_reg(REG_OCC_SEQ, 9 | 8 << 16)
+    case.finish()
+    case.solve()
+    fates, _ = job.simulate_occasions(case.phase.occasions, [], [], case.phase.releases, 1.0, 0)
+    assert [f.stored for f in fates] == [True, True, False, False, True, True]
+    assert fates[4].released == 7011 and fates[5].first_beat == last + 2
+    assert job.occasion_drops(fates) == 2
+    return case
+
+
+def edge_llr_one_beat(name="top_edge_llr_one_beat_ue", seed=123):
+    """One-beat occasions, each judged on the cycle after its handshake while the stream is
+    already between occasions. With one buffer held, a one-beat occasion takes the other, and
+    the one presented on the next cycle waits for a release. With both buffers free, two
+    one-beat occasions are accepted on consecutive cycles and a third waits."""
+    case = TopCase(name, seed)
+    case.program()
+    case.pin_stream()
+    beat = job.LLRS_PER_BEAT
+    case.occasion(1, case.noise(4 * beat), present=1000)
+    case.occasion(2, case.noise(beat), present=2000)
+    case.occasion(3, case.noise(beat), present=2001)
+    case.write_on(3000, topcase.REG_OCC_RELEASE, 1)
+    case.wait(3500)
+    case.expect_last_beat(2, 2000)
+    case.expect_last_beat(3, 3002)
+    case.write_on(4000, topcase.REG_OCC_RELEASE, 3)
+    for seq, cycle in ((4, 5000), (5, 5001), (6, 5002)):
+        case.occasion(seq, case.noise(beat), present=cycle)
+    case.write_on(6000, topcase.REG_OCC_RELEASE, 5)
+    case.wait(6500)
+    case.expect_last_beat(4, 5000)
+    case.expect_last_beat(5, 5001)
+    case.expect_last_beat(6, 6002)
+    case.write_on(7000, topcase.REG_OCC_RELEASE, 6)
+    case.poll(REG_OCC_STATUS, 0)
+    case.expect_reg(REG_OCC_DROPS, 0)
+    case.finish()
+    case.solve()
+    fates, _ = job.simulate_occasions(case.phase.occasions, [], [], case.phase.releases, 1.0, 0)
+    assert [(f.seq, f.first_beat) for f in fates] == [(1, 1000), (2, 2000), (3, 3002), (4, 5000),
+                                                       (5, 5001), (6, 6002)]
+    assert all(f.stored for f in fates)
+    return case
+
+
+def edge_llr_last_beat_late_ue():
+    return last_beat_at_load("top_edge_llr_last_beat_late_ue", 124, job.UE_BUILD, 2, 35, 0x7B40)
+
+
+def edge_llr_last_beat_late_gnb():
+    return last_beat_at_load("top_edge_llr_last_beat_late_gnb", 125, GNB, 2, 36, 0x7B50)
+
+
+EDGE_HOLD = 100
+
+
+def edge_bus_error_slot(name="top_edge_bus_error_slot_ue", seed=126):
+    """Encode jobs whose payload reads are answered SLVERR, each held so that its two beats are
+    accepted on X and X + 1. The BUS_ERROR record is produced on X + 2, the cycle after the last
+    beat's handshake, and a strobe taken on X + 1, X + 2 or X + 3 is counted in its DONE_SLOT
+    for the first two only. The bench takes X from the port and checks DONE_SLOT."""
+    case = encode_case(name, seed)
+    items = []
+    for number, offset in enumerate((1, 2, 3)):
+        slot = 10 + 10 * number
+        tick = 5000 + 10000 * number
+        case.tick(tick, slot)
+        held = tick + EDGE_HOLD
+        case.tick(held + offset, slot + 1)
+        desc, data, _ = plain(case, 0, 40, 216, slot, 0xEC00 + 16 * seed + number, rnti=UE_RNTI)
+        case.fw.append(f"J h {desc.payload_address:x} {held}")
+        items.append((desc, data, True))
+    case.submit_encode(items, 300)
+    case.consume_encode(len(items))
+    case.finish_encode()
+    case.finish()
+    case.solve()
+    assert [r.record.status for r in case.enc_phases[0].results] == [job.BUS_ERROR] * 3
+    return case
+
+
+IRQ_EDGE_TIMEOUT = 2
+
+
+def edge_coalesce_write(name="top_edge_coalesce_write_ue", seed=127):
+    """The coalescing timer with IRQ_COUNT 0 and IRQ_TIMEOUT 2 and one record pending. A
+    completion consumer write that consumes nothing clears the timer on its write cycle w,
+    and a strobe taken on w + 1, w or w - 1 then counts, is not counted, or is cleared. With
+    one more strobe after it, CPL reads set only in the first round."""
+    case = TopCase(name, seed)
+    probe = timer_job(3, 0x7CC0 + seed, last=True)
+    one_occasion(case, probe, present=100, irq_count=0)
+    case.write(topcase.REG_IRQ_TIMEOUT, IRQ_EDGE_TIMEOUT)
+    case.tick(5000, 3)
+    case.submit([probe], 300)
+    case.solve()
+    produced = case.records(0)[0].decision.produced
+    answer = topcase.RECORD_BEATS + case.cfg.get("write_latency_max", 4) + \
+        topcase.RECORD_ANSWER_MARGIN
+    pending = [(produced + answer, 1)]
+    strobes = []
+    writes = []
+    reads = []
+    base = produced + 2000
+    for number, offset in enumerate((1, 0, -1)):
+        write = base + 3000 * number + 1000
+        strobes += [write - 500, write + offset, write + 500]
+        writes.append(write)
+        reads.append(write + 1000)
+    for cycle in strobes:
+        case.tick(cycle, 3)
+    expected = []
+    for write, read in zip(writes, reads):
+        case.write_on(write, topcase.REG_CPL_CONS, 0)
+        timer = job.coalescing_timer(strobes, pending, writes, read)
+        expected.append(int(job.cpl_interrupt(1, timer, 0, IRQ_EDGE_TIMEOUT)))
+        case.wait(read)
+        case.expect_reg(topcase.REG_IRQ_STATUS, expected[-1], topcase.IRQ_CPL)
+    assert expected == [1, 0, 0], expected
+    # two more strobes raise the interrupt for the record to be collected
+    case.tick(reads[-1] + 500, 3)
+    case.tick(reads[-1] + 1000, 3)
+    case.consume(1)
+    case.finish()
+    return case
+
+
+EDGE_CASES = [edge_reset_first_cycle, edge_llr_watermark, edge_llr_status, edge_llr_one_beat,
+              edge_llr_last_beat_late_ue, edge_bus_error_slot, edge_coalesce_write]
+EDGE_GNB_CASES = [edge_llr_last_beat_late_gnb]
+CASES += EDGE_CASES
+GNB_CASES += EDGE_GNB_CASES
+
+
 def status_summary(phases, enc_phases=()):
     """Count of each record status over a case's decode and encode phases, for the log."""
     statuses = {}

@@ -989,3 +989,88 @@ def test_cpl_interrupt_conditions_at_their_thresholds():
     assert not job.cpl_interrupt(3, 0, 4, 0)
     # zero disables either condition
     assert not job.cpl_interrupt(5, 10, 0, 0)
+
+
+# occasion rules counted from the cycle of a beat, one cycle after its handshake
+
+def pinned(seq, beats, present):
+    return job.Occasion(seq, [0] * (beats * job.LLRS_PER_BEAT), present=present)
+
+
+def occasion_fates(occasions, decisions=(), descs=(), releases=()):
+    fates, status = job.simulate_occasions(list(occasions), list(decisions), list(descs),
+                                           releases, 1.0, 0)
+    return fates, status
+
+
+def test_first_beat_judged_against_the_watermark_of_its_beat_cycle():
+    # a release written on cycle 100 moves the watermark from 101; a first beat accepted on
+    # 99 is judged on 100 and stored, one accepted on 100 or 101 is judged after it and dropped
+    for handshake, stored in ((99, True), (100, False), (101, False)):
+        fates, _ = occasion_fates([pinned(20, 2, 0), pinned(5, 1, handshake)],
+                                  releases=[(100, 10)])
+        assert fates[1].first_beat == handshake and fates[1].stored == stored, handshake
+        assert job.occasion_drops(fates) == (0 if stored else 1)
+
+
+def test_job_needing_the_occasion_from_its_beat_cycle_keeps_it():
+    # occasion 5 is at or below the watermark; a job has to load from it from d_k + D_ADM
+    desc = job.DecodeDescriptor(mode=0, a=12, e=36, occasion=5, rnti_count=1)
+    for need_from, stored in ((200, True), (201, True), (202, False)):
+        decision = job.Decision(0, None, 0, decision=need_from - job.D_ADM,
+                                load_start=need_from + 50, t_rr=45)
+        fates, _ = occasion_fates([pinned(20, 2, 0), pinned(5, 1, 200)], [decision], [desc],
+                                  releases=[(100, 10)])
+        assert fates[1].stored == stored, need_from
+
+
+def test_last_beat_counts_for_a_load_start_from_the_cycle_after_its_beat_cycle():
+    desc = job.DecodeDescriptor(mode=0, a=12, e=36, occasion=1, rnti_count=1)
+    load = 500
+    for last, expected in ((load - 2, None), (load - 1, job.INPUT_MISSING),
+                           (load, job.INPUT_MISSING)):
+        decision = job.Decision(0, None, 0, decision=100, load_start=load, t_rr=45)
+        fates, status = occasion_fates([pinned(1, 3, last - 2)], [decision], [desc])
+        assert fates[0].last_beat == last and status[0] == expected, last
+
+
+def test_release_frees_the_buffer_from_the_next_cycle():
+    # occasions 1 and 2 fill both buffers; occasion 3 waits for the release of 1 on 201
+    fates, _ = occasion_fates([pinned(1, 2, 0), pinned(2, 2, 10), pinned(3, 1, 20)],
+                              releases=[(200, 1)])
+    assert fates[0].released == 201 and fates[2].first_beat == 202
+
+
+def test_release_while_arriving_frees_the_buffer_after_the_last_beat_cycle():
+    fates, _ = occasion_fates([pinned(8, 4, 0), pinned(3, 40, 10), pinned(9, 1, 50)],
+                              releases=[(20, 3)])
+    assert fates[1].released == 21 and fates[1].last_beat == 49
+    assert fates[2].first_beat == 51
+
+
+def test_one_beat_occasion_needs_both_buffers_free_on_the_next_cycle():
+    # one buffer held: the one-beat occasion 2 takes the other, and 3 waits for a release
+    fates, _ = occasion_fates([pinned(1, 4, 0), pinned(2, 1, 100), pinned(3, 1, 101)],
+                              releases=[(200, 1)])
+    assert [f.first_beat for f in fates] == [0, 100, 202]
+    # both free: two one-beat occasions on consecutive cycles, and a third waits
+    fates, _ = occasion_fates([pinned(4, 1, 100), pinned(5, 1, 101), pinned(6, 1, 102)],
+                              releases=[(300, 4)])
+    assert [f.first_beat for f in fates] == [100, 101, 302]
+    assert all(f.stored for f in fates)
+    # a dropped one-beat occasion frees the stream again on the cycle after its beat cycle
+    fates, _ = occasion_fates([pinned(1, 4, 0), pinned(1, 1, 100), pinned(3, 1, 101)])
+    assert [f.stored for f in fates] == [True, False, True]
+    assert fates[2].first_beat == 102
+
+
+def test_encode_done_record_is_produced_after_the_last_beat():
+    items = [job.EncodeInput(enc(), job.payload_bytes([0] * 40), (100, 200))]
+    (fast,) = job.encode_run(items, taken([(1000, 5)]))
+    bad = [job.EncodeInput(enc(), job.payload_bytes([0] * 40), (100, 200), read_error=True)]
+    (error,) = job.encode_run(bad, taken([(1000, 5)]))
+    # the fast end streams the four beats from the payload data on, and the DONE record
+    # follows the last one; a BUS_ERROR follows the read's last beat
+    data = 1000 + 4 + job.ENC_START_DELAY
+    assert fast.produced[0] == data + 4 + job.ENC_DONE_DELAY
+    assert error.produced[0] == data + job.RESPONSE_DELAY

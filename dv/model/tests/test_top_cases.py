@@ -226,3 +226,35 @@ def test_credit_windows_wait_for_the_first_record():
     assert windows[64] == (5004 + 8 + 16, 5004 + 8 + 64 + 16 + 48)
     case.solve()
     assert all(r.status == job.DEADLINE for r in case.records())
+
+
+# cases aimed at the cycles that the registered edge inputs moved
+
+@pytest.fixture(scope="module")
+def edge_built():
+    generator = load_generator()
+    return {builder.__name__: builder() for builder in generator.EDGE_CASES}
+
+
+def test_edge_cases_match_the_committed_files(edge_built, tmp_path):
+    for case in edge_built.values():
+        case.solve()
+        directory = case.write_files(str(tmp_path))
+        for file in sorted(os.listdir(directory)):
+            assert filecmp.cmp(os.path.join(directory, file), os.path.join(CASES, case.name, file),
+                               shallow=False), f"{case.name}/{file} differs from the generator"
+
+
+def test_edge_watermark_probes_straddle_the_mark(edge_built):
+    case = edge_built["edge_llr_watermark"]
+    marks = sorted(r.decision.decision + job.D_ADM for r in case.records(0))
+    probes = [f for f in case.phase.fates if f.seq % 10 == 5]
+    assert [f.first_beat - m for f, m in zip(probes, marks)] == [-1, 0, 1]
+    assert [f.stored for f in probes] == [True, False, False]
+
+
+def test_edge_reads_and_writes_sit_on_their_cycles(edge_built):
+    fw = edge_built["edge_llr_status"].fw
+    reads = [line for line in fw if line.startswith("Z ")]
+    assert [int(line.split()[1]) for line in reads] == [2001, 2020, 3002, 3021, 5001, 6002]
+    assert [line for line in fw if line.startswith("D ")] == ["D 4000 0a0 1", "D 7010 0a0 3"]
