@@ -624,9 +624,10 @@ module tb_top;
     end
   end
 
-  // nothing moves in reset, on the cycles after those with rst high
+  // nothing moves in reset: every ready and valid output is low on each cycle with rst high
+  // and on each cycle after one, on which the block is in reset
   always @(posedge clk) begin
-    if (in_reset && started) begin
+    if ((rst || in_reset) && started) begin
       if (s_axil_awready || s_axil_wready || s_axil_arready || s_axis_llr_tready ||
           m_axi_rready || m_axi_bready)
         fail("a ready output is high in reset");
@@ -1550,6 +1551,8 @@ module tb_top;
           fail($sformatf("encode job %h started %0d cycles from its tick, earliest %0d, latest %0d",
                          tag, start, ENC_START_DELAY, enc_expect_latest[slot]));
       end
+      // a DONE record is produced on the cycle after the last beat and counts OBSERVED and
+      // DONE_SLOT on the cycle of the last beat
       if (expected[3:0] == 4'd8 && enc_last_cycle.exists(tag))
         produced = enc_last_cycle[tag] + ENC_DONE_DELAY;
       if (expected[3:0] == 4'd9 && enc_response_cycle.exists(address))
@@ -1560,8 +1563,12 @@ module tb_top;
         expected[159:128] = record[159:128];
         expected[191:160] = record[191:160];
       end else begin
-        if (expected[3:0] == 4'd8) expected[159:128] = 32'(produced - ENC_DONE_DELAY - tick);
-        expected[191:160] = slot_seen(phase, produced);
+        if (expected[3:0] == 4'd8) begin
+          expected[159:128] = 32'(produced - ENC_DONE_DELAY - tick);
+          expected[191:160] = slot_seen(phase, produced - ENC_DONE_DELAY);
+        end else begin
+          expected[191:160] = slot_seen(phase, produced);
+        end
       end
     end else if (enc_request_cycle.exists(address)) begin
       fail($sformatf("refused encode job %h read its payload", tag));

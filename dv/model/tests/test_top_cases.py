@@ -221,9 +221,10 @@ def test_credit_windows_wait_for_the_first_record():
     case.credit_windows()
     windows = [s.ready for s in case.phase.submissions]
     assert windows[:64] == [(300, 300 + topcase.READY_MARGIN)] * 64
-    # answered 4 beats and 4 cycles of write latency on, or 64 cycles later still; the head
-    # 4 cycles of read latency and 12 cycles after a read on the answer, or 48 cycles later
-    assert windows[64] == (5004 + 8 + 16, 5004 + 8 + 64 + 16 + 48)
+    # answered 4 beats and 4 cycles of write latency on, or 64 cycles later still, and the
+    # credit back on the cycle after; the head 4 cycles of read latency and 13 cycles after a
+    # read on the credit, or 48 cycles later
+    assert windows[64] == (5004 + 8 + 1 + 17, 5004 + 8 + 64 + 1 + 17 + 48)
     case.solve()
     assert all(r.status == job.DEADLINE for r in case.records())
 
