@@ -2887,8 +2887,45 @@ def edge_coalesce_write(name="top_edge_coalesce_write_ue", seed=127):
     return case
 
 
+EDGE_RELEASE_DELAY = 6
+
+
+def edge_done_slot(name="top_edge_done_slot_ue", seed=128):
+    """One-beat encode jobs whose beat the modulator holds and then takes on a cycle t that the
+    bench chooses, with a strobe taken on t - 1, t or t + 1. The DONE record is produced on
+    t + 1 and counts OBSERVED and DONE_SLOT on t, so its DONE_SLOT carries the added strobe's
+    slot_time for the first two and the job's own for the third. The bench takes t from the
+    port and checks both fields and that the record is written after t + 1."""
+    case = encode_case(name, seed)
+    items = []
+    rounds = (-1, 0, 1)
+    for number, offset in enumerate(rounds):
+        slot = 10 + 10 * number
+        tick = 5000 + 10000 * number
+        case.tick(tick, slot)
+        items.append(plain(case, 0, 12, 48, slot, 0xED00 + 16 * seed + number, rnti=UE_RNTI))
+    case.submit_encode(items, 300)
+    for number, offset in enumerate(rounds):
+        tick = 5000 + 10000 * number
+        case.hold(tick - 1000, True)
+        case.fw.append(f"N {items[number][0].tag:x} {EDGE_RELEASE_DELAY} {offset} "
+                       f"{10 + 10 * number + 1}")
+        # the model sees the stream held from the hold to a bound past the release
+        case.enc_phase.stall.append((tick - 1000, tick + 2000))
+        case.hold_from = None
+    case.consume_encode(len(items))
+    case.finish_encode()
+    case.finish()
+    case.solve()
+    results = case.enc_phases[0].results
+    assert [r.record.status for r in results] == [job.DONE] * 3
+    assert all(len(r.beats) == 1 for r in results)
+    return case
+
+
 EDGE_CASES = [edge_reset_first_cycle, edge_llr_watermark, edge_llr_status, edge_llr_one_beat,
-              edge_llr_last_beat_late_ue, edge_bus_error_slot, edge_coalesce_write]
+              edge_llr_last_beat_late_ue, edge_bus_error_slot, edge_coalesce_write,
+              edge_done_slot]
 EDGE_GNB_CASES = [edge_llr_last_beat_late_gnb]
 CASES += EDGE_CASES
 GNB_CASES += EDGE_GNB_CASES

@@ -791,6 +791,44 @@ module tb_top;
                                       resp));
   endtask
 
+  // A strobe added while the case runs, in cycle order behind the strobes already driven.
+  task automatic add_strobe(longint cycle, bit [31:0] slot);
+    int i = timer_index;
+    while (i < timer_cycle.size() && (timer_phase[i] < phase ||
+           (timer_phase[i] == phase && timer_cycle[i] <= cycle)))
+      i++;
+    timer_phase.insert(i, phase);
+    timer_cycle.insert(i, cycle);
+    timer_slot.insert(i, slot);
+  endtask
+
+  // With the modulator holding the stream, wait for the last beat of job tag on the port, let
+  // the modulator take it delay cycles later, and add a strobe that the block takes offset
+  // cycles from that cycle, so that a record produced around the last beat meets a strobe on
+  // a cycle chosen by the case.
+  task automatic release_last_beat(int tag, longint delay, longint offset, bit [31:0] slot);
+    longint limit = cyc + 400000;
+    longint at;
+    if (!enc_hold) fail("release of a last beat without a held stream");
+    forever begin
+      @(negedge clk);
+      if (m_axis_enc_tvalid && m_axis_enc_tlast && m_axis_enc_tuser == 16'(tag)) break;
+      if (cyc > limit) begin
+        fail($sformatf("job %h never presented its last beat", tag));
+        return;
+      end
+    end
+    at = cyc + delay;
+    if (at + offset - STROBE_DELAY <= cyc) fail("strobe of a released last beat in the past");
+    add_strobe(at + offset - STROBE_DELAY, slot);
+    while (cyc < at - 1) @(negedge clk);
+    @(posedge clk);
+    enc_hold = 1'b0;
+    @(posedge clk);
+    if (!(m_axis_enc_tvalid && m_axis_enc_tready && m_axis_enc_tlast))
+      fail($sformatf("last beat of job %h not taken on cycle %0d", tag, at));
+  endtask
+
   // a read performed on the given read cycle, so with its address handshake on the cycle before
   task automatic read_on_cycle(longint at, bit [11:0] address, output bit [31:0] data);
     int waited = 0;
@@ -1216,6 +1254,10 @@ module tb_top;
         "H": begin
           void'($fscanf(fd, "%d", count));
           enc_hold = count != 0;
+        end
+        "N": begin
+          void'($fscanf(fd, "%h %d %d %d", address, count, timeout, data));
+          release_last_beat(int'(address), count, timeout, data);
         end
         "L": begin
           // last beat of an occasion of this phase on the given cycle
