@@ -1379,7 +1379,8 @@ overlap read the same stored LLRs.
 The stream port feeds an edge register and nothing else. The data, the
 sequence number and the last flag are loaded on every cycle, and a valid bit
 records whether that cycle was a handshake, so the data inputs drive only
-flops and ``s_axis_llr_tvalid`` drives the valid bit and the ready register.
+flops and ``s_axis_llr_tvalid`` drives the valid bit and the port's occasion
+flag.
 The beat is handled on the next cycle, the beat's cycle of the interface
 specification. A first beat is judged then: its registered sequence number
 goes to the duplicate and watermark tests and to fsl_sched's compare, and the
@@ -1387,16 +1388,14 @@ drop counter and the buffer state (``HELD``, ``COMPLETE``, ``BAD``, the length
 and the sequence number) change at the end of that cycle. The handling side
 keeps its own occasion flag, which follows the port's flag one cycle later.
 
-``s_axis_llr_tready`` is a register. Its next value is high when the beat
-accepted on the current cycle leaves the port inside an occasion, or when the
-buffers free at the end of the current cycle outnumber the first beats that
-are accepted and not yet judged. Only a first beat accepted on the current
-cycle can be such a beat, and between occasions it is a one-beat occasion,
-so after it the ready needs two free buffers. Without the guard a one-beat
-occasion followed at once by another first beat could leave the second one
-without a buffer when the first is stored. The free count is taken after the
-current cycle's releases, judgement and last beat, so a release raises the
-ready on the next cycle as before.
+``s_axis_llr_tready`` is decoded from registers only: the port's occasion
+flag, the free buffers and the edge register. It is high inside an occasion,
+and otherwise when the free buffers outnumber the first beats that are
+accepted and not yet judged. Such a beat is in the edge register, and while
+the port is between occasions it is a one-beat occasion, so the ready then
+needs two free buffers. Without the guard a one-beat occasion followed at
+once by another first beat could leave the second one without a buffer when
+the first is stored.
 
 Each stored beat is then registered again with its bank enable and word
 address and is written into its bank on the cycle after its beat's cycle, two
@@ -1413,9 +1412,10 @@ the old occasion's last write, but that write lands no later than the
 handshake of the new first beat, two cycles before the new beat is written.
 The bound checker asserts that a read never meets a write in the stage to the
 same buffer (``a_read_write_apart``). Reset clears the edge register's valid
-bit, the ready register and the write stage's enables. A beat accepted on the
-cycle before reset is dropped, and a beat already in the write stage on the
-first reset cycle is still written into a buffer that the reset empties.
+bit, the port's occasion flag and the write stage's enables. A beat accepted
+on the cycle before reset is dropped, and a beat already in the write stage
+on the first reset cycle is still written into a buffer that the reset
+empties.
 
 PDCCH scrambling restarts at each candidate's first bit, so one CCE is
 scrambled differently in overlapping candidates of different aggregation
@@ -1700,14 +1700,15 @@ selecting its bit of y directly, and an 80-bit packer turns the segments into
 64-bit beats. A UCI job takes T cycles of setup and one cycle per segment.
 
 Each beat goes into a two-entry output slice, two beat registers written and
-read in turn by a write and a read pointer with a count. The back end may
-write while the count is below two, which depends only on registers, and the
-ports show the entry under the read pointer. ``m_axis_enc_tready`` therefore
-loads only the read pointer, the count and the last-beat flag, and never the
-back end's stall logic. An unstalled stream passes through with the count at
-one and a beat a cycle, so the slice adds no cycle to it. Back-pressure stops
-only the back end, once the slice is full, and the fill register and the
-front end stop behind it. The handshake of a beat with ``m_axis_enc_tlast``
+read in turn by a write and a read pointer. The pointers count 0, 1, 3, 2, so
+each bit only loads from the other or holds, and the difference of their
+positions is the number of beats held. The back end may write while fewer than two are held,
+which depends only on registers, and the ports show the entry under the read
+pointer. ``m_axis_enc_tready`` therefore loads only the read pointer and the
+last-beat register, and never the back end's stall logic. An unstalled stream
+passes through with one beat held and a beat a cycle, so the slice adds no
+cycle to it. Back-pressure stops only the back end, once the slice is full,
+and the fill register and the front end stop behind it. The handshake of a beat with ``m_axis_enc_tlast``
 is registered, and that register produces the ``DONE`` record and retires the
 job from the encoder's count on the next cycle. The record's ``OBSERVED`` is
 the counter minus one minus the tick, which is the counter plus the tick's

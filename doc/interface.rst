@@ -444,7 +444,8 @@ an occasion is still arriving into, the input status at load start, and the
 registers ``OCC_STATUS``, ``OCC_SEQ``, ``OCC_DROPS`` and ``LLR_OVERFLOW``.
 The state of the occasion buffers changes at the end of the beat's cycle.
 
-``s_axis_llr_tready`` is driven from a register and is low in reset. Between
+``s_axis_llr_tready`` depends only on registers and ``rst``, never on the
+stream's inputs in the same cycle, and is low in reset. Between
 occasions it is high while an occasion buffer is free. Once the first beat of
 an occasion has been accepted it stays high until that occasion's last beat
 has been accepted, whether the occasion is stored or discarded. A first beat
