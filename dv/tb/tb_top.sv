@@ -630,10 +630,16 @@ module tb_top;
     if ((rst || in_reset) && started) begin
       if (s_axil_awready || s_axil_wready || s_axil_arready || s_axis_llr_tready ||
           m_axi_rready || m_axi_bready)
-        fail("a ready output is high in reset");
+        fail($sformatf({"a ready output is high in reset (rst %0d, registered %0d): awready %0d ",
+                        "wready %0d arready %0d llr_tready %0d rready %0d bready %0d"}, rst,
+                       in_reset, s_axil_awready, s_axil_wready, s_axil_arready, s_axis_llr_tready,
+                       m_axi_rready, m_axi_bready));
       if (s_axil_bvalid || s_axil_rvalid || m_axi_arvalid || m_axi_awvalid || m_axi_wvalid ||
           m_axis_enc_tvalid)
-        fail("a valid output is high in reset");
+        fail($sformatf({"a valid output is high in reset (rst %0d, registered %0d): bvalid %0d ",
+                        "rvalid %0d arvalid %0d awvalid %0d wvalid %0d enc_tvalid %0d"}, rst,
+                       in_reset, s_axil_bvalid, s_axil_rvalid, m_axi_arvalid, m_axi_awvalid,
+                       m_axi_wvalid, m_axis_enc_tvalid));
     end
     if (!rst && !in_reset && started && irq === 1'bx) fail("irq unknown");
   end
