@@ -2923,9 +2923,28 @@ def edge_done_slot(name="top_edge_done_slot_ue", seed=128):
     return case
 
 
+def edge_read_beside_write(name="top_edge_read_beside_write_ue", seed=129):
+    """A write of IRQ_TIMEOUT performed on write cycle w and a read of it performed on w - 1, w
+    and w + 1, presented side by side. A read on the write cycle returns the value before the
+    write (Concurrent requests), and only the read after it sees the new value."""
+    case = TopCase(name, seed)
+    case.program()
+    value = 0
+    for number, offset in enumerate((-1, 0, 1)):
+        write = 1000 + 100 * number
+        new = 0x100 + number
+        case.write_beside_read(write, topcase.REG_IRQ_TIMEOUT, new, write + offset,
+                               new if offset > 0 else value)
+        value = new
+    case.expect_reg(topcase.REG_IRQ_TIMEOUT, value)
+    case.write(topcase.REG_IRQ_TIMEOUT, 0)
+    case.finish()
+    return case
+
+
 EDGE_CASES = [edge_reset_first_cycle, edge_llr_watermark, edge_llr_status, edge_llr_one_beat,
               edge_llr_last_beat_late_ue, edge_bus_error_slot, edge_coalesce_write,
-              edge_done_slot]
+              edge_done_slot, edge_read_beside_write]
 EDGE_GNB_CASES = [edge_llr_last_beat_late_gnb]
 CASES += EDGE_CASES
 GNB_CASES += EDGE_GNB_CASES

@@ -1193,6 +1193,17 @@ module tb_top;
           void'($fscanf(fd, "%d %h %h", count, address, data));
           write_on_cycle(count, address[11:0], data);
         end
+        "F": begin
+          // a write and a read of one register on chosen write and read cycles, side by side
+          void'($fscanf(fd, "%d %h %h %d %h", count, address, data, timeout, mask));
+          fork
+            write_on_cycle(count, address[11:0], data);
+            read_on_cycle(timeout, address[11:0], value);
+          join
+          if (value != mask)
+            fail($sformatf("register %h read on cycle %0d beside a write on %0d gives %h, expected %h",
+                           address, timeout, count, value, mask));
+        end
         "P": begin
           void'($fscanf(fd, "%h %h %h %d", address, data, mask, timeout));
           poll(address[11:0], data, mask, timeout);

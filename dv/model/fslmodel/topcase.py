@@ -186,6 +186,12 @@ class TopCase:
         if address == REG_OCC_RELEASE:
             self.phase.releases.append((cycle, value & 0xFFFF))
 
+    def write_beside_read(self, write_cycle, address, value, read_cycle, expected):
+        """A write performed on write_cycle and a read of the same register performed on
+        read_cycle, presented side by side, the read checked against expected."""
+        self.fw.append(f"F {write_cycle} {address:03x} {value & 0xFFFFFFFF:x} {read_cycle} "
+                       f"{expected & 0xFFFFFFFF:x}")
+
     def poll(self, address, value, mask=0xFFFFFFFF, timeout=20000):
         self.fw.append(f"P {address:03x} {value & mask:x} {mask:x} {timeout}")
 
@@ -376,7 +382,7 @@ class TopCase:
             elif words[0] == "Y":
                 ends[number] = max(ends[number], int(words[2]))
                 number += 1
-            elif words[0] in ("T", "Z", "D"):
+            elif words[0] in ("T", "Z", "D", "F"):
                 ends[number] = max(ends[number], int(words[1]))
         for number, phase in enumerate(self.phases):
             for occasion in phase.occasions:
