@@ -308,6 +308,16 @@ module tb_top;
 
   logic in_reset;
 
+  // The block's registered reset copies hold their power-up values until the first clock edge
+  // with rst high, so on that first cycle every unit runs from its random initial state, and
+  // the bound checkers wait for the second cycle.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
   always @(posedge clk) begin
     in_reset <= rst;
     cyc <= rst ? -1 : cyc + 1;
