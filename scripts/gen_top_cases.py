@@ -2942,9 +2942,34 @@ def edge_read_beside_write(name="top_edge_read_beside_write_ue", seed=129):
     return case
 
 
+def edge_llr_overflow(name="top_edge_llr_overflow_ue", seed=130):
+    """Two occasions one beat longer than a buffer. The beat that does not fit is taken on the
+    cycle after its handshake h, and LLR_OVERFLOW is set on the cycle after that, so ERROR read
+    with h + 2 as its read cycle shows it clear and with h + 3 set."""
+    case = TopCase(name, seed, allowed_errors=ERROR_LLR_OVERFLOW)
+    case.program()
+    case.pin_stream()
+    beats = job.OCC_BUFFER_LLRS // job.LLRS_PER_BEAT + 1
+    for number, offset in enumerate((2, 3)):
+        present = 2000 + 4000 * number
+        case.occasion(number + 1, [0] * (beats * job.LLRS_PER_BEAT), present=present)
+        overflow = present + beats - 1
+        case.expect_read_on(overflow + offset, REG_ERROR, ERROR_LLR_OVERFLOW if offset == 3 else 0,
+                            ERROR_LLR_OVERFLOW)
+        case.write(REG_ERROR, ERROR_LLR_OVERFLOW)
+        case.write(topcase.REG_OCC_RELEASE, number + 1)
+    case.poll(REG_OCC_STATUS, 0)
+    case.finish()
+    case.solve()
+    fates, _ = job.simulate_occasions(case.phase.occasions, [], [], case.phase.releases, 1.0, 0)
+    assert all(f.bad and f.stored for f in fates)
+    assert [f.last_beat for f in fates] == [2000 + beats - 1, 6000 + beats - 1]
+    return case
+
+
 EDGE_CASES = [edge_reset_first_cycle, edge_llr_watermark, edge_llr_status, edge_llr_one_beat,
               edge_llr_last_beat_late_ue, edge_bus_error_slot, edge_coalesce_write,
-              edge_done_slot, edge_read_beside_write]
+              edge_done_slot, edge_read_beside_write, edge_llr_overflow]
 EDGE_GNB_CASES = [edge_llr_last_beat_late_gnb]
 CASES += EDGE_CASES
 GNB_CASES += EDGE_GNB_CASES
