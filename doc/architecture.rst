@@ -1388,6 +1388,12 @@ drop counter and the buffer state (``HELD``, ``COMPLETE``, ``BAD``, the length
 and the sequence number) change at the end of that cycle. The handling side
 keeps its own occasion flag, which follows the port's flag one cycle later.
 
+The port's occasion flag is set at the end of a cycle on which the port is
+inside an occasion, and cleared otherwise. A handshake without
+``s_axis_llr_tlast`` sets it, one with ``s_axis_llr_tlast`` clears it, and a
+cycle without a handshake keeps it, so a gap in ``s_axis_llr_tvalid`` inside
+an occasion leaves the ready high.
+
 ``s_axis_llr_tready`` is decoded from registers only: the port's occasion
 flag, the free buffers and the edge register. It is high inside an occasion,
 and otherwise when the free buffers outnumber the first beats that are
@@ -1411,11 +1417,17 @@ cycles after load start. A buffer that is released and stored again can meet
 the old occasion's last write, but that write lands no later than the
 handshake of the new first beat, two cycles before the new beat is written.
 The bound checker asserts that a read never meets a write in the stage to the
-same buffer (``a_read_write_apart``). Reset clears the edge register's valid
-bit, the port's occasion flag and the write stage's enables. A beat accepted
-on the cycle before reset is dropped, and a beat already in the write stage
-on the first reset cycle is still written into a buffer that the reset
-empties.
+same buffer (``a_read_write_apart``).
+
+fsl_llr_buf's ``rst`` is the block's registered reset, high on the cycles the
+block is in reset. It clears the edge register's valid bit, the port's
+occasion flag and the write stage's enables, and a beat in the edge register
+is not handled on a reset cycle. fsl_top holds ``s_axis_llr_tready`` low
+while the port's ``rst`` is high, so the edge register takes no handshake on
+the cycle before the block enters reset. A beat accepted two cycles before is
+handled outside reset and written on the first reset cycle into a buffer that
+the reset empties. There is no ready register to clear: on the first cycle
+after reset both buffers are free, the flags are clear and the ready is high.
 
 PDCCH scrambling restarts at each candidate's first bit, so one CCE is
 scrambled differently in overlapping candidates of different aggregation
@@ -1712,7 +1724,12 @@ and the fill register and the front end stop behind it. The handshake of a beat 
 is registered, and that register produces the ``DONE`` record and retires the
 job from the encoder's count on the next cycle. The record's ``OBSERVED`` is
 the counter minus one minus the tick, which is the counter plus the tick's
-complement.
+complement. fsl_sched takes the record's ``DONE_SLOT`` from the held strobe's
+slot rather than from the latest strobe, because on the cycle after the
+handshake the held slot counts a strobe on the handshake cycle and not one on
+its own. Reset, the registered one of the block, empties the slice and
+clears the last-beat register, and ``m_axis_enc_tvalid`` and the last-beat
+pulse are low while it is high.
 
 fsl_enc_back is split along this pipeline into five modules. The split adds
 no register, so every cycle figure of the back end is that of the single

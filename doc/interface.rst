@@ -445,7 +445,10 @@ registers ``OCC_STATUS``, ``OCC_SEQ``, ``OCC_DROPS`` and ``LLR_OVERFLOW``.
 The state of the occasion buffers changes at the end of the beat's cycle.
 
 ``s_axis_llr_tready`` depends only on registers and ``rst``, never on the
-stream's inputs in the same cycle, and is low in reset. Between
+stream's inputs in the same cycle. It is low on every cycle on which ``rst``
+is high and on every cycle the block is in reset, cycles a to b + 1 when
+``rst`` is high on cycles a to b, so no beat is accepted on those cycles. On
+the first cycle after reset both buffers are free and it is high. Between
 occasions it is high while an occasion buffer is free. Once the first beat of
 an occasion has been accepted it stays high until that occasion's last beat
 has been accepted, whether the occasion is stored or discarded. A first beat
@@ -467,7 +470,9 @@ The stream leaves the block through an output register slice of two beats, so
 ``m_axis_enc_tready`` reaches only the slice's registers and the stream runs
 at one beat per cycle while it is high. The slice adds no cycle to an
 unstalled stream. While the stream is stalled the encoder can place one more
-beat in the slice.
+beat in the slice. ``m_axis_enc_tvalid`` is low on every cycle on which
+``rst`` is high and on every cycle the block is in reset, so no beat is
+accepted on those cycles, and the beats held in the slice are discarded.
 
 
 Register map
@@ -1253,7 +1258,9 @@ A record is 64 bytes. Bytes that no field covers are written as zero.
      - [31:0]
      - ``DONE_SLOT``
      - ``slot_time`` of the latest strobe on the cycle the record is
-       produced, counting a strobe on that cycle.
+       produced, counting a strobe on that cycle. For ``DONE`` the cycle
+       is the one on which the last beat is accepted, the cycle before the
+       record is produced.
    * - 0x18
      - [31:0]
      - ``START_OFFSET``
@@ -1362,7 +1369,7 @@ this order: the decode refusal, then engine results by engine index, then the
 encoder's records (a refusal, a ``BUS_ERROR``, a ``DONE``). They are passed to
 the record writer one per cycle, so a record can be written some cycles later
 than one produced alone.
-``DONE_SLOT`` is still taken on the production cycle. Per engine, results
+``DONE_SLOT`` is still taken on the cycle its field names. Per engine, results
 leave in admission order, which is decode-ring order, and none is lost or
 duplicated.
 
@@ -1849,10 +1856,13 @@ would begin with two reads in the read address buffer. A job that waits at
 the head for its tick, with a free slot and the read channel free, therefore
 starts on tick + 2, and its ``START_OFFSET`` is 2. ``START_OFFSET`` counts
 from the tick to the start.
-At most twelve encode jobs are started and without their ``DONE`` or
-``BUS_ERROR`` record at a time, four in the payload slots and eight between
-the encoder's front end and their ``DONE`` record, so a job cannot start
-while twelve jobs ahead of it wait for their records.
+An encode job counts toward the encoder's limit from its start through the
+cycle on which its ``DONE`` or ``BUS_ERROR`` record is produced, so a job
+whose record is produced on cycle x no longer counts from x + 1. On the
+cycle a job starts at most eleven other jobs count, which makes twelve with
+it: four in the payload slots and eight between the encoder's front end and
+their ``DONE`` record. A start can also wait while fewer jobs count, as
+given above for the payload slots.
 
 The payload read's address is presented on ``m_axi`` from the start cycle,
 unless an address was presented and not accepted on the cycle before the
@@ -2042,9 +2052,7 @@ abandoned with the rest. The peers, which are reset on that cycle with the
 block, must ignore the block's valid outputs on it.
 
 A reset in mid-operation abandons outstanding AXI transactions, a partly
-received occasion and a partly streamed encode job. An LLR beat whose cycle
-falls on a reset cycle is discarded, and an encode job whose last beat is
-accepted on the cycle before reset gets no ``DONE`` record. The AXI peers (the
+received occasion and a partly streamed encode job. The AXI peers (the
 interconnect and memory on ``m_axi``, the register master, the demapper and the
 modulator) must be reset with the block. Read data and write responses that
 arrive while no transaction is outstanding are accepted and ignored. A read
