@@ -459,9 +459,9 @@ beat or a write response is one cycle later than before the register.
 
 The AR and W channels each have a two-entry output buffer (fsl_dma_slice),
 written on the push side and read at its head, which drives the channel. Its
-ready to the logic behind it is a flop that says the buffer begins the cycle
-with fewer than two entries, so ``m_axi_arready`` and ``m_axi_wready`` load
-only the buffer's read pointer and count flops. An entry pushed on cycle t is
+ready to the logic behind it is decoded from the two entry flags alone (the
+buffer begins the cycle with fewer than two entries), so ``m_axi_arready`` and
+``m_axi_wready`` load only the buffer's read pointer and entry flags. An entry pushed on cycle t is
 presented from t + 1 when the buffer was empty or its head was accepted on t,
 which is the cycle on which the former single address register presented it,
 so while the ready stays high the ports show the same cycles as before. When
