@@ -774,6 +774,7 @@ module tb_top;
         fail($sformatf("register read %h never accepted", address));
         break;
       end
+      @(negedge clk);
     end
     handshake = now;
     @(negedge clk);
