@@ -455,16 +455,28 @@ record writer's response count and, through it, the credits and the
 completion producer index of fsl_regs take each beat and response from these
 registers, on the cycle after its handshake. No unit logic behind them
 changes, so every cycle that the interface specification counts from a read
-beat or a write response is one cycle later than before the register.
+beat or a write response is one cycle later than before the register. The
+fetch logic counts a descriptor read among the eight outstanding until it
+retires and a payload read until its last beat leaves the read data register,
+so the two kinds free their place on the second and on the first cycle after
+the handshake of the last beat.
+
+The edge registers and both buffers clear on the unit's reset, which is
+``rst`` registered once in fsl_top, and the valid outputs of fsl_dma are low
+while that reset is high. fsl_top forces every valid and ready port low while
+``rst`` is high as well, so no beat or response is accepted on a cycle on
+which either reset is high, and a beat accepted before reset only reaches
+state that the reset clears.
 
 The AR and W channels each have a two-entry output buffer (fsl_dma_slice),
 written on the push side and read at its head, which drives the channel. Its
 ready to the logic behind it is decoded from the two entry flags alone (the
 buffer begins the cycle with fewer than two entries), so ``m_axi_arready`` and
-``m_axi_wready`` load only the buffer's read pointer and entry flags. An entry pushed on cycle t is
-presented from t + 1 when the buffer was empty or its head was accepted on t,
-which is the cycle on which the former single address register presented it,
-so while the ready stays high the ports show the same cycles as before. When
+``m_axi_wready`` load only the buffer's read pointer and entry flags. An
+entry pushed on cycle t is presented from t + 1 when the buffer was empty or
+its head was accepted on t, which is the cycle on which a single address
+register would present it, so while the ready stays high the ports show the
+cycles of an unbuffered channel. When
 the ready is low the buffer takes one more entry behind its head, which keeps
 the full rate: payload reads issued on consecutive cycles, and the four beats
 of a record, go out on consecutive cycles while the ready is high.
@@ -473,18 +485,21 @@ A read enters the AR buffer on its issue cycle, with the reservation of its
 queue entry, credit and completion slot and, for a payload read, the encode
 job's leaving the head. The encode start stays the cycle after the issue, so
 that ``LATEST_START`` and ``START_OFFSET`` are decided when the job leaves the
-head. A payload read that waits in the buffer behind an address that has not
-been accepted is presented after its start, and the interface specification
-gives how the start is seen at the ports then.
+head. A descriptor read is issued only into an empty buffer, so it is
+presented on the cycle after its issue and never takes the second entry. Only
+a payload read can then wait behind an address that has not been accepted,
+and the buffer's contents, and with them every payload issue, follow from the
+address handshakes and from issue cycles that the ports show.
 
 The record writer pushes the first beat of a record into the W buffer on its
 hand-over cycle, from the address-stage record, and the three others on the
 next cycles from the data-stage record, each while the buffer has room. It
 hands over the next record once the last beat of the previous one has been
-pushed, not accepted, so the hand-over and the result queue's pop never wait
-for ``m_axi_wready``. The AW channel keeps its single address register,
-because ``m_axi_awready`` already loads only its valid and handshake flops,
-and record addresses start at most once every three cycles.
+pushed, not accepted, and the next record's address handshake is done, so its
+first beat is presented no earlier than the cycle after that handshake. The
+AW channel keeps its single address register, because ``m_axi_awready``
+already loads only its valid and handshake flops, and record addresses start
+at most once every three cycles.
 
 Late reservation
 ----------------
@@ -1677,7 +1692,8 @@ from the read data register, a cycle after their handshake. A payload read
 is issued whenever the read address buffer begins the cycle with fewer than
 two entries and fewer than eight reads are outstanding, without the
 three-cycle spacing of descriptor reads, and blocks a descriptor read on the
-same cycle (see Memory port registers).
+same cycle. A descriptor read waits for an empty buffer (see Memory port
+registers).
 An encode job thus moves four beats on the read data channel, which bounds a
 run whose descriptors are read while it streams to one job every four
 cycles. Records are

@@ -392,8 +392,9 @@ aligned to its own size and never crosses a 4 KB boundary.
      - One record.
 
 At most eight read bursts and four write bursts are outstanding.
-``m_axi_rready`` and ``m_axi_bready`` are high on every cycle outside reset,
-so the block never stalls read data or write responses. Read data
+``m_axi_rready`` and ``m_axi_bready`` are high on every cycle except the
+cycles on which ``rst`` is high or the block is in reset (see Reset), so the
+block never stalls read data or write responses. Read data
 (``m_axi_rvalid``, ``m_axi_rdata`` and ``m_axi_rresp``) and write responses
 (``m_axi_bvalid`` and ``m_axi_bresp``) pass through one register at the
 block's edge, so the block acts on a read beat or a write response on the
@@ -405,23 +406,28 @@ is the address presented on ``m_axi_araddr`` with ``m_axi_arvalid`` high. A
 read issued on cycle t is presented from cycle t + 1 when on cycle t no
 address was presented or the presented address was accepted. Otherwise it
 waits behind the presented address and is presented from the cycle after that
-address's handshake. A read is issued only on a cycle that begins with fewer
-than two reads in the buffer, so while ``m_axi_arready`` is high a read can be
-issued on every cycle and each is presented on the cycle after its issue.
-Descriptor reads are issued at most once every three cycles, so their
-addresses are first presented at least three cycles apart while
-``m_axi_arready`` is high. After a cycle on which a presented address was not
-accepted, the address waiting behind it can follow it on the cycle after its
-handshake. When a payload read and a descriptor read are both ready on one
-cycle, the payload read is issued first. Payload reads need no spacing. They
-count toward the eight outstanding reads, so a payload read waits only while
-eight reads are outstanding or the cycle begins with two reads in the buffer,
-and read data is never stalled. The order in which the two submission rings
-get their descriptor reads is free.
+address's handshake. The buffer holds the reads issued and not yet accepted.
+A payload read is issued only on a cycle that begins with fewer than two reads
+in the buffer, so while ``m_axi_arready`` is high a read can be issued on every
+cycle and each is presented on the cycle after its issue. A descriptor read is
+issued only on a cycle that begins with the buffer empty, so it is presented
+from the cycle after its issue, and only a payload read ever waits behind
+another address. Descriptor reads are issued at most once every three cycles,
+so their addresses are first presented at least three cycles apart. When a
+payload read and a descriptor read are both ready on one cycle, the payload
+read is issued first. Payload reads need no spacing. The order in which the
+two submission rings get their descriptor reads is free.
+
+Every read counts toward the eight outstanding reads of the block from the
+cycle after its issue. A descriptor read counts through its retire cycle, the
+second cycle after the handshake of its last beat, and a payload read through
+the cycle after the handshake of its last beat. A read is issued only on a
+cycle that begins with fewer than eight reads outstanding, which also keeps
+eight or fewer outstanding at the port, and read data is never stalled.
 
 A record write address is first presented at least three cycles after the
 previous one. The W beats of a burst follow the order of the write addresses,
-and ``m_axi_wvalid`` for a burst is asserted no earlier than the cycle after
+and ``m_axi_wvalid`` for a burst is first high no earlier than the cycle after
 its address handshake. The four beats of a burst are presented on consecutive
 cycles while ``m_axi_wready`` stays high.
 
@@ -684,14 +690,17 @@ W1C (write one to clear) and WO (write only, reads return zero).
      - As ``DEC_HALTED``, for the encode ring.
    * - [2]
      - ``DEC_BUSY``
-     - A decode-ring descriptor read is outstanding.
+     - A decode-ring descriptor read is outstanding, from the first cycle
+       on which its address is presented through the second cycle after
+       the handshake of its last beat.
    * - [3]
      - ``ENC_BUSY``
-     - An encode-ring descriptor read is outstanding.
+     - As ``DEC_BUSY``, for the encode ring.
    * - [4]
      - ``CPL_BUSY``
-     - A completion slot is reserved and the write of its record has not
-       been answered.
+     - A completion slot is reserved, through the cycle after the handshake
+       of the write response of its record (see Changing the completion
+       ring).
    * - [5]
      - ``STROBE_SEEN``
      - A strobe has been taken since reset.
@@ -712,7 +721,8 @@ W1C (write one to clear) and WO (write only, reads return zero).
      - As ``DEC_FETCH``, for the encode ring.
    * - [2]
      - ``RECORD_WRITE``
-     - A record write gets a response other than OKAY.
+     - A record write gets a response other than OKAY. The bit is set at
+       the end of the cycle after the response's handshake.
    * - [3]
      - ``DOORBELL``
      - A producer index write to an enabled submission ring, or a consumer
@@ -809,7 +819,8 @@ slot.
 Before each descriptor read the block reserves three things: an entry of that
 ring's job queue, one of that ring's result credits, and one completion slot.
 A descriptor read is issued only when all three are available, the ring is
-enabled and not halted, and fewer than eight reads are outstanding. An entry
+enabled and not halted, fewer than eight reads are outstanding and the read
+address buffer is empty (see AXI4 master). An entry
 of the job queue is returned when the job leaves the queue. A result credit is
 returned on the cycle after the handshake of the write response of the job's
 record. A decode job refused ``LATE`` that reserved time (see Late jobs) also
@@ -868,7 +879,11 @@ While a ring is disabled and its ``BUSY`` bit (``STATUS``) is clear, both of
 its index registers and its base and size registers take any written value.
 While it is disabled but busy, index writes are ignored. Base and size writes
 are ignored while the ring is enabled or busy. Disabling and re-enabling a
-ring keeps its indices.
+ring keeps its indices. The bit is judged on the write cycle. A submission
+ring's last outstanding read keeps it busy through the second cycle after the
+handshake of its last beat, the cycle on which the read advances the consumer
+index or returns its credits. An index write whose write cycle is that cycle
+is ignored, and one whose write cycle is the next cycle takes its value.
 
 Changing the completion ring
 ----------------------------
@@ -1837,9 +1852,9 @@ Encode timing
 -------------
 
 Encode jobs are taken in encode-ring order, each after the one ahead of it. A
-descriptor enters the encode job queue two cycles after the second beat of its
-read is accepted. Let h_k be the first cycle on which job k is at the head of
-the queue. That is the cycle after the job ahead of it left the head, or the
+descriptor enters the encode job queue three cycles after the handshake of the
+second beat of its read. Let h_k be the first cycle on which job k is at the
+head of the queue. That is the cycle after the job ahead of it left the head, or the
 second cycle after job k entered an empty queue. Job k leaves the queue, and
 its ``ENC_QUEUE`` entry is returned, on cycle h_k - 1. It leaves the head on
 the cycle of its refusal or of its payload read issue, one cycle before its
@@ -1850,11 +1865,11 @@ latest strobe, counting a strobe on that cycle, carries ``START``. An encode
 job starts on the first cycle at or after its tick on which the encoder can
 take it. It issues its payload read (see AXI4 master) on the cycle before its
 start, which is the cycle on which it leaves the head. The earliest start is
-c + 2, and a later one follows when all four payload slots of the encoder are
-taken, when eight reads are outstanding, or when the cycle before the start
-would begin with two reads in the read address buffer. A job that waits at
-the head for its tick, with a free slot and the read channel free, therefore
-starts on tick + 2, and its ``START_OFFSET`` is 2. ``START_OFFSET`` counts
+c + 2, and a later one follows when on the cycle before it all four payload
+slots of the encoder are taken, eight reads are outstanding, or the read
+address buffer holds two reads. A job that waits at the head for its tick,
+with a free slot, fewer than eight reads outstanding and fewer than two reads
+in the read address buffer, therefore starts on tick + 2, and its ``START_OFFSET`` is 2. ``START_OFFSET`` counts
 from the tick to the start.
 An encode job counts toward the encoder's limit from its start through the
 cycle on which its ``DONE`` or ``BUS_ERROR`` record is produced, so a job
@@ -1864,15 +1879,25 @@ it: four in the payload slots and eight between the encoder's front end and
 their ``DONE`` record. A start can also wait while fewer jobs count, as
 given above for the payload slots.
 
-The payload read's address is presented on ``m_axi`` from the start cycle,
-unless an address was presented and not accepted on the cycle before the
-start. The payload read then waits behind that address and is presented from
-the cycle after that address's handshake, with no other address between them.
-Seen at the ports, let p be the first cycle on which the payload read's
-address is presented. When no address was presented on p - 1, the start is
-p. Otherwise let q be the first cycle on which the address presented on p - 1
-was presented. The start is then a cycle from q + 1 to p, and it is p when
-q = p - 1. While ``m_axi_arready`` is high the start is always p.
+A payload slot is taken from the start. It is free again from the cycle
+after the job leaves it for the encoder's front end, which is two cycles after
+the handshake of the payload read's second beat at the earliest, and not
+before the job ahead of it has left its slot. A job whose payload read
+returned an error leaves its slot in the same way, without entering the front
+end.
+
+The start s is the first cycle from c + 2 on such that, on cycle s - 1, a
+payload slot is free, fewer than eight reads are outstanding (see AXI4 master)
+and the read address buffer holds fewer than two reads. The buffer's reads at the start of cycle s - 1 are
+those issued before s - 1 and not accepted before s - 1. A descriptor read is
+issued on the cycle before its address is first presented, and a payload read
+on the cycle before the start of its job, so the issue cycles of earlier jobs'
+payload reads come from their own starts. The payload read's address is
+presented from s when no address was presented on s - 1 or the one presented
+was accepted on s - 1, and otherwise from the cycle after the handshake of
+that address, with no other address between them. While ``m_axi_arready`` is
+high the start is the first cycle on which the payload read's address is
+presented.
 
 .. list-table:: Refusals of an encode job
    :header-rows: 1
@@ -2055,9 +2080,7 @@ A reset in mid-operation abandons outstanding AXI transactions, a partly
 received occasion and a partly streamed encode job. The AXI peers (the
 interconnect and memory on ``m_axi``, the register master, the demapper and the
 modulator) must be reset with the block. Read data and write responses that
-arrive while no transaction is outstanding are accepted and ignored. A read
-beat or write response accepted on the last cycle before reset is abandoned
-with its transaction.
+arrive while no transaction is outstanding are accepted and ignored.
 
 A transfer presented on cycle b + 1, while the block is still in reset,
 waits. A transfer presented then or on the first cycle after reset is
