@@ -2967,9 +2967,40 @@ def edge_llr_overflow(name="top_edge_llr_overflow_ue", seed=130):
     return case
 
 
+def edge_busy_index_write(name="top_edge_busy_index_write_ue", seed=131):
+    """A descriptor read held so that its beats are accepted on X to X + 3, with the decode ring
+    disabled behind it. The ring stays busy through X + 5, two cycles after the last beat's
+    handshake, so a DEC_PROD write performed on X + 4 or X + 5 is ignored and one on X + 6
+    takes its value. Each job is refused DEADLINE on its later tick."""
+    case = TopCase(name, seed)
+    case.program()
+    for number, offset in enumerate((-1, 0, 1)):
+        base = 2000 + 10000 * number
+        hold = base + 1000
+        case.tick(base + 5000, 1 + number)
+        desc = timer_job(1 + number, 0x7CE0 + 16 * seed + number, budget=0)
+        case.submit([desc], base, holds={0: hold})
+        case.wait(base + 200)
+        case.write(REG_CTRL, CTRL_CPL_EN)
+        write = hold + topcase.DESC_BEATS - 1 + 2 + offset
+        probe = 0x40 + number
+        case.write_on(write, REG_DEC_PROD, probe)
+        case.wait(write + 50)
+        case.expect_reg(REG_DEC_PROD, probe if offset > 0 else case.producer)
+        if offset > 0:
+            case.write(REG_DEC_PROD, case.producer)
+        case.write(REG_CTRL, CTRL_CPL_EN | CTRL_DEC_EN)
+    case.consume(3)
+    case.finish()
+    case.solve()
+    assert [r.status for r in case.records(0)] == [job.DEADLINE] * 3
+    return case
+
+
 EDGE_CASES = [edge_reset_first_cycle, edge_llr_watermark, edge_llr_status, edge_llr_one_beat,
               edge_llr_last_beat_late_ue, edge_bus_error_slot, edge_coalesce_write,
-              edge_done_slot, edge_read_beside_write, edge_llr_overflow]
+              edge_done_slot, edge_read_beside_write, edge_llr_overflow,
+              edge_busy_index_write]
 EDGE_GNB_CASES = [edge_llr_last_beat_late_gnb]
 CASES += EDGE_CASES
 GNB_CASES += EDGE_GNB_CASES

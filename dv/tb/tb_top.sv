@@ -1534,6 +1534,12 @@ module tb_top;
       if (m_axi_arvalid && m_axi_arready) enc_request_open = 1'b0;
       // the first cycle of the address on the port, kept for the next cycle
       ar_first = ar_prev_valid && !ar_prev_accepted ? ar_prev_first : cyc;
+      // a descriptor read is issued only on a cycle that begins with the read address buffer
+      // empty, the cycle before its address is first presented, so no address was on the port
+      if (m_axi_arvalid && ar_first == cyc && ar_prev_valid &&
+          (m_axi_arlen == 8'd3 || in_enc_ring(m_axi_araddr)))
+        fail($sformatf("descriptor read %h first presented on the cycle after another address",
+                       m_axi_araddr));
       ar_prev_valid = m_axi_arvalid;
       ar_prev_accepted = m_axi_arvalid && m_axi_arready;
       ar_prev_first = ar_first;
