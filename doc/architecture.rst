@@ -183,7 +183,10 @@ whole cycle to spread.
 
 Each unit resets synchronously and forces its readies and valid outputs low
 from its own ``rst``, which is the registered copy, so the block is in reset
-one cycle after the port, and no output follows ``rst`` within a cycle.
+one cycle after the port. On the first cycle of ``rst`` the units still run,
+so fsl_top masks each valid and ready port with the port's ``rst``, one gate
+deep. A handshake that a unit sees on that cycle but the port does not is
+discarded by the reset on the next cycle.
 
 The timer input registers of fsl_top are cleared by the port itself. A
 strobe on the port lands in them on the next cycle, which is the cycle on

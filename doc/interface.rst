@@ -2055,8 +2055,7 @@ block is in reset on every cycle that follows a cycle on which ``rst`` is
 high. When ``rst`` is high on cycles a to b, the block is in reset on
 cycles a + 1 to b + 1, and the first cycle after reset is b + 2. Every rule of this
 specification that names reset, a cycle in reset or the first cycle after
-reset counts these cycles of the block, not the cycles of the port. On the
-first cycle on which ``rst`` is high the block runs as outside reset.
+reset counts these cycles of the block, not the cycles of the port.
 
 Reset clears every job, queue, credit, ring index, base and size, the register
 slave's holding registers and responses, the occasion buffers and watermark,
@@ -2067,14 +2066,13 @@ reset values of the register map. Every job in flight, decode or encode, is
 abandoned without a record. After reset every ring is disabled until firmware
 programs and enables it.
 
-While the block is in reset no port accepts a transfer. ``s_axil_awready``,
+No port transfers anything from the first cycle on which ``rst`` is high
+through the last cycle in reset, cycles a to b + 1. ``s_axil_awready``,
 ``s_axil_wready``, ``s_axil_arready``, ``s_axis_llr_tready``,
 ``m_axi_rready`` and ``m_axi_bready`` are low, and every valid output is low,
-on every cycle in reset. No output depends on ``rst`` within its own cycle,
-so on the first cycle on which ``rst`` is high the outputs are those of a
-block outside reset, and a transfer that completes on that cycle is
-abandoned with the rest. The peers, which are reset on that cycle with the
-block, must ignore the block's valid outputs on it.
+on each of these cycles. On cycle a they are held low by ``rst`` itself, which
+is the only path from an input port to an output port, through one gate. The
+block's state on cycle a is discarded by the reset that follows.
 
 A reset in mid-operation abandons outstanding AXI transactions, a partly
 received occasion and a partly streamed encode job. The AXI peers (the

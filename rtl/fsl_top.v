@@ -145,6 +145,35 @@ module fsl_top #(
   wire [31:0] occ_seq;
   wire llr_overflow;
 
+  // valid and ready ports of the units
+  wire s_axil_awready_unit;
+  wire s_axil_wready_unit;
+  wire s_axil_bvalid_unit;
+  wire s_axil_arready_unit;
+  wire s_axil_rvalid_unit;
+  wire s_axis_llr_tready_unit;
+  wire m_axi_arvalid_unit;
+  wire m_axi_rready_unit;
+  wire m_axi_awvalid_unit;
+  wire m_axi_wvalid_unit;
+  wire m_axi_bready_unit;
+  wire m_axis_enc_tvalid_unit;
+
+  // The units reset from registered copies of rst, so on the first cycle of rst their
+  // valids and readies still run. The ports are held low from that cycle on.
+  assign s_axil_awready = s_axil_awready_unit && !rst;
+  assign s_axil_wready = s_axil_wready_unit && !rst;
+  assign s_axil_bvalid = s_axil_bvalid_unit && !rst;
+  assign s_axil_arready = s_axil_arready_unit && !rst;
+  assign s_axil_rvalid = s_axil_rvalid_unit && !rst;
+  assign s_axis_llr_tready = s_axis_llr_tready_unit && !rst;
+  assign m_axi_arvalid = m_axi_arvalid_unit && !rst;
+  assign m_axi_rready = m_axi_rready_unit && !rst;
+  assign m_axi_awvalid = m_axi_awvalid_unit && !rst;
+  assign m_axi_wvalid = m_axi_wvalid_unit && !rst;
+  assign m_axi_bready = m_axi_bready_unit && !rst;
+  assign m_axis_enc_tvalid = m_axis_enc_tvalid_unit && !rst;
+
   // reset registered at the edge, one copy per unit
   // The copies are kept so that synthesis does not merge them into one flop that drives
   // the reset of the whole block.
@@ -203,20 +232,20 @@ module fsl_top #(
       .rst(regs_rst_reg),
       .s_axil_awaddr(s_axil_awaddr),
       .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
+      .s_axil_awready(s_axil_awready_unit),
       .s_axil_wdata(s_axil_wdata),
       .s_axil_wstrb(s_axil_wstrb),
       .s_axil_wvalid(s_axil_wvalid),
-      .s_axil_wready(s_axil_wready),
+      .s_axil_wready(s_axil_wready_unit),
       .s_axil_bresp(s_axil_bresp),
-      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bvalid(s_axil_bvalid_unit),
       .s_axil_bready(s_axil_bready),
       .s_axil_araddr(s_axil_araddr),
       .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
+      .s_axil_arready(s_axil_arready_unit),
       .s_axil_rdata(s_axil_rdata),
       .s_axil_rresp(s_axil_rresp),
-      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rvalid(s_axil_rvalid_unit),
       .s_axil_rready(s_axil_rready),
       .irq(irq),
       .symbol_strobe(regs_strobe_reg),
@@ -298,14 +327,14 @@ module fsl_top #(
       .m_axi_arburst(m_axi_arburst),
       .m_axi_arcache(m_axi_arcache),
       .m_axi_arprot(m_axi_arprot),
-      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arvalid(m_axi_arvalid_unit),
       .m_axi_arready(m_axi_arready),
       .m_axi_rdata(m_axi_rdata),
       .m_axi_rid(m_axi_rid),
       .m_axi_rlast(m_axi_rlast),
       .m_axi_rresp(m_axi_rresp),
       .m_axi_rvalid(m_axi_rvalid),
-      .m_axi_rready(m_axi_rready),
+      .m_axi_rready(m_axi_rready_unit),
       .m_axi_awaddr(m_axi_awaddr),
       .m_axi_awid(m_axi_awid),
       .m_axi_awlen(m_axi_awlen),
@@ -313,17 +342,17 @@ module fsl_top #(
       .m_axi_awburst(m_axi_awburst),
       .m_axi_awcache(m_axi_awcache),
       .m_axi_awprot(m_axi_awprot),
-      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awvalid(m_axi_awvalid_unit),
       .m_axi_awready(m_axi_awready),
       .m_axi_wdata(m_axi_wdata),
       .m_axi_wstrb(m_axi_wstrb),
       .m_axi_wlast(m_axi_wlast),
-      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wvalid(m_axi_wvalid_unit),
       .m_axi_wready(m_axi_wready),
       .m_axi_bid(m_axi_bid),
       .m_axi_bresp(m_axi_bresp),
       .m_axi_bvalid(m_axi_bvalid),
-      .m_axi_bready(m_axi_bready),
+      .m_axi_bready(m_axi_bready_unit),
       .dec_enable(dec_enable),
       .dec_halted(dec_halted),
       .dec_base(dec_base),
@@ -396,7 +425,7 @@ module fsl_top #(
       .s_axis_llr_tuser(s_axis_llr_tuser),
       .s_axis_llr_tlast(s_axis_llr_tlast),
       .s_axis_llr_tvalid(s_axis_llr_tvalid),
-      .s_axis_llr_tready(s_axis_llr_tready),
+      .s_axis_llr_tready(s_axis_llr_tready_unit),
       .llr_rd_en(llr_rd_en),
       .llr_rd_buffer(llr_rd_buffer),
       .llr_rd_addr(llr_rd_addr),
@@ -460,7 +489,7 @@ module fsl_top #(
       .m_axis_enc_tdata(m_axis_enc_tdata),
       .m_axis_enc_tuser(m_axis_enc_tuser),
       .m_axis_enc_tlast(m_axis_enc_tlast),
-      .m_axis_enc_tvalid(m_axis_enc_tvalid),
+      .m_axis_enc_tvalid(m_axis_enc_tvalid_unit),
       .m_axis_enc_tready(m_axis_enc_tready)
   );
 

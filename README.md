@@ -186,7 +186,6 @@ behind them.
 - The lazy-copy proof runs at N = 32, where no stage bank is held in SRAM, so the SRAM banks' ownership is checked in simulation only (the engine bench's ownership shadow).
 - The UE top's worst flop-to-flop path had +116 ps before placement against the 200 ps aimed for runs without wires, from a scheduler register through `rr_start` into rate recovery, because the load-start queue's start test and occasion lookup came after its head multiplexer in the same cycle. Both now start from registers loaded a cycle early from the queue's next head. The scheduler's own run (`make build/synth/sched/summary.txt`, part of `make synth-job`) went from +441 to +794 ps on the paths from a register to `rr_start`, but the tops have not been synthesized again, so the +116 ps is of the old RTL. Both tops' worst paths started at `symbol_strobe` (+21 and +68 ps with a 400 ps input delay). `symbol_strobe` and `slot_time` now drive only the timer input registers in `fsl_top` (see Timer inputs in `doc/architecture.rst`), and the tops have not been synthesized since.
 - `symbol_strobe` and `slot_time` now drive only their edge registers, but other input ports still feed more than a few levels of logic before a flop, found by reading the RTL and not yet measured in a top run: `s_axis_llr_tuser` through the load-start list's 64 occasion compares into the occasion buffer's drop decision, `m_axis_enc_tready` through the coded-bit packer's stall logic, `m_axi_rvalid` and `rresp` through a payload read error into an encode `BUS_ERROR` record and the record merge, `m_axi_wready` through the record writer's hand-over into a FIFO macro's read enable, `m_axi_arready` through the encode payload issue into the credit counters, and `m_axi_bvalid` into the result credit adder. A register on any of them moves a visible cycle of the interface, so each needs its own reviewed change.
-- `rst` is registered at the block's edge, so on the first cycle on which `rst` is high the outputs are still those of the running block, and `s_axil_bvalid`, `s_axil_rvalid` or a valid of `m_axi` or `m_axis_enc` can be high, which the AXI rule for reset does not allow. The peers are reset with the block and must ignore the block's outputs on that cycle (interface specification, Reset). Forcing them low there would put `rst` on a combinational path to the outputs.
 - The sequencer's F and G strobes are registered once per path, as the stage RAM controls are, so each copy drives the enables of one path of `fsl_pe` only. The `op` and `stage` fields of the running instruction still reach every path from one register each (in the last `make synth-dec` runs the worst path of both engines started at the stage register), and no engine has been laid out, so the fan-out after placement is not measured.
 - The deinterleaver's read side and the CRC row table decode their macro controls in their own cycle, and both meet the clock in their unit runs. The occasion buffer, which did the same from its stream port, now registers each stored beat with its bank enable and word address and writes it into its macros on the next cycle, so `s_axis_llr_tdata` drives only flops.
 - Memory slower than about 13 cycles to answer a record write paces a long encode run below 2I, because the record writer keeps four writes outstanding.
