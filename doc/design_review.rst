@@ -768,3 +768,81 @@ case, or says why there is none.
      - low
      - The interrupt section says write strobes.
      - None needed, a change of wording.
+   * - Review of the registered edge inputs. The three interface changes
+       disagreed on the cycles in reset. With ``rst`` high on cycle 100
+       only, the units clear from the registered copy at the end of 101,
+       but ``s_axis_llr_tready`` and ``m_axis_enc_tvalid`` followed the port
+       and were high on 101, so a first beat taken on 101 was lost with the
+       edge register and a stale encoder beat was shown.
+     - high
+     - The block is in reset on a + 1 to b + 1 when ``rst`` is high on a to
+       b. Every edge register, slice and buffer clears on the registered
+       copy, and every valid and ready port is also held low by ``rst``
+       itself, so no port transfers anything on a to b + 1.
+       ``s_axis_llr_tready`` is high on b + 2.
+     - ``top_edge_reset_first_cycle_ue`` and the bench's check of every
+       ready and valid port from the first cycle of ``rst`` in
+       ``make test-top``, the reset case of ``tb_enc_back`` in
+       ``make test-enc``, and the ready-after-reset assertion of
+       ``make test-llr-buf``.
+   * - Same review. On cycle a the peers are in reset while the block's
+       valids could still be high, against the AXI reset rule, and AW and W
+       taken on cycle a with a = b would have been answered after reset.
+     - high
+     - As above: the ports are masked with ``rst`` on cycle a, the only path
+       from an input port to an output port, one gate deep. The write and
+       read cycles of the register slave are defined outside reset only.
+     - As above.
+   * - Same review. A sentence of Encode timing still had an encode
+       descriptor enter its queue two cycles after its second beat, one
+       cycle early once read data is registered.
+     - medium
+     - Three cycles after the handshake of the second beat, as everywhere
+       else.
+     - ``top_timer_enc_tick_on_head_*`` and ``top_timer_head_on_tick_*``
+       in ``make test-top``, which aim at h_k.
+   * - Same review. Under an ``m_axi_arready`` stall, whether an encode job
+       started or was refused ``LATE`` depended on the issue cycle of a
+       waiting descriptor read, which the ports do not show (descriptor
+       presented from 20, ``arready`` low 20 to 24, encode tick on 21 with
+       ``LATEST_START`` 2).
+     - high
+     - A descriptor read is issued only on a cycle that begins with the read
+       address buffer empty, so only a payload read ever waits behind
+       another address, and the start follows from the ports.
+     - ``a_descriptor_into_empty`` and ``a_descriptor_presented_next`` of
+       ``fsl_dma_chk`` in every top-level case, the same assertion in the
+       ``fsl_ring_enc-bmc`` harness of ``make formal-ci`` (which fails at
+       step 10 with the old issue rule), and the ``START_OFFSET`` check of
+       the seeded random cases with ``arready`` stalls in ``make test-top``.
+   * - Same review. The counts that gate an encode start or a register value
+       (reads outstanding, payload slots, ``DEC_BUSY`` and ``ENC_BUSY``,
+       ``RECORD_WRITE``, the encoder's twelve jobs) had no stated cycles, and
+       the registers moved them by one, so an index write to a disabled
+       ring on the last busy cycle was undefined.
+     - medium
+     - Each count is defined from the issue cycle and the handshake of the
+       last beat or response, and an encode job counts from its start
+       through the cycle its record is produced.
+     - ``top_edge_busy_index_write_ue`` in ``make test-top``.
+   * - Same review. The occasion buffer's ready rule read "the beat accepted
+       on the current cycle leaves the port inside an occasion", so with
+       ``tvalid`` low inside an occasion the ready fell and stayed low.
+     - medium
+     - The ready stays high while the port is inside an occasion at the end
+       of the cycle.
+     - ``a_ready_inside_port_occasion`` in ``make test-llr-buf``.
+   * - Same review. With the ``DONE`` record produced a cycle after the last
+       beat, ``DONE_SLOT`` named the slot of a strobe on that later cycle
+       while ``OBSERVED`` counted to the beat.
+     - medium
+     - ``DONE_SLOT`` is the slot of the latest strobe on the cycle the last
+       beat is accepted, counting a strobe on that cycle.
+     - ``top_edge_done_slot_ue`` in ``make test-top``.
+   * - Same review. A record's write data could be handed to the write
+       buffer before its own address handshake while ``m_axi_awready`` was
+       low, so ``m_axi_wvalid`` could rise before the burst's address.
+     - medium
+     - The hand-over waits for the record's address handshake as well.
+     - ``a_hand_over_after_address`` of the record writer's checker in every
+       top-level case.
