@@ -816,7 +816,7 @@ module tb_top;
       i++;
     timer_phase.insert(i, phase);
     timer_cycle.insert(i, cycle);
-    timer_slot.insert(i, slot);
+    timer_slot.insert(i, {32'd0, slot});
   endtask
 
   // With the modulator holding the stream, wait for the last beat of job tag on the port, let
