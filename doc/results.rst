@@ -48,7 +48,8 @@ of its own. ``JOBS`` make targets run at a time. The target fails on a killed
 row that survives and on any row that is neither killed, proved equivalent
 nor waived.
 
-Outside CI, and not as a make target, seeded cases of
+Outside CI, and not as a make target, and before the edge registers of the
+block's inputs were added, seeded cases of
 ``python scripts/gen_top_random.py --stress --build <build> --seed <seed> --out build/<folder>``
 were run one by one on the ``make test-top`` bench binaries, with the bound
 checkers: 51 UE cases (seeds 31001 to 31078), 47 UE cases with the 16-bit
@@ -1012,7 +1013,9 @@ cores, and the ``fsl_llr_buf`` run at about 7, so their wall times are longer
 than on an idle machine. The runs of the table are of the RTL before the
 per-path F and G strobe registers of the engine, the registered start test and
 the credit hold of the scheduler and the input stage of the occasion buffer,
-and were not made again on the present RTL:
+and were not made again on the present RTL, except those of fsl_regs,
+fsl_dma, fsl_llr_buf and fsl_enc_back_stream, which were made again after the
+edge registers were added:
 
 .. list-table::
    :header-rows: 1
@@ -1059,25 +1062,25 @@ and were not made again on the present RTL:
      - 576
      - 14 min
      - ``make synth-crc``
-   * - fsl_regs
-     - 4,558
-     - 438
+   * - fsl_regs, with the register slave's holding registers
+     - 5,468
+     - 598
      - 0
-     - 889
-     - 
+     - 1,038
+     - under 1 min
      - ``make synth-job``
-   * - fsl_dma, with the encode ring
-     - 13,406
-     - 3,015
+   * - fsl_dma, with the encode ring and the memory port registers
+     - 14,613
+     - 3,346
      - 7
-     - 970
+     - 1,019
      - 1 min
      - ``make synth-job``
-   * - fsl_llr_buf
-     - 4,352
-     - 221
+   * - fsl_llr_buf, with the stream's edge register
+     - 4,712
+     - 445
      - 24
-     - 794
+     - 861
      - under 1 min
      - ``make synth-job``
    * - fsl_sched, UE (6,208 flops in the record merge), with the late reservation
@@ -1157,12 +1160,12 @@ and were not made again on the present RTL:
      - 945
      - under 2 min
      - ``make build/synth/enc_back_uci_read/summary.txt`` (a run of ``make synth-enc``)
-   * - fsl_enc_back_stream
-     - 569
-     - 116
+   * - fsl_enc_back_stream, with the output slice
+     - 1,034
+     - 201
      - 0
-     - 1,016
-     - under 2 min
+     - 1,122
+     - under 1 min
      - ``make build/synth/enc_back_stream/summary.txt`` (a run of ``make synth-enc``)
 
 The unit runs that were added for layout are of the current RTL. Each took
@@ -1211,19 +1214,15 @@ about a minute or less:
 The worst setup path of ``dec_seq_n512_l8`` runs from the ``n_log`` input to
 the ``fold_next`` output through 18 cells, so it carries both port delays.
 
-The full-size runs below are of the RTL before the timer input registers. The
-engines were built as parts of ``make synth-top`` (the same runs as ``make
-synth-dec``), two at a time with the scheduler, rate-recovery and construction
-parts beside them, while the machine carried a load average of 15 to 30 on
-eight cores. Each top was then linked from those parts and a new scheduler
-part of the current RTL, the two tops side by side. The top runs were made
-before the list-size field of the build register in ``fsl_regs`` was given its
-width, which does not change its value. Every slack is before placement. The
-worst path of each top starts at the ``symbol_strobe`` port, whose input delay
-is 400 ps (``syn/fsl.sdc``), so the worst flop-to-flop path is given too.
-These runs were made before ``symbol_strobe`` and ``slot_time`` were
-registered in ``fsl_top``, after which the two ports drive only the timer
-input registers, and the tops have not been synthesized again:
+The full-size runs below are of the present RTL. ``make synth-top`` built
+the engines, scheduler, rate-recovery and construction parts one after
+another, then linked and timed each top. The engine, rate-recovery and
+construction parts were synthesized from files that have not changed since,
+so only the scheduler parts and the tops were built again after the edge
+registers were added. Each top's sta also finds, for every input port, the
+worst setup path that starts at it and counts its cells (``input_depth.txt``
+in the run's folder), and ``make synth-top`` fails when one has more than
+four (``SYNTH_INPUT_DEPTH_MAX``). Every slack is before placement:
 
 .. list-table::
    :header-rows: 1
@@ -1235,89 +1234,53 @@ input registers, and the tops have not been synthesized again:
      - worst setup slack (ps)
      - worst hold slack (ps)
      - worst path
-     - worst flop-to-flop slack (ps) and path
+     - deepest input port
      - wall time
      - measured by
    * - ``dec_n512_l8``, fsl_dec, N 512, L = 8, downlink
-     - 725,199
-     - 85,839
+     - 831,820
+     - 85,677
      - 35
-     - 585
+     - 768.8
      - 5.9
-     - ``u_seq`` stage register to a bank result register of ``u_pe``, 29 cells
-     - the same
-     - 122 min
+     - ``u_seq`` stage register to a partial-sum register of ``u_psum``, 23 cells
+     - 
+     - 46 min
      - ``make synth-dec``
    * - ``dec_n1024_l8_up``, fsl_dec, N 1024, L = 8, uplink
-     - 702,720
-     - 72,242
+     - 808,203
+     - 71,557
      - 139
-     - 537
+     - 715.9
      - 5.9
-     - ``u_seq`` stage register to a stage LLR register of ``u_pe``, 30 cells
-     - the same
-     - 145 min
+     - channel buffer read register to a bank result register of ``u_pe``, 22 cells
+     - 
+     - 49 min
      - ``make synth-dec``
    * - ``top_ue1``, fsl_top, two engines at N 512, L = 8, and the encoder
-     - 1,879,664
-     - 228,940
+     - 2,096,128
+     - 229,500
      - 135
-     - 21
-     - 43.6
-     - ``symbol_strobe`` to a record entry of the scheduler's merge, 34 cells
-     - 116, an unnamed scheduler register through the scheduler's ``rr_start`` output into ``k_reg`` of rate recovery, 42 cells
-     - 27 min for the link and sta, after its parts
+     - 234.1
+     - 5.9
+     - the encoder's timer strobe register to a record entry of the scheduler's merge, 38 cells
+     - 4 cells, ``s_axis_llr_tvalid`` and ``m_axis_enc_tready``
+     - 14 min for the link and sta, after its parts
      - ``make synth-top``
    * - ``top_gnb1``, fsl_top, one engine at N 1024, L = 8, uplink, and the encoder
-     - 1,094,979
-     - 123,394
+     - 1,203,547
+     - 123,593
      - 238
-     - 68
-     - 43.6
-     - ``symbol_strobe`` to a record entry of the scheduler's merge, 34 cells
-     - 264, an unnamed scheduler register to ``loading_end_reg`` of its load-start queue, 38 cells
-     - 24 min for the link and sta, after its parts
+     - 379.1
+     - 5.9
+     - the encoder's timer strobe register to a record entry of the scheduler's merge, 34 cells
+     - 4 cells, ``s_axis_llr_tvalid`` and ``m_axis_enc_tready``
+     - 10 min for the link and sta, after its parts
      - ``make synth-top``
 
-After these runs, the start test and the occasion lookup of the load-start
-queue were moved a cycle ahead. ``fsl_fifo`` gives the word that its head
-will hold on the next cycle (``m_data_next``), and ``fsl_sched_launch``
-registers from it the compare of the load start with the next cycle count,
-the occasion and the extent. ``rr_start`` and ``load_start`` then no longer
-wait for the head multiplexer and a 32-bit compare, and ``occ_query_seq``
-leaves a flop. Every load start, ``rr_start``, tracker push and cancel status
-stays on its cycle. The scheduler's UE run
-(``make build/synth/sched/summary.txt``, one run of ``make synth-job``) was
-made before and after the change, and its paths to ``rr_start`` were read
-with ``report_checks -to rr_start`` on its netlist:
-
-.. list-table::
-   :header-rows: 1
-
-   * - scheduler UE run
-     - before
-     - after
-   * - cells, flops
-     - 123,908, 19,028
-     - 123,764, 19,060
-   * - worst slack to ``rr_start`` from a register (ps)
-     - 441, from the head multiplexer's read pointer, 24 cells
-     - 794
-   * - worst slack to ``rr_start`` from the occasion query inputs (ps)
-     - 510
-     - 493, from ``occ_query_length`` through the extent compare
-   * - arrival at ``occ_query_seq`` (ps)
-     - 850
-     - 108
-   * - worst slack of the run (ps)
-     - 441, at ``rr_start``
-     - 471, ``symbol_strobe`` to the job queue's pop
-   * - worst flop-to-flop slack (ps)
-     - 644, to the load-start queue's RAM write pointer
-     - 529, inside the latency unit, whose logic did not change
-
-The tables above keep the figures of the RTL before the change, and the
-tops have not been synthesized again.
+The worst path of both tops now starts at a flop. The only path from an input
+port to an output port is ``rst`` through the mask of each valid and ready
+port, three cells in the UE top.
 
 Gate level
 ----------
@@ -1502,15 +1465,15 @@ the same rule with the run given on the command line (for example
      - part of the block
    * - ``enc_back_stream``
      - fsl_enc_back_stream
-     - 569
+     - 1,034
      - stream stage of fsl_enc_back
    * - ``regs``
      - fsl_regs, ENGINES 2, DEC_N_MAX 512
-     - 4,558
+     - 5,468
      - whole unit
    * - ``llr_buf``
      - fsl_llr_buf, 24 macros
-     - 4,352
+     - 4,712
      - whole unit
    * - ``enc_cache_store``
      - fsl_enc_cache_store, SLOTS 8, SLOT_W 3, USERS_W 2, 9 macros
@@ -1528,6 +1491,20 @@ the same rule with the run given on the command line (for example
      - fsl_dec_seq, SCH_AW 9, SRAM_AW 3, BANKS 8, LM_AW 6, CH_WORD_AW 2
      - 1,640
      - sequencer of a UE engine
+   * - ``sched_latency_n256``
+     - 37,005
+     - 0
+     - 41 %
+     - 271.6
+     - 40.9
+     - 1031.9
+     - 25.6
+     - 0
+     - 201 to 238
+     - 118 to 145
+     - 0
+     - 0
+     - 94 min
    * - ``sched_timer``
      - fsl_sched_timer, CYCLE_W 32, N_STROBE 4, C_SCH 32
      - 2,126
@@ -1562,7 +1539,7 @@ the same rule with the run given on the command line (for example
      - load-start queue and launch of fsl_sched
    * - ``dma``
      - fsl_dma, ENCODER 1, 7 macros
-     - 13,406
+     - 14,613
      - whole unit
    * - ``enc_xform``
      - fsl_enc_xform
@@ -1698,19 +1675,19 @@ sinks at each corner.
      - 0
      - 21 min
    * - ``enc_back_stream``
-     - 924
+     - 1,412
      - 0
-     - 53 %
-     - 954.2
-     - 29.7
-     - 1136.1
-     - 26.4
+     - 47 %
+     - 1069.1
+     - 27.0
+     - 1188.1
+     - 25.6
      - 0
-     - 105 to 122
-     - 49 to 56
+     - 129 to 140
+     - 64 to 69
      - 0
      - 0
-     - 3 min
+     - 4 min
    * - ``enc_back_uci``
      - 9,372
      - 0
@@ -1810,19 +1787,19 @@ sinks at each corner.
      - 0
      - 80 min
    * - ``regs``
-     - 6,120
+     - 6,039
      - 0
      - 43 %
-     - 517.3
-     - 50.0
-     - 1088.1
-     - 35.1
+     - 873.3
+     - 36.7
+     - 1141.2
+     - 26.8
      - 0
-     - 130 to 152
+     - 132 to 155
      - 67 to 79
      - 0
      - 0
-     - 18 min
+     - 13 min
    * - ``sched_admit``
      - 16,678
      - 0
@@ -1897,10 +1874,10 @@ sinks at each corner.
 Cells are the placed standard cells with tap cells, buffers and hold buffers,
 and without fill cells. Utilisation is that of the placed cells and macros in
 the core. The wall time runs from the start to the end of each run's flow.
-The runs went three to five at a time, each as its own ``make pnr
-PNR_RUNS=<run> PNR_CORES=3`` in its own clone, beside proofs, unit tests, the
-gate-level checks and a CI run, so the wall times are longer than on an idle
-machine.
+Each run was its own ``make pnr PNR_RUNS=<run>`` in its own clone, two to
+five at a time beside other builds, so the wall times are longer than on an
+idle machine. ``sched_latency_n256`` was held for 25 minutes before its
+detailed routing, to leave memory to another run.
 
 Only the runs with macros have hold buffers. Those of ``sched_queue``,
 ``sched_launch`` and ``enc_cache_store`` sit on paths from input ports to the
@@ -1910,19 +1887,21 @@ data pins. ``sched_launch`` repairs hold with a 20 ps margin
 (``syn/config.mk``), because its first run with this SDC, without the margin,
 left -3.1 ps of BC hold on such a path after routing. The worst BC hold path of
 ``pe_path_n1024`` (+3.5 ps) is one of those. The worst setup paths of
-``regs``, ``path_l8``, ``pe_path_n1024``, ``enc_back_fill``, ``enc_xform``,
+``path_l8``, ``pe_path_n1024``, ``enc_back_fill``, ``enc_xform``,
 ``enc_cache_store``, ``sched_timer`` and ``dec_seq_n512_l8`` start at input
-ports (``regs`` at ``s_axil_wdata`` through the doorbell check to the encode
-ring's producer index, ``path_l8`` at ``split_pen1`` into its selector), and
-the others run from a flop or a macro to a flop or an output.
+ports of the unit (``path_l8`` at ``split_pen1`` into its selector), and the
+others run from a flop or a macro to a flop or an output (``regs`` from its
+write data holding register to the decode ring's producer index,
+``sched_latency_n256`` from a latency term register to the ``lat_t_sum``
+output).
 
 Runs without a clean row
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each run of ``PNR_RUNS`` that has no row above is listed here with its state
-and its best figure. Rows made with the SDC before its port delays followed
-the clock tree are not kept, because every path from a port was timed
-differently.
+Each run of ``PNR_RUNS`` without a row above is listed with its state and its
+best figure. A run stopped by the kernel's out-of-memory killer counts as an
+attempt. The figures after global routing are the flow's worst over both
+corners, on estimated parasitics.
 
 .. list-table::
    :header-rows: 1
@@ -1930,17 +1909,33 @@ differently.
    * - run
      - state
    * - ``ratercv_n1024``
-     - Missed after two runs. The first (under the earlier SDC) stopped in macro placement at 40 % utilisation (``MPL-0065``, its 34 macros and their halos did not fit). The second, at 20 %, stopped in power grid generation (``PDN-0233``): the platform's macro grid found no strap over seven of the 32 fakeram_512x8 macros of the coded-bit deinterleaver, which are 4.2 um wide. No figure past floorplan.
+     - Missed after two attempts. At 40 % utilisation macro placement failed
+       (``MPL-0065``), and at 20 % the power grid (``PDN-0233``): the
+       platform's macro grid put no strap over seven of the 32 fakeram_512x8
+       macros, which are 4.2 um wide. No figure past floorplan.
+   * - ``crc_l2``
+     - One attempt, stopped by the out-of-memory killer in detailed routing
+       at 9.1 GB. After global routing: +176.8 ps setup, +41.0 ps hold.
+   * - ``psum_l8_n64``
+     - One attempt, stopped by the out-of-memory killer in detailed routing
+       at 11.0 GB. After global routing: +241.6 ps setup, +39.9 ps hold.
    * - ``enc_back_uci_read``
-     - Stopped by the kernel's out-of-memory killer in detailed routing at 10.1 GB, with four other layout runs and a CI run on the machine. After global routing it had 31,566 cells, +289.4 ps of setup and +51.5 ps of hold slack (the flow's worst over both corners, estimated parasitics). Not run again.
+     - One attempt, stopped by the out-of-memory killer in detailed routing
+       at 10.1 GB. After global routing: 31,566 cells, +289.4 ps setup,
+       +51.5 ps hold.
    * - ``construct_n512``
-     - Stopped by the out-of-memory killer in detailed routing at 7.5 GB, beside four other runs and unit builds. After global routing it had 30,728 cells, +751.9 ps of setup and +25.9 ps of hold slack. A second run was in detailed routing and had not finished when this table was made.
-   * - ``construct_n1024``
-     - Stopped during synthesis to leave memory to the other runs. Not run again.
-   * - ``llr_buf``, ``dma``, ``enc_rows``
-     - Clean under the earlier SDC, not run with this one.
-   * - ``pe_cross_n512_l4``, ``dec_chbuf_n256``, ``sched_record_d8``, ``ratercv_n256``, ``crc_l2``, ``psum_l8_n64``, ``sched_latency_n256``, ``crc_l4``
-     - Not started.
+     - One attempt, stopped by the out-of-memory killer in detailed routing
+       at 7.5 GB, and a second stopped unfinished. After global routing:
+       30,728 cells, +751.9 ps setup, +25.9 ps hold.
    * - ``pe_cross_n32_l2``
-     - Stopped by the out-of-memory killer three minutes into detailed routing at 12.3 GB, beside three other runs. Its 6,514 ports set a die of 44,210 um2 at 1.5 % utilisation, which the detailed router's memory follows. After global routing it had 16,168 cells, +456.0 ps of setup and +34.5 ps of hold slack. Not run again.
-
+     - One attempt, stopped by the out-of-memory killer in detailed routing
+       at 12.3 GB. Its 6,514 ports set a die of 44,210 um2 at 1.5 %
+       utilisation. After global routing: 16,168 cells, +456.0 ps setup,
+       +34.5 ps hold.
+   * - ``llr_buf``, ``dma``
+     - Clean under the earlier SDC and RTL. The edge registers changed both
+       units, and their new runs have not finished.
+   * - ``sched_record_d8``, ``dec_chbuf_n256``, ``ratercv_n256``, ``enc_rows``
+     - Started, not finished.
+   * - ``construct_n1024``, ``pe_cross_n512_l4``, ``crc_l4``
+     - Not run.

@@ -34,10 +34,13 @@ software is `sw/fsl_regs.h`.
 ## Status
 
 Both builds contain every unit and feature of the block's requirements, and
-`make ci` passes with no known failure. The `ID` register reads version 1.0,
-but release 1.0 is not yet stated, because a release also needs every part of
-the block laid out cleanly by `make pnr` and both tops synthesized again on
-the present RTL (see Known issues).
+`make ci` passes with no known failure. Every input port reaches a flop
+through at most four cells, because the block registers its inputs at its
+edge (`rst`, the AXI4-Lite requests, the memory port's read data and write
+responses, the LLR stream, and output buffers behind the memory port's and the
+encoder stream's readies). The `ID` register reads version 1.0, but release 1.0
+is not yet stated, because a release also needs every part of the block laid
+out cleanly by `make pnr` (see Known issues).
 
 ## Features
 
@@ -144,11 +147,8 @@ each step and ends with a `N passed, N failed` line over the six steps.
 
 Every figure comes from the make target named beside it. The details of each
 run, the frame error rate curves, the formal runs, synthesis, the gate-level
-checks and the layout runs are in `doc/results.rst`. The synthesis figures
-were measured before the last changes to the engine's strobe registers, the
-scheduler's load-start list and credits, the occasion buffer's input stage,
-the timer input registers and the module splits for layout, and have not
-been measured again. `make gates` passed on the present RTL.
+checks and the layout runs are in `doc/results.rst`. The synthesis figures of
+the engines and tops are of the present RTL.
 
 | figure | value | target | measured by |
 |---|---|---|---|
@@ -161,11 +161,12 @@ been measured again. `make gates` passed on the present RTL.
 | encoder streams against the model (DCI, BCH, UCI with PC bits, repetition, puncturing, shortening, loopback through the decoder) | exact | exact | `make test-top` (`top_enc_*`, `top_gnb_enc_*`) |
 | encoder interval, first beats of DCI jobs k and k + 2 (N = 256, E = 216) | 9 cycles at most | 2I = 9 | `make test-top` (`top_enc_rate_32`) |
 | fixed point at L = 8 against the floating-point CA-SCL decoder with exact f, Es/N0 gap at FER 1e-2 (DCI, UCI, short UCI) | 0.015, 0.095, 0.003 dB | 0.25 dB | `make fer` (seed 1) |
-| line and branch coverage of the RTL, per build | 99.7 % and 99.4 % | 90 % | `make coverage` |
+| line and branch coverage of the RTL, per build | 99.8 % and 99.6 % | 90 % | `make coverage` |
 | mutants | 30 killed, 8 equivalent, 1 waived | 30 rows, at most 2 waived | `make mutants` |
 | formal runs in CI, among them the completion ring lossless and ordered for decode and encode records and the scheduler's decision contract and launch, unbounded | 28 of 28 passed | all pass | `make formal-ci` |
-| worst setup slack before placement at 480 MHz, UE and gNB engines | +585 ps, +537 ps | 0 | `make synth-dec` |
-| worst setup slack before placement at 480 MHz, UE and gNB tops | +21 ps, +68 ps | 0 | `make synth-top` |
+| worst setup slack before placement at 480 MHz, UE and gNB engines | +769 ps, +716 ps | 0 | `make synth-dec` (as parts of `make synth-top`) |
+| worst setup slack before placement at 480 MHz, UE and gNB tops, the worst path of each from a flop | +234 ps, +379 ps | 0 | `make synth-top` |
+| cells from any input port to its first flop or to an output port, UE and gNB tops | 4, 4 | at most 4 | `make synth-top` |
 | reduced UE netlist (one engine, N 128, L = 2): loopback case with a decode record and an encode stream | pass | pass | `make gates-top` |
 | reduced UE netlist from X, every control output known after reset | pass | pass | `make gates-x` |
 | layout runs with every net routed, no DRC and no negative slack at both corners (17 of the 33 runs of `PNR_RUNS`) | `dec_seq_n512_l8`, `enc_back_fill`, `enc_back_select`, `enc_back_stream`, `enc_back_uci`, `enc_cache_store`, `enc_crc`, `enc_xform`, `path_l8`, `pe_node`, `pe_path_n1024`, `regs`, `sched_admit`, `sched_engine`, `sched_launch`, `sched_queue`, `sched_timer` | every run of `PNR_RUNS` | `make pnr` |
@@ -175,7 +176,7 @@ been measured again. `make gates` passed on the present RTL.
 Each line gives the issue and its reason. `doc/results.rst` gives the runs
 behind them.
 
-- `make pnr` has not run its list to the end. 17 of its 33 runs have clean rows with the present RTL, configuration and SDC: `dec_seq_n512_l8`, `enc_back_fill`, `enc_back_select`, `enc_back_stream`, `enc_back_uci`, `enc_cache_store`, `enc_crc`, `enc_xform`, `path_l8`, `pe_node`, `pe_path_n1024`, `regs`, `sched_admit`, `sched_engine`, `sched_launch`, `sched_queue`, `sched_timer`. `ratercv_n1024` is missed after two runs: the first stopped in macro placement at 40 % utilisation (`MPL-0065`), and the second, at 20 %, in power grid generation (`PDN-0233`), because the platform's macro grid put no strap over seven of its 32 narrow fakeram_512x8 macros. `enc_back_uci_read`, `construct_n512` (whose second run has not finished) and `pe_cross_n32_l2` were stopped by the out-of-memory killer in detailed routing with other runs on the machine, after global routing with positive setup and hold slack (`pe_cross_n32_l2` at 12.3 GB, on the die of 44,210 um2 that its 6,514 ports need). `llr_buf`, `dma` and `enc_rows` were clean under the earlier SDC and have not been run with this one, and the other runs have not been started, because a run of 15,000 to 40,000 cells takes 40 minutes to two and a half hours and 5 to 12 GB.
+- `make pnr` has not run its list to the end. 18 of its 33 runs have clean rows with the present RTL, configuration and SDC: `dec_seq_n512_l8`, `enc_back_fill`, `enc_back_select`, `enc_back_stream`, `enc_back_uci`, `enc_cache_store`, `enc_crc`, `enc_xform`, `path_l8`, `pe_node`, `pe_path_n1024`, `regs`, `sched_admit`, `sched_engine`, `sched_latency_n256`, `sched_launch`, `sched_queue`, `sched_timer`. `ratercv_n1024` is missed after two attempts, the second stopped in power grid generation (`PDN-0233`) because the platform's macro grid put no strap over seven of its 32 narrow fakeram_512x8 macros. `crc_l2`, `psum_l8_n64`, `enc_back_uci_read`, `construct_n512` and `pe_cross_n32_l2` have one attempt each, stopped by the out-of-memory killer in detailed routing at 7.5 to 12.3 GB with other work on the machine's 23 GB, after global routing with positive setup and hold slack. `llr_buf` and `dma`, which the edge registers changed, and `sched_record_d8`, `dec_chbuf_n256`, `ratercv_n256` and `enc_rows` were started and have not finished, and `construct_n1024`, `pe_cross_n512_l4` and `crc_l4` have not run. A run of 25,000 to 40,000 cells takes about an hour and up to 12 GB in detailed routing, so only one such run can route at a time here.
 - `fsl_pe` itself has no layout run, because a layout run includes its path modules (72,614 cells at N = 32, L = 2), so only its parts are in `PNR_RUNS`: `fsl_pe_node`, `fsl_pe_path` (at N = 1,024) and the cross-path `fsl_pe_cross` at L = 2 and L = 4 (84,162 cells at the shipped L = 8). `fsl_psum`, `fsl_sched_latency`, the UE build's `fsl_ratercv`, the engine's channel buffer `fsl_dec_chbuf` (46,627 cells at N = 512) and the record merge `fsl_sched_record` (47,412 cells in the UE build) have reduced-size runs in `PNR_RUNS` that have not run yet. The record merge's run is at a depth of 8 entries, which is legal for the module alone but not in the scheduler, which needs 16.
 - The scheduler's descriptor parser `fsl_sched_parse` and the logic of `fsl_sched.v` itself have no layout run and are timed only by `make synth-job`. The parser has no register, and the synthesis timing script stops on a design without one.
 - `make gates-top` runs one case on the netlist in a two-state simulator that starts every flop and macro word at a random value, so an unknown left by reset is seen only by `make gates-x`, which runs 600 cycles without traffic.
@@ -184,12 +185,11 @@ behind them.
 - The whole-path ring proofs (`fsl_ring-prove`, `fsl_ring_enc-prove`) have not finished, so the fetch unit's contract, on which the unbounded completion-side proofs rest, is checked from reset to depth 17 only (two descriptors of each ring). The completion-side proofs also rest on folding record bits that are only ever written with zero, and the encode order rule is proved against a stand-in of the encoder, not the encoder's own record order.
 - The decode result credit that a late job's reservation holds, and with it the bound of the scheduler's load-start list, is checked in simulation only (`fsl_top_credit_chk` and `a_pending_room` in every top-level case), because no proof covers it: the ring proofs tie the hold inputs to zero and the launch proof keeps a two-entry list.
 - The lazy-copy proof runs at N = 32, where no stage bank is held in SRAM, so the SRAM banks' ownership is checked in simulation only (the engine bench's ownership shadow).
-- The UE top's worst flop-to-flop path had +116 ps before placement against the 200 ps aimed for runs without wires, from a scheduler register through `rr_start` into rate recovery, because the load-start queue's start test and occasion lookup came after its head multiplexer in the same cycle. Both now start from registers loaded a cycle early from the queue's next head. The scheduler's own run (`make build/synth/sched/summary.txt`, part of `make synth-job`) went from +441 to +794 ps on the paths from a register to `rr_start`, but the tops have not been synthesized again, so the +116 ps is of the old RTL. Both tops' worst paths started at `symbol_strobe` (+21 and +68 ps with a 400 ps input delay). `symbol_strobe` and `slot_time` now drive only the timer input registers in `fsl_top` (see Timer inputs in `doc/architecture.rst`), and the tops have not been synthesized since.
-- `symbol_strobe` and `slot_time` now drive only their edge registers, but other input ports still feed more than a few levels of logic before a flop, found by reading the RTL and not yet measured in a top run: `s_axis_llr_tuser` through the load-start list's 64 occasion compares into the occasion buffer's drop decision, `m_axis_enc_tready` through the coded-bit packer's stall logic, `m_axi_rvalid` and `rresp` through a payload read error into an encode `BUS_ERROR` record and the record merge, `m_axi_wready` through the record writer's hand-over into a FIFO macro's read enable, `m_axi_arready` through the encode payload issue into the credit counters, and `m_axi_bvalid` into the result credit adder. A register on any of them moves a visible cycle of the interface, so each needs its own reviewed change.
 - The sequencer's F and G strobes are registered once per path, as the stage RAM controls are, so each copy drives the enables of one path of `fsl_pe` only. The `op` and `stage` fields of the running instruction still reach every path from one register each (in the last `make synth-dec` runs the worst path of both engines started at the stage register), and no engine has been laid out, so the fan-out after placement is not measured.
 - The deinterleaver's read side and the CRC row table decode their macro controls in their own cycle, and both meet the clock in their unit runs. The occasion buffer, which did the same from its stream port, now registers each stored beat with its bank enable and word address and writes it into its macros on the next cycle, so `s_axis_llr_tdata` drives only flops.
-- Memory slower than about 13 cycles to answer a record write paces a long encode run below 2I, because the record writer keeps four writes outstanding.
+- Memory that answers a record write later than 4I - 1 cycles after its address handshake paces a long encode run below 2I (interface specification, Encode timing), because the record writer keeps four writes outstanding.
 - An encode `BUS_ERROR` record can pass the `DONE` record of an earlier started encode job, as the specification states, because holding the failed job until the jobs ahead have streamed would leave its payload slot taken and refuse later jobs `LATE` (design review). The encoder's `DONE` records and every decoder engine's results keep issue order.
+- When an encode job's payload read address waits behind another address that `m_axi_arready` holds, the top-level bench checks the job's `START_OFFSET` only against the window from that address's first cycle to its own, because the cycle on which a payload slot frees depends on the encoder's front end, which the ports do not show. Otherwise it checks the exact start.
 - The FER target names py3gpp's floating-point list decoder, which py3gpp 0.6.0 does not have, so the project's floating-point CA-SCL decoder stands in (`make fer` measures against it only).
 - Four mutants that change a reset value (`m004`, `m006`, `m026`, `m034`) are shown equivalent by a SymbiYosys miter from reset, not by eqy or mcy, because eqy compares combinational logic between matched registers and cannot equate different reset values.
 - `make coverage` merges whatever data the test runs left, so after an RTL change it must follow a full `make test`.
