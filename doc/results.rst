@@ -104,20 +104,16 @@ of 38 s to build and 1.59 s instead of 1.36 s to run its cases. Most of the
 test step is bench compilation, so the build cost dominates. ``test-dec``
 took 1,405 CPU seconds (1,753 s wall) with ``JOBS`` = 3 on that machine.
 
-The first full measurement (every test target, then ``make coverage``) gave
-each build 4,112 of 4,140 lines (99.3%) and 1,940 of 1,960 branches (99.0%)
-after the exclusions. Both file lists name the same 61 files, so the two
-figures are equal. Files below 100% are ``fsl_sched_parse.v`` (lines 74 to 89,
-the body of a constant function), ``fsl_regs_ring.v`` (84.8% of lines, 76.7%
-of branches), ``fsl_regs.v``, ``fsl_dec_seq.v`` (the branch for a schedule that
-starts with ``END``, which no legal construction writes), ``fsl_sched_latency.v``
-and one arm in ``fsl_pe.v``. In the CI run below, each build (62 files) had 4,308 of 4,321 lines
-(99.7%) and 2,028 of 2,041 branches (99.4%) after the exclusions, and every
-cover point of the test plans was hit. ``make coverage`` reports a cover point listed in
+In the CI run below, each build (72 files) had 4,403 of 4,412 lines (99.8%)
+and 2,095 of 2,104 branches (99.6%) after the exclusions, and every cover
+point of the test plans was hit. The files below 100% are ``fsl_regs.v``
+(one line), ``fsl_regs_ring.v`` (91.3% of lines, 86.7% of branches) and
+``fsl_sched_parse.v`` (lines 85 to 89, the body of a constant function).
+``make coverage`` reports a cover point listed in
 ``dv/tests/known_failures.txt`` (a line that starts with ``cover``) without
 failing, as ``make test-top`` does for a listed case.
 
-Three branches that no case reaches were excluded after that run, each with
+Three branches that no case reaches are excluded, each with
 its reason in ``dv/coverage_waivers.txt``. The sequencer's branch for a
 schedule that starts with ``END`` and the clamp of ``f`` for a magnitude of 128
 in ``fsl_pe_path.v`` cannot be reached by any code, because the root always emits
@@ -127,19 +123,15 @@ The bound checkers assert both in every engine and top-level case
 branches stay in the RTL, so that a corrupted first schedule word still
 ends in read-out and done and an upset LLR of -128 still gives a legal
 ``f``. The third is the ``default`` arm of the state register of
-``fsl_sched_latency.v``, which returns to idle. New ``make test-dec`` and
-``make test-top`` runs with those assertions passed every case on the same
-RTL as an earlier six-core CI run. Their data merged with that run's (the unit benches
-were not run again) gives each build 4,254 of 4,267 lines (99.7%) and 2,000
-of 2,013 branches (99.4%) with the exclusions, with all three files at 100%.
+``fsl_sched_latency.v``, which returns to idle.
 
 CI run time
 -----------
 
 A clean clone ran ``bash .ci/run`` with an empty home directory on all eight
-cores (``JOBS`` = 8) while four layout runs of ``make pnr`` shared the machine
-(one-minute load averages of 12 to 18). Every step passed. The steps, as
-``make ci`` printed them:
+cores (``JOBS`` = 8) while one layout run routed, the tops were synthesized
+and ``make gates`` ran (one-minute load averages of 8 to 17). Every step
+passed. The steps, as ``make ci`` printed them:
 
 .. list-table::
    :header-rows: 1
@@ -148,40 +140,37 @@ cores (``JOBS`` = 8) while four layout runs of ``make pnr`` shared the machine
      - wall (s)
      - CPU (s)
    * - lint
-     - 79
-     - 196
+     - 103
+     - 217
    * - test
-     - 931
-     - 2,772
-   * - of which ``test-top`` (102 cases)
-     - 536
-     - 1,697
+     - 820
+     - 2,971
+   * - of which ``test-top`` (114 cases)
+     - 450
+     - 1,833
    * - of which ``test-dec``
-     - 182
-     - 692
+     - 163
+     - 691
    * - elab
-     - 185
-     - 418
+     - 137
+     - 431
    * - coverage
-     - 4
+     - 2
      - 2
    * - formal
-     - 342
-     - 870
+     - 273
+     - 876
    * - mutants
-     - 171
-     - 848
+     - 214
+     - 943
    * - ``.ci/run`` in all
-     - 1,731 (28.9 minutes)
+     - 1,563 (26.1 minutes)
      -
 
-The run meets the aim of 30 minutes on eight cores with the layout runs
-beside it. The code has not been run on two cores. An earlier two-core run
-(``taskset -c 0,1``), of the code before the timer input registers, the
-module splits and 22 more top-level cases, took 51.4 minutes beside two
-layout runs, against the limit of 100. Coverage was 4,324 of 4,337 lines
-(99.7%) and 2,046 of 2,059 branches (99.4%) per build, with every cover
-point of the test plans hit.
+The run meets the aim of 30 minutes on eight cores. The present code has not
+been run on two cores, where the limit is 100 minutes. The last two-core run
+(``taskset -c 0,1``), of code with 34 fewer top-level cases, took 51.4
+minutes.
 
 Reference model
 ---------------
@@ -1014,8 +1003,8 @@ than on an idle machine. The runs of the table are of the RTL before the
 per-path F and G strobe registers of the engine, the registered start test and
 the credit hold of the scheduler and the input stage of the occasion buffer,
 and were not made again on the present RTL, except those of fsl_regs,
-fsl_dma, fsl_llr_buf and fsl_enc_back_stream, which were made again after the
-edge registers were added:
+fsl_dma, fsl_llr_buf, fsl_enc_back_stream and fsl_sched, which were made
+again after the edge registers were added:
 
 .. list-table::
    :header-rows: 1
@@ -1083,19 +1072,19 @@ edge registers were added:
      - 861
      - under 1 min
      - ``make synth-job``
-   * - fsl_sched, UE (6,208 flops in the record merge), with the late reservation
-     - 123,908
-     - 19,028
+   * - fsl_sched, UE
+     - 124,298
+     - 19,078
      - 25
-     - 441
-     - 12 min
+     - 488
+     - 5 min
      - ``make synth-job`` (as a part of ``make synth-top``)
-   * - fsl_sched, gNB, with the late reservation
-     - 122,351
-     - 19,225
+   * - fsl_sched, gNB
+     - 122,660
+     - 19,275
      - 25
-     - 495
-     - 12 min
+     - 448
+     - 5 min
      - ``make synth-job`` (as a part of ``make synth-top``)
    * - fsl_ratercv, UE
      - 41,835

@@ -199,4 +199,4 @@ behind them.
 - A RAW code at N <= 64 whose root is a node cannot be decoded. RAW is refused at the top level, and the engine bench's `a_no_root_node` flags such a schedule, but the engine does not refuse it at its input.
 - In RAW mode (engine tests only) the payload output carries the first 192 information bits, so a RAW test with more information bits compares those only.
 - Testbench lint leaves Verilator's style warnings off (declaration initializers, blocking assignments in clocked bench processes, several checkers in one file, unread fields of watched buses). The RTL is linted with them on.
-- `.ci/run` took 28.9 minutes on eight cores beside four layout runs, within the aim of 30. The present code has not been run on two cores, where the limit is 100 minutes, and an earlier two-core run of the code before the timer input registers, the module splits and 22 more top-level cases took 51.4 minutes. The compilation of the coverage-instrumented benches is most of the test step.
+- `.ci/run` took 26.1 minutes on eight cores beside a layout run, the tops' synthesis and `make gates`, within the aim of 30. The present code has not been run on two cores, where the limit is 100 minutes. The last two-core run, of code with 34 fewer top-level cases, took 51.4 minutes. The compilation of the coverage-instrumented benches is most of the test step.
