@@ -1277,12 +1277,14 @@ Gate level
 ``make gates`` checks the synthesized netlist of a reduced UE build with one
 engine, ``DEC_N_MAX`` 128 and list size 2. The part sizes and times below
 are of the RTL before the changes named under Synthesis and static timing.
-``make gates`` was then run again on the present RTL (with the timer input
-registers and the module splits for layout) from a clean clone, with every
-part synthesized again, in 35 minutes (yosys, the Verilator libraries and both
-checks, ``JOBS`` = 2, beside four layout runs). Both checks passed:
-``top_gates_loopback`` in 7,993 cycles, as on the RTL, and ``gates-x`` with
-its 13 control outputs known in each of 600 cycles after reset. The scheduler, encoder, rate
+``make gates`` was then run again on the present RTL (with the edge registers
+of the block's inputs) from a clean clone, with every part synthesized
+again, in 35 minutes (yosys, the Verilator libraries and both checks,
+``JOBS`` = 2, beside a layout run, the tops' synthesis and a CI run). Both
+checks passed: ``top_gates_loopback`` in 8,001 cycles, as on the RTL, and
+``gates-x`` with its 13 control outputs known in each of 600 cycles after
+reset. Its run with ``+inject_x`` reported ``s_axil_arready`` unknown in
+cycle 22, as it must. The scheduler, encoder, rate
 recovery, DMA, registers and occasion buffer are those of the shipped UE
 build. The full UE top is 1.9 million cells (``make synth-top``), too large
 to simulate here. N = 128 is the smallest code of a DCI (AL1, E = 108), so no smaller
@@ -1921,10 +1923,15 @@ corners, on estimated parasitics.
        at 12.3 GB. Its 6,514 ports set a die of 44,210 um2 at 1.5 %
        utilisation. After global routing: 16,168 cells, +456.0 ps setup,
        +34.5 ps hold.
-   * - ``llr_buf``, ``dma``
-     - Clean under the earlier SDC and RTL. The edge registers changed both
-       units, and their new runs have not finished.
+   * - ``llr_buf``
+     - Clean under the earlier SDC and RTL. The edge registers changed the
+       unit, and its new run was stopped in detailed routing, unfinished,
+       to leave memory to another run.
    * - ``sched_record_d8``, ``dec_chbuf_n256``, ``ratercv_n256``, ``enc_rows``
-     - Started, not finished.
+     - Started, not finished. ``sched_record_d8`` had 25,877 violations after
+       the router's first pass.
+   * - ``dma``
+     - Clean under the earlier SDC and RTL, not run since the edge registers
+       changed it.
    * - ``construct_n1024``, ``pe_cross_n512_l4``, ``crc_l4``
      - Not run.
