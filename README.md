@@ -169,7 +169,7 @@ the engines and tops and the gate-level checks are of the present RTL.
 | cells from any input port to its first flop or to an output port, UE and gNB tops | 4, 4 | at most 4 | `make synth-top` |
 | reduced UE netlist (one engine, N 128, L = 2): loopback case with a decode record and an encode stream | pass | pass | `make gates-top` |
 | reduced UE netlist from X, every control output known after reset | pass | pass | `make gates-x` |
-| layout runs with every net routed, no DRC and no negative slack at both corners (17 of the 33 runs of `PNR_RUNS`) | `dec_seq_n512_l8`, `enc_back_fill`, `enc_back_select`, `enc_back_stream`, `enc_back_uci`, `enc_cache_store`, `enc_crc`, `enc_xform`, `path_l8`, `pe_node`, `pe_path_n1024`, `regs`, `sched_admit`, `sched_engine`, `sched_launch`, `sched_queue`, `sched_timer` | every run of `PNR_RUNS` | `make pnr` |
+| layout runs with every net routed, no DRC and no negative slack at both corners (18 of the 33 runs of `PNR_RUNS`) | `dec_seq_n512_l8`, `enc_back_fill`, `enc_back_select`, `enc_back_stream`, `enc_back_uci`, `enc_cache_store`, `enc_crc`, `enc_xform`, `path_l8`, `pe_node`, `pe_path_n1024`, `regs`, `sched_admit`, `sched_engine`, `sched_latency_n256`, `sched_launch`, `sched_queue`, `sched_timer` | every run of `PNR_RUNS` | `make pnr` |
 
 ## Known issues
 
