@@ -257,6 +257,16 @@ module tb_enc_back;
     end
   endtask
 
+  // feed and expect again from job, after a reset dropped the jobs in flight
+  task automatic restart_from(input int job);
+    send_job = job;
+    side_pushed = job;
+    send_word = 0;
+    send_last = job;
+    expect_job = job;
+    expect_beat = 0;
+  endtask
+
   initial begin
     string path;
     int reset_job;
@@ -280,12 +290,7 @@ module tb_enc_back;
     @(negedge clk);
     rst <= 1'b1;
     @(posedge clk);
-    send_job = reset_job;
-    side_pushed = reset_job;
-    send_word = 0;
-    send_last = reset_job;
-    expect_job = reset_job;
-    expect_beat = 0;
+    restart_from(reset_job);
     @(negedge clk);
     rst <= 1'b0;
     ready_percent = 100;
@@ -294,12 +299,7 @@ module tb_enc_back;
     @(negedge clk);
     rst <= 1'b1;
     repeat (2) @(posedge clk);
-    send_job = reset_job + 1;
-    side_pushed = reset_job + 1;
-    send_word = 0;
-    send_last = reset_job + 1;
-    expect_job = reset_job + 1;
-    expect_beat = 0;
+    restart_from(reset_job + 1);
     @(negedge clk);
     rst <= 1'b0;
     ready_percent = 50;
@@ -316,12 +316,7 @@ module tb_enc_back;
     reset_job = expect_job;
     rst <= 1'b1;
     repeat (3) @(posedge clk);
-    send_job = reset_job + 1;
-    side_pushed = reset_job + 1;
-    send_word = 0;
-    send_last = reset_job + 1;
-    expect_job = reset_job + 1;
-    expect_beat = 0;
+    restart_from(reset_job + 1);
     @(negedge clk);
     rst <= 1'b0;
     ready_in_reset = 1'b0;
@@ -333,12 +328,7 @@ module tb_enc_back;
     @(negedge clk);
     rst <= 1'b1;
     @(posedge clk);
-    send_job = 0;
-    side_pushed = 0;
-    send_last = 0;
-    send_word = 0;
-    expect_job = 0;
-    expect_beat = 0;
+    restart_from(0);
     first_beat_cycle.delete();
     @(negedge clk);
     rst <= 1'b0;
