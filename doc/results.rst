@@ -1482,20 +1482,6 @@ the same rule with the run given on the command line (for example
      - fsl_dec_seq, SCH_AW 9, SRAM_AW 3, BANKS 8, LM_AW 6, CH_WORD_AW 2
      - 1,640
      - sequencer of a UE engine
-   * - ``sched_latency_n256``
-     - 37,005
-     - 0
-     - 41 %
-     - 271.6
-     - 40.9
-     - 1031.9
-     - 25.6
-     - 0
-     - 201 to 238
-     - 118 to 145
-     - 0
-     - 0
-     - 94 min
    * - ``sched_timer``
      - fsl_sched_timer, CYCLE_W 32, N_STROBE 4, C_SCH 32
      - 2,126
