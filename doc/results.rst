@@ -1,20 +1,19 @@
 Measured results
 ================
 
-This document gives the figures measured on the block, each with the make
-target that measured it, and says how each check is run and what it leaves
-out. The README gives the headline figures and the known issues.
+Each figure below names the make target that measured it.
 
 Test flow
 ---------
 
-It runs six steps in order: lint, test, elab, coverage, formal and mutants.
-The lint and elaboration steps run their targets ``JOBS`` at a time with one PASS
-or FAIL line per file list top line and per bench. The test step runs the test
-targets one after another, so one failure does not hide the rest. The coverage
-step merges the coverage data that the test runs wrote (see Coverage below).
-The formal step runs ``make formal-ci``, ``JOBS`` proofs at a time, and the mutants step ``make mutants``, whose
-rows build their own benches without coverage (``COVERAGE=0``). ``make ci`` prints
+``make ci`` runs six steps in order: lint, test, elab, coverage, formal and
+mutants. The lint and elaboration steps run their targets ``JOBS`` at a time
+with one PASS or FAIL line per file list top line and per bench. The test step
+runs the test targets one after another, so one failure does not hide the
+rest. The coverage step merges the coverage data that the test runs wrote (see
+Coverage below). The formal step runs ``make formal-ci``, ``JOBS`` proofs at a
+time, and the mutants step runs ``make mutants``, whose rows build their own
+benches without coverage (``COVERAGE=0``). ``make ci`` prints
 the wall time and CPU seconds of each step and of each test target, with the
 job count and the load average, and ends with a ``N passed, N failed`` line over
 the six steps. ``bash .ci/run`` installs the Python packages of
@@ -41,7 +40,7 @@ runs the reset tests. ``make mutants`` runs every killed row of
 name one make target share one copy of the tree, in which each row's fault
 sits behind a switch that the copy reads from a file at time zero, so each
 bench is built once for all of its rows, at the tests' own ``-O1``. The copy
-must first pass each row's test with every fault off; a row whose test fails
+must first pass each row's test with every fault off. A row whose test fails
 then is reported, never counted as killed. A row whose line cannot be put
 behind a switch (one inside a function that a parameter calls) gets a copy
 of its own. ``JOBS`` make targets run at a time. The target fails on a killed
@@ -97,11 +96,12 @@ on the missing data.
 
 The instrumentation was timed on benches built with and without it, on a
 machine shared with other builds (load average 23 to 32 on eight cores), in
-CPU seconds. The engine bench (``v512_l8_u0``) took 3.75 s instead of 2.07 s for
-its 30 cases back to back, and 2.18 s instead of 1.44 s for a chunk of eight
-cases with the reset tests. The construction bench (``n512``) took 57 s instead
-of 38 s to build and 1.59 s instead of 1.36 s to run its cases. Most of the
-test step is bench compilation, so the build cost dominates. ``test-dec``
+CPU seconds. The engine bench of ``make test-dec`` (``v512_l8_u0``) took
+3.75 s instead of 2.07 s for its 30 cases back to back, and 2.18 s instead of
+1.44 s for a chunk of eight cases with the reset tests. The construction bench
+of ``make test-construct`` (``n512``) took 57 s instead of 38 s to build and
+1.59 s instead of 1.36 s to run its cases. Most of the test step is bench
+compilation, so the build cost dominates. ``test-dec``
 took 1,405 CPU seconds (1,753 s wall) with ``JOBS`` = 3 on that machine.
 
 In the CI run below, each build (72 files) had 4,403 of 4,412 lines (99.8%)
@@ -113,8 +113,13 @@ point of the test plans was hit. The files below 100% are ``fsl_regs.v``
 ``dv/tests/known_failures.txt`` (a line that starts with ``cover``) without
 failing, as ``make test-top`` does for a listed case.
 
-Three branches that no case reaches are excluded, each with
-its reason in ``dv/coverage_waivers.txt``. The sequencer's branch for a
+``dv/coverage_waivers.txt`` lists nine exclusions, each with its reason. Six
+hold code that cannot run after elaboration: the default arms of the two
+address cases of ``fsl_rel_rom.v``, which list every address, the default arm
+of the state register of ``fsl_construct.v``, whose unused codes are never
+written, and the constant functions of ``fsl_enc_crc.v``, ``fsl_enc_rows.v`` and
+``fsl_ratercv_rows.v``, which only localparams call. The other three are
+branches that no case reaches. The sequencer's branch for a
 schedule that starts with ``END`` and the clamp of ``f`` for a magnitude of 128
 in ``fsl_pe_path.v`` cannot be reached by any code, because the root always emits
 an instruction ahead of ``END`` and every engine LLR lies in [-127, +127].
@@ -249,14 +254,14 @@ Decoder, scheduler and encoder
      - exact
      - exact
      - ``make test-dec``
-   * - engine against the model on 2,000 frames of the three frame error rate configurations at their operating points (DCI -3.0 dB, UCI -4.75 dB, short UCI -1.5 dB, seed 1): 1,985 found with the sent payload, 1 found with a wrong payload, 2 not found with a path that passed its CRC bits but matched no RNTI, 12 not found with every path failed, and the bench's four reset tests
+   * - engine against the model on 2,000 frames of the three frame error rate configurations at their operating points (DCI -3.0 dB, UCI -4.75 dB, short UCI -1.5 dB, seed 1), on the RTL before the per-path F and G strobe registers of the engine: 1,985 found with the sent payload, 1 found with a wrong payload, 2 not found with a path that passed its CRC bits but matched no RNTI, 12 not found with every path failed, and the bench's four reset tests
      - 2,004 of 2,004 equal
      - equal
      - ``make test-dec-frames``
-   * - engine against the model on 2,000 random frames (seed 1), after the last engine change (the merge of the single decode start cycle with the per-bank stage RAM controls)
+   * - engine against the model on 2,000 random frames (seed 1), on the RTL after the merge of the single decode start cycle with the per-bank stage RAM controls and before the per-path F and G strobe registers
      - 2,012 of 2,012 jobs equal
      - equal
-     - ``make test-dec-random`` (then named ``make test-dec-frames``)
+     - the random batch of ``make test-dec-random``, run when the target was named ``make test-dec-frames``
    * - encoder streams against the model at the top level: DCI at every aggregation level, BCH, UCI with CRC6, PC bits and CRC11 across repetition, puncturing and shortening, loopback through the decoder
      - exact
      - exact
@@ -284,8 +289,8 @@ Decoder, scheduler and encoder
    * - longest schedule over every legal configuration
      - 370 words (store 384)
      - 
-     - ``make test-construct``
-   * - fixed-point L = 8 against the floating-point CA-SCL decoder at L = 8 with exact f, Es/N0 gap at FER 1e-2 (DCI, UCI, short UCI; see Frame error rate)
+     - ``make sweep``, and ``make test-construct`` on the RTL for the longest configurations
+   * - fixed-point L = 8 against the floating-point CA-SCL decoder at L = 8 with exact f, Es/N0 gap at FER 1e-2 (DCI, UCI, short UCI, see Frame error rate)
      - 0.015, 0.095, 0.003 dB
      - 0.25 dB
      - ``make fer`` (seed 1)
@@ -540,7 +545,7 @@ decoders alike.
 Formal verification
 -------------------
 
-``make formal-ci`` is the last step of ``make ci``. It runs every
+``make formal-ci`` is the fifth step of ``make ci``. It runs every
 unbounded proof and the covers that fit the CI budget, ``JOBS`` runs at a time,
 and ``make formal`` adds the deeper runs. Each run prints one line with its
 result, mode, engine, depth or deepest cover step, and its wall and CPU
@@ -551,8 +556,10 @@ bound of D checks steps 0 to D - 1. The CI rows below are from one
 side by side) on the shared machine while layout runs and simulations used
 its other cores (load average 3 to 12 on eight cores), so the wall times are
 longer than on an idle machine. All 28 runs passed, and the target took
-835 s wall and 1,710 CPU seconds in all. The rows marked outside CI are from
-single runs on the same machine, some of them stopped before they ended.
+835 s wall and 1,710 CPU seconds in all. In the CI run of the present code
+(see CI run time) the formal step passed all 28 runs in 273 s wall with
+``JOBS`` = 8. The rows marked outside CI are from single runs on the same
+machine, some of them stopped before they ended.
 
 .. list-table::
    :header-rows: 1
@@ -745,7 +752,7 @@ single runs on the same machine, some of them stopped before they ended.
      - 
    * - ``fsl_sched_issue-prove_four`` (outside CI)
      - the launch-and-tracker properties at a load-start queue of four entries
-     - not finished: stopped in its induction after 555 s, with bitwuzla alone, before the harness pushed reservations; not run since
+     - not finished: stopped in its induction after 555 s, with bitwuzla alone, before the harness pushed reservations, and not run since
      - k-induction, smtbmc bitwuzla, depth 3
      - over 555
      - 
@@ -763,8 +770,8 @@ single runs on the same machine, some of them stopped before they ended.
      - 
    * - ``fsl_sched-prove``, ``-cover``, ``-cover_two`` (outside CI)
      - the whole scheduler, unbounded, and its record covers
-     - not run on the committed harness; on the 64-entry queue the induction failed on unreachable states and the covers did not finish (see the known issues of the README)
-     - k-induction and pdr side by side; smtbmc yices covers
+     - not run on the committed harness. On the 64-entry queue the induction failed on unreachable states and the covers did not finish (see the known issues of the README).
+     - k-induction and pdr side by side, and smtbmc yices covers
      - 
      - 
    * - ``fsl_ring_cpl-bmc_enc_rule`` (outside CI)
@@ -822,7 +829,7 @@ first write as well. A record read from a stage before that stage is written
 would still fail the tag check, because the tag's low four bits are written
 with changing values and are never folded. As a check on the folding, two
 faults were planted in copies of the RTL and run once in the encode proof's
-harness: records of one cycle sharing one merge place fail ``a_record_order``
+harness. Records of one cycle sharing one merge place fail ``a_record_order``
 at step 18 of a bounded run (and the induction fails), and a decode result
 credit returned for an encode record fails ``a_credit_return``. A class
 stand-in that lets a record pass an earlier job's record of the same class
@@ -840,12 +847,8 @@ also one that this form can make, so the proof of lossless and ordered
 (``fsl_ring_cpl-prove_enc``) uses it, and ``fsl_ring_cpl-prove_enc_rule``
 proves the order rule with the class stand-in. The prove tasks run
 k-induction at depth 3 with bitwuzla beside ``abc pdr``, and the k-induction
-engine finished first in every passing run. An earlier form of the class
-stand-in that numbered the jobs with 16-bit counters did not finish the
-induction within 10 minutes with yices or 13 minutes with bitwuzla (nor in
-5 minutes with 8-bit numbers and bitwuzla), and yices did not finish the
-encode induction with that stand-in held idle either. The bounded runs leave out the induction invariants
-(``INVARIANTS`` = 0) and use the ``abc bmc3`` engine.
+engine finished first in every passing run. The bounded runs leave out the
+induction invariants (``INVARIANTS`` = 0) and use the ``abc bmc3`` engine.
 
 The scheduler is checked in two harnesses that meet at the commit of a job.
 ``dv/formal/fsl_sched_formal.sv`` keeps the whole of ``fsl_sched`` with the
@@ -856,9 +859,9 @@ takes its job's figures at load start and finishes exactly T_core + T_out
 after its decode start, which is what ``fsl_dec_seq-prove`` proves of the
 engine's sequencer. T_core of each of four configuration classes is a free
 constant chosen in reset, and T_rr is held to at least 2 cycles (the
-specification's is at least 42), because a job's tracker entry is written on
-the cycle after its load start. Jobs are UCI descriptors at N = 32 with CRC6,
-at most two without a record (``MAX_JOBS``), with symbol strobes on free cycles
+shortest T_rr of a legal job is 45 cycles), because a job's tracker entry is
+written on the cycle after its load start. Jobs are UCI descriptors at
+N = 32 with CRC6, at most two without a record (``MAX_JOBS``), with symbol strobes on free cycles
 carrying the cycle count, and the cycle counter is narrowed to 16 bits
 (``CYCLE_W``). The scheduler has no list-size parameter and T_core is free, so
 one run serves L = 2 and L = 4. The harness checks that every engine record
@@ -878,9 +881,10 @@ engine trackers with the same engine stand-ins and takes commits under that
 contract as its assumption, together with the reservations of jobs refused
 ``LATE``, each of which enters the load-start queue with a load start up to 72
 cycles back and leaves it without starting anything. It follows one tracked
-job, chosen freely at its commit: the job's record comes on its committed done cycle with OBSERVED
-equal to PREDICTED and to that cycle from its tick, it comes once and from
-its engine, and no record of a later job on that engine comes first. As the
+job, chosen freely at its commit. The job's record comes on its committed
+done cycle with OBSERVED equal to PREDICTED and to that cycle from its tick,
+it comes once and from its engine, and no record of a later job on that
+engine comes first. As the
 choice is free, this holds for every job. The k-induction closes with
 invariants on the queue entries, the push register, each tracker's decoding
 and loaded job and the tracked job's place, which bound the load starts
@@ -888,7 +892,7 @@ since each tracker entry's own by the cycles that entry has left. It runs with a
 (stamps within a window of 32 cycles, engine times below 32 cycles) and a
 load-start queue of two entries, which matches the whole-scheduler harness's
 two jobs without a record but is built as registers rather than in the
-shipped RAM form, so the RAM form of the load-start queue is covered only by
+shipped RAM form, so the RAM form of the load-start queue is checked only by
 ``fsl_sched-bmc.d12`` and the unit and top-level tests. The proof at a queue
 of four entries (``fsl_sched_issue-prove_four``) is in ``make formal`` and has
 not finished.
@@ -921,15 +925,15 @@ than 100 steps. The decision's inputs are restricted as follows:
    * - restriction
      - what asserts it
    * - T_rr of at least 2 cycles, T_load at least T_rr, T_sum equal to T_load + T_exec
-     - no proof; ``fsl_sched_latency`` forms T_load as the largest of T_rr, T_crc and T_cons and T_sum as T_load + T_exec, and the whole-scheduler harness replaces it by a stand-in
+     - no proof. ``fsl_sched_latency`` forms T_load as the largest of T_rr, T_crc and T_cons and T_sum as T_load + T_exec, and the whole-scheduler harness replaces it by a stand-in.
    * - the engine time of the contract is the head's T_exec, which the launch harness takes as its stand-in engine's T_core + T_out
-     - ``fsl_dec_seq-prove`` shows that the engine takes T_core + T_out; that the latency unit's T_exec equals it is checked only by the unit and top-level tests (``make test``)
+     - ``fsl_dec_seq-prove`` shows that the engine takes T_core + T_out. That the latency unit's T_exec equals it is checked only by the unit and top-level tests (``make test``).
    * - every duration and the budget below 16 cycles
-     - none, a size restriction that keeps the contract within the launch harness's 32-cycle window (the specification's T_rr is 42 cycles at least)
+     - none, a size restriction that keeps the contract within the launch harness's 32-cycle window (the shortest T_rr of a legal job is 45 cycles)
    * - strobes at most 16 cycles apart with consecutive ``slot_time`` values, and START within five strobes of the next one
      - none, a restriction of the timer's input (the port requires increasing ``slot_time`` only)
    * - a head read only while the load-start queue has room for it and for the decision in flight
-     - none; see the known issues of the README
+     - none (see the known issues of the README)
 
 The launch harness runs with an 8-bit counter, so the two proofs meet in the
 differences of the contract's stamps, all below 32 cycles, rather than bit
@@ -953,7 +957,7 @@ completion harness the second record's first beat is written at step 15
 slot and room of the first two records. The completion-side properties need
 no depth, because ``fsl_ring_cpl-prove``, ``fsl_ring_cpl-prove_enc`` and
 ``fsl_ring_cpl-prove_enc_rule`` cover every step. The cover of the encode
-proof's harness shows two records of each kind written: the fourth record's
+proof's harness shows two records of each kind written. The fourth record's
 first beat is written at step 27 (``c_two_each_first``), and a write response
 follows at step 28 with both counts at two (``c_two_each_written``). With the
 class stand-in (``fsl_ring_cpl-cover_enc_rule``) a later job's record passes
@@ -1037,14 +1041,14 @@ again after the edge registers were added:
      - 643
      - 
      - ``make synth-path``
-   * - fsl_crc, L = 8, downlink (was 153,343 cells before the ordinal-order table)
+   * - fsl_crc, L = 8, downlink
      - 59,278
      - 6,681
      - 3
      - 726
      - 15 min
      - ``make synth-crc``
-   * - fsl_crc, L = 8, uplink (was 156,262 cells)
+   * - fsl_crc, L = 8, uplink
      - 60,933
      - 6,726
      - 3
@@ -1107,7 +1111,7 @@ again after the edge registers were added:
      - 776
      - 
      - ``make synth-enc``
-   * - fsl_enc_back, whole (was 56,744 cells as one module)
+   * - fsl_enc_back, whole
      - 56,405
      - 3,695
      - 0
@@ -1286,7 +1290,7 @@ checks passed: ``top_gates_loopback`` in 8,001 cycles, as on the RTL, and
 reset. Its run with ``+inject_x`` reported ``s_axil_arready`` unknown in
 cycle 22, as it must. The scheduler, encoder, rate
 recovery, DMA, registers and occasion buffer are those of the shipped UE
-build. The full UE top is 1.9 million cells (``make synth-top``), too large
+build. The full UE top is 2.1 million cells (``make synth-top``), too large
 to simulate here. N = 128 is the smallest code of a DCI (AL1, E = 108), so no smaller
 build can run a decode with its record next to an encode with its stream.
 The top-level bench and the model both take the reduced build, and the case
@@ -1385,7 +1389,7 @@ eighteen macro models were simulated.
      - 1,955 s for the five part libraries one at a time at ``JOBS=2`` (``fsl_enc`` 758 s, ``fsl_dec`` 715 s, ``fsl_sched`` 303 s), 91 s for the top build, 48 to 57 s for the case
      - 3.1 GB (``fsl_enc`` library), 0.45 GB for the top build, 44 MB for the case
    * - ``make gates-x``
-     - ``dv/gates/tb_gates_x.v`` in Icarus (``iverilog -g2012``): every input driven, every flop and macro word at X, reset held 16 cycles, then 600 cycles with symbol strobes and one ``ID`` read; ``s_axil`` ready and valid, ``m_axi`` valid and ready, ``m_axis_enc_tvalid``, ``s_axis_llr_tready`` and ``irq`` must be 0 or 1 on every cycle after reset, and the read must return 0x4653_0100
+     - ``dv/gates/tb_gates_x.v`` in Icarus (``iverilog -g2012``): every input driven, every flop and macro word at X, reset held 16 cycles, then 600 cycles with symbol strobes and one ``ID`` read. ``s_axil`` ready and valid, ``m_axi`` valid and ready, ``m_axis_enc_tvalid``, ``s_axis_llr_tready`` and ``irq`` must be 0 or 1 on every cycle after reset, and the read must return 0x4653_0100
      - pass
      - about 80 s for the compile and 313 s for both runs
      - 4.9 GB for the largest process of ``make gates``, 1.8 GB for a run
@@ -1426,7 +1430,7 @@ After it, the pin sees the tree's insertion delay at each corner, so the
 neighbour's clock arrives with the unit's own and a port path needs no hold
 buffer that a flop-to-flop path would not. The SDC has no timing exception.
 The insertion delay of each run's tree is in the table below. In those runs
-it was 105 to 290 ps at WC and 49 to 178 ps at BC, read with
+it was 105 to 290 ps at WC and 54 to 178 ps at BC, read with
 ``report_clock_latency`` at the end of the flow. Hold repair stays within the
 flow's own budget of 20 % of the instances.
 
