@@ -44,24 +44,25 @@ out cleanly by `make pnr` (see Known issues).
 
 ## Features
 
-Built and tested in both builds (UE: two engines, N up to 512, downlink; gNB:
-one engine, N up to 1,024, uplink):
+Built and tested in both builds, the UE build (two engines, N up to 512,
+downlink) and the gNB build (one engine, N up to 1,024, uplink):
 
 - Decoder engine (`rtl/dec`): 64 min-sum PEs per path for all list paths in
   lockstep, 8-bit saturating LLRs, per-path LLR banks with large stages in
   single-port RAM, lazy copy through pointer tables, rate-0, repetition,
-  rate-1 and single-parity-check nodes of up to 64 leaves, a two-stage
+  rate-1 and single-parity-check nodes of up to 64 leaves (the engine cases
+  reach 16 leaves in rate-1 and single-parity-check nodes), a two-stage
   pipelined 2L-to-L selector, 12-bit saturating metrics normalized to a
   minimum of zero, CRC and parity-check bit handling with a CRC table read in
   leaf order and a lazy store of decided bits, an RNTI list of up to four
   entries matched at read-out, and an LFSR recheck. A path that fails an
   unmasked CRC bit keeps its slot, is marked failed and is left out of the
   final choice rather than refilled, so that the CRC keeps its protection
-  against false alarms: at L = 8 the list spends log2 L = 3 CRC bits, which
+  against false alarms. At L = 8 the list spends log2 L = 3 CRC bits, which
   leaves 21 bits for detection with DCI (CRC24 with 16 RNTI-masked bits, one
   listed RNTI, 19 with four) and BCH, 8 with UCI CRC11 and 3 with UCI CRC6
-  (interface specification, CRC bits and the result). List sizes 2, 4 and 8, N
-  from 8 to `DEC_N_MAX`. Every decode ends on exactly
+  (interface specification, CRC bits and the result). The engine takes list
+  sizes 2, 4 and 8 and N from 8 to `DEC_N_MAX`. Every decode ends on exactly
   `dec_start + T_core + T_out` cycles, whatever the data.
 - Code construction in hardware (`fsl_construct`): N, the frozen set from the
   generated 1,024-entry reliability table with puncturing and shortening
@@ -126,29 +127,31 @@ each step and ends with a `N passed, N failed` line over the six steps.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every file list with a `// top:` line, and Verilator's lint warnings (style off) on every testbench and bound checker with the file set and parameters of each bench build; waivers are in `rtl/lint_waivers.vlt` and `dv/lint_waivers.vlt`, each with its reason |
+| `make lint` | Verilator `-Wall` and slang on every file list with a `// top:` line, and Verilator's lint warnings (style off) on every testbench and bound checker with the file set and parameters of each bench build, with the waivers of `rtl/lint_waivers.vlt` and `dv/lint_waivers.vlt`, each with its reason |
 | `make test` | model tests (`test-model`, `test-scl`), unit benches (`test-common`, `test-construct`, `test-path`, `test-ratercv`, `test-enc-front`, `test-enc`, `test-llr-buf`), the engine bench on every `dec_*` case (`test-dec`) and the top-level bench on every `top_*` case (`test-top`), all with assertions on and fixed seeds |
-| `make coverage` | merges the coverage data of the last `make test` run and reports line and branch coverage of the RTL per file and per build and the cover properties of `dv/sva`; fails below 90% of either build's lines or branches, on a cover property never hit that `dv/tests/known_failures.txt` does not list, and on missing data (see `doc/results.rst`) |
-| `make elab` | Yosys elaboration of every build: fails on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make coverage` | merges the coverage data of the last `make test` run and reports line and branch coverage of the RTL per file and per build and the cover properties of `dv/sva`, and fails below 90% of either build's lines or branches, on a cover property never hit that `dv/tests/known_failures.txt` does not list, and on missing data (see `doc/results.rst`) |
+| `make elab` | Yosys elaboration of every build, which fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make cases`, `make top-cases` | regenerate the committed vectors from the model (`make top-random-cases` writes only the seeded random top-level cases `top_random_*`) |
 | `make sweep` | sweep every legal configuration through the model's schedule (schedule length, T_core, T_out) |
 | `make test-dec-frames` | the engine against the model on 2,000 frames of the frame error rate configurations at their operating points (outside CI) |
 | `make test-dec-random` | the engine against the model on 2,000 frames of random configurations, modes and list sizes near the waterfall (outside CI) |
-| `make fer` | checks the frame-batched decoders against the models (`dv/model/tests/test_batch.py`), then runs the fixed-point model against the floating-point references at 20,000 frames a point on four processes (outside CI, about 40 minutes on the shared machine) |
+| `make fer` | checks the frame-batched decoders against the models (`dv/model/tests/test_batch.py`), then runs the fixed-point model against the floating-point references at 20,000 frames a point on four processes (outside CI, about 40 minutes) |
 | `make mutants` | re-runs every killed row of `dv/mutants.tsv` (deliberate one-line test bugs, each planted only in a copy of the tree, never in the product) against the test named in its row, the rows of one test sharing a copy with each fault behind a switch, and fails if one now survives or if a copy fails its tests with every fault off |
-| `make formal-ci` | the formal step of `make ci`: every unbounded SymbiYosys proof, the bounded ring, completion-side and scheduler checks at the depths in the Formal runs table, and the covers that show those depths reached, `JOBS` runs at a time, one line per run with its result, depth and times |
+| `make formal-ci` | the formal step of `make ci`, with every unbounded SymbiYosys proof, the bounded ring, completion-side and scheduler checks at the depths in the table of Formal verification in `doc/results.rst`, and the covers that show those depths reached, `JOBS` runs at a time, one line per run with its result, depth and times |
 | `make formal` | the runs of `make formal-ci` and the deeper runs outside CI: the k-induction and pdr runs of the ring, completion-side and scheduler harnesses, the decision contract's own runs, the deeper bounded runs and the longer covers |
-| `make synth` | synthesis and static timing on ASAP7 (outside CI); `make synth-<unit>` runs one unit's list of runs, for example `make synth-pe` for `fsl_pe` and its parts |
+| `make synth` | synthesis and static timing on ASAP7 (outside CI). `make synth-<unit>` runs one unit's list of runs, for example `make synth-pe` for `fsl_pe` and its parts |
 | `make synth-gates` | the netlist of the reduced UE build that `make gates` checks, from the synthesis flow of `make synth` (outside CI) |
-| `make gates` | gate-level checks of that netlist (outside CI): `gates-top` runs the top-level case `top_gates_loopback` on it in Verilator, and `gates-x` starts it from X in Icarus and checks every control output after reset (see `doc/results.rst`) |
-| `make pnr` | layout of the unit runs in `PNR_RUNS` with the OpenROAD flow on ASAP7, one run after another (outside CI, hours); `make pnr-report` makes the table again from the runs already made (see `doc/results.rst`) |
+| `make gates` | gate-level checks of that netlist (outside CI). `gates-top` runs the top-level case `top_gates_loopback` on it in Verilator, and `gates-x` starts it from X in Icarus and checks every control output after reset (see `doc/results.rst`) |
+| `make pnr` | layout of the unit runs in `PNR_RUNS` with the OpenROAD flow on ASAP7, one run after another (outside CI, hours). `make pnr-report` makes the table again from the runs already made (see `doc/results.rst`) |
 
 ## Measured results
 
 Every figure comes from the make target named beside it. The details of each
 run, the frame error rate curves, the formal runs, synthesis, the gate-level
 checks and the layout runs are in `doc/results.rst`. The synthesis figures of
-the engines and tops and the gate-level checks are of the present RTL.
+the engines and tops and the gate-level checks are of the present RTL. The
+engine's frame runs (`make test-dec-frames`) were made on the RTL before the
+per-path F and G strobe registers of the engine.
 
 | figure | value | target | measured by |
 |---|---|---|---|
@@ -166,7 +169,7 @@ the engines and tops and the gate-level checks are of the present RTL.
 | formal runs in CI, among them the completion ring lossless and ordered for decode and encode records and the scheduler's decision contract and launch, unbounded | 28 of 28 passed | all pass | `make formal-ci` |
 | worst setup slack before placement at 480 MHz, UE and gNB engines | +769 ps, +716 ps | 0 | `make synth-dec` (as parts of `make synth-top`) |
 | worst setup slack before placement at 480 MHz, UE and gNB tops, the worst path of each from a flop | +234 ps, +379 ps | 0 | `make synth-top` |
-| cells from any input port to its first flop or to an output port, UE and gNB tops | 4, 4 | at most 4 | `make synth-top` |
+| cells from any input port to its first flop or to an output port, UE and gNB tops | 4, 4 | at most 4 (`SYNTH_INPUT_DEPTH_MAX`) | `make synth-top` |
 | reduced UE netlist (one engine, N 128, L = 2): loopback case with a decode record and an encode stream | pass | pass | `make gates-top` |
 | reduced UE netlist from X, every control output known after reset | pass | pass | `make gates-x` |
 | layout runs with every net routed, no DRC and no negative slack at both corners (18 of the 33 runs of `PNR_RUNS`) | `dec_seq_n512_l8`, `enc_back_fill`, `enc_back_select`, `enc_back_stream`, `enc_back_uci`, `enc_cache_store`, `enc_crc`, `enc_xform`, `path_l8`, `pe_node`, `pe_path_n1024`, `regs`, `sched_admit`, `sched_engine`, `sched_latency_n256`, `sched_launch`, `sched_queue`, `sched_timer` | every run of `PNR_RUNS` | `make pnr` |
@@ -180,13 +183,13 @@ behind them.
 - `fsl_pe` itself has no layout run, because a layout run includes its path modules (72,614 cells at N = 32, L = 2), so only its parts are in `PNR_RUNS`: `fsl_pe_node`, `fsl_pe_path` (at N = 1,024) and the cross-path `fsl_pe_cross` at L = 2 and L = 4 (84,162 cells at the shipped L = 8). `fsl_sched_latency` is laid out at N = 256. `fsl_psum`, the UE build's `fsl_ratercv`, the engine's channel buffer `fsl_dec_chbuf` (46,627 cells at N = 512) and the record merge `fsl_sched_record` (47,412 cells in the UE build) have reduced-size runs in `PNR_RUNS` without a finished row (see the first line of this list). The record merge's run is at a depth of 8 entries, which is legal for the module alone but not in the scheduler, which needs 16.
 - The scheduler's descriptor parser `fsl_sched_parse` and the logic of `fsl_sched.v` itself have no layout run and are timed only by `make synth-job`. The parser has no register, and the synthesis timing script stops on a design without one.
 - `make gates-top` runs one case on the netlist in a two-state simulator that starts every flop and macro word at a random value, so an unknown left by reset is seen only by `make gates-x`, which runs 600 cycles without traffic.
-- Only the reduced UE build (one engine, `DEC_N_MAX` 128, L = 2) is checked at gate level. The shipped netlists (1.1 and 1.9 million cells) are too large to simulate here, and the gate-level bench runs without the bound checkers, which read RTL signals.
+- Only the reduced UE build (one engine, `DEC_N_MAX` 128, L = 2) is checked at gate level. The shipped netlists (1.2 million cells for the gNB top and 2.1 million for the UE top, `make synth-top`) are too large to simulate here, and the gate-level bench runs without the bound checkers, which read RTL signals.
 - The scheduler's "predicted completion equals the actual one" is proved unbounded in two parts that meet at the commit of a job (`fsl_sched_decide-prove`, `fsl_sched_issue-prove`), but only at small sizes: durations and budgets below 16 cycles, strobes at most 16 cycles apart, a two-entry load-start queue built as registers, and the latency unit's figures assumed. The `fsl_sched` glue between the parts is checked from reset only to depth 12, because the whole-scheduler runs do not finish.
-- The whole-path ring proofs (`fsl_ring-prove`, `fsl_ring_enc-prove`) have not finished, so the fetch unit's contract, on which the unbounded completion-side proofs rest, is checked from reset to depth 17 only (two descriptors of each ring). The completion-side proofs also rest on folding record bits that are only ever written with zero, and the encode order rule is proved against a stand-in of the encoder, not the encoder's own record order.
-- The decode result credit that a late job's reservation holds, and with it the bound of the scheduler's load-start list, is checked in simulation only (`fsl_top_credit_chk` and `a_pending_room` in every top-level case), because no proof covers it: the ring proofs tie the hold inputs to zero and the launch proof keeps a two-entry list.
+- The whole-path ring proofs (`fsl_ring-prove`, `fsl_ring_enc-prove`) have not been run on the committed harnesses, so the fetch unit's contract, on which the unbounded completion-side proofs rest, is checked from reset to depth 17 only (two descriptors of each ring). The completion-side proofs also rest on folding record bits that are only ever written with zero, and the encode order rule is proved against a stand-in of the encoder, not the encoder's own record order.
+- The decode result credit that a late job's reservation holds, and with it the bound of the scheduler's load-start list, is checked in simulation only (`fsl_top_credit_chk` and `a_pending_room` in every top-level case), because no proof covers it. The ring proofs tie the hold inputs to zero, and the launch proof keeps a two-entry list.
 - The lazy-copy proof runs at N = 32, where no stage bank is held in SRAM, so the SRAM banks' ownership is checked in simulation only (the engine bench's ownership shadow).
-- The sequencer's F and G strobes are registered once per path, as the stage RAM controls are, so each copy drives the enables of one path of `fsl_pe` only. The `op` and `stage` fields of the running instruction still reach every path from one register each (in the last `make synth-dec` runs the worst path of both engines started at the stage register), and no engine has been laid out, so the fan-out after placement is not measured.
-- The deinterleaver's read side and the CRC row table decode their macro controls in their own cycle, and both meet the clock in their unit runs. The occasion buffer, which did the same from its stream port, now registers each stored beat with its bank enable and word address and writes it into its macros on the next cycle, so `s_axis_llr_tdata` drives only flops.
+- The sequencer's F and G strobes are registered once per path, as the stage RAM controls are, so each copy drives the enables of one path of `fsl_pe` only. The `op` and `stage` fields of the running instruction still reach every path from one register each (in the last `make synth-dec` runs the worst path of the UE engine started at the stage register, and that of the gNB engine at the channel buffer's read register), and no engine has been laid out, so the fan-out after placement is not measured.
+- The deinterleaver's read side and the CRC row table decode their macro controls in their own cycle, and both meet the clock before placement in their synthesis runs (`make synth-job`, `make synth-crc`). The occasion buffer, which did the same from its stream port, now registers each stored beat with its bank enable and word address and writes it into its macros on the next cycle, so `s_axis_llr_tdata` drives only flops.
 - Memory that answers a record write later than 4I - 1 cycles after its address handshake paces a long encode run below 2I (interface specification, Encode timing), because the record writer keeps four writes outstanding.
 - An encode `BUS_ERROR` record can pass the `DONE` record of an earlier started encode job, as the specification states, because holding the failed job until the jobs ahead have streamed would leave its payload slot taken and refuse later jobs `LATE` (design review). The encoder's `DONE` records and every decoder engine's results keep issue order.
 - When an encode job's payload read address waits behind another address that `m_axi_arready` holds, the top-level bench checks the job's `START_OFFSET` only against the window from that address's first cycle to its own, because the cycle on which a payload slot frees depends on the encoder's front end, which the ports do not show. Otherwise it checks the exact start.
