@@ -138,8 +138,8 @@ case, or says why there is none.
        bench) runs full triangles and one cell short with the last row on
        every bank, and E = 8,127 to 8,129, each job bit-exact with the model
        and completing on its predicted cycle.
-       The encoder's interleaver is covered at E = 8127, 8128 and 8129 by
-       ``top_enc_uci_straddle`` in ``make test-top`` and by the interleaver
+       The encoder's interleaver runs at E = 8,127, 8,128 and 8,129 in
+       ``top_enc_uci_straddle`` in ``make test-top`` and in the interleaver
        tests of ``test_nr_encoder.py`` in ``make test-model``.
    * - A 64-leaf rate-1 node at any payload ordinal needs 64 CRC rows folded
        at its end. Done at once that is about 110,000 multiplexers per
@@ -238,9 +238,10 @@ case, or says why there is none.
        jobs already past its head (four payload slots and eight jobs in the
        front and back ends) finishing beside refusals at the head every other
        cycle. The checker asserts the bound.
-     - ``a_record_room`` in ``fsl_sched_chk`` during ``make test-top``. No
-       top-level case has encode jobs yet, so the bound is shown by the
-       argument only.
+     - ``a_record_room`` of ``fsl_sched_record_chk`` in every case of
+       ``make test-top``, the encode cases (``top_enc_*``,
+       ``top_gnb_enc_*``) included. No cover shows the buffer near its
+       sixteen entries, so the bound at full depth rests on the argument.
    * - Twelve encode jobs share a tick and a ``LATEST_START`` while the
        stream is held. The rule that a job is refused ``LATE`` on the cycle
        after tick + ``LATEST_START`` cannot hold for the jobs queued behind
@@ -313,8 +314,9 @@ case, or says why there is none.
        and size writes are ignored until every reserved record has been
        written. The interface specification gives the rule and the
        procedure for changing the completion ring.
-     - ``a_record_room`` and ``a_busy_open`` of the ring proof in
-       ``make formal``, their twins in ``fsl_top_ring_chk`` during
+     - ``a_record_room`` and ``a_busy_open`` of the ring harnesses in
+       ``make formal-ci`` (unbounded in ``fsl_ring_cpl-prove``, to depth 17
+       in ``fsl_ring-bmc``), their twins in ``fsl_top_ring_chk`` during
        ``make test-top``, and the case ``top_cpl_resize``.
    * - Review of the pipelined processing unit (node registers, registered
        read selects and write stage, second decode start cycle), made from
@@ -382,7 +384,7 @@ case, or says why there is none.
      - ``make sweep`` over every legal configuration, the case generator's
        check of the first instruction, and ``a_no_root_node`` of
        ``fsl_pe_chk`` in ``make test-dec``.
-   * - Same review. The added cycle in T_core moves both latency targets.
+   * - Same review. The added cycle in T_core changes both latency figures.
      - medium
      - Both were measured again from the model's predictions after the cycle
        was removed (see the row above): 28,046 of 72,000 cycles for
@@ -630,7 +632,8 @@ case, or says why there is none.
        on one cycle after two failed reads in a row, and was not designed.
        Listed in the known issues.
      - None, since the behaviour is unchanged (``top_enc_order_behind_stall``
-       and ``top_enc_bad_and_bus_error`` cover the stated order).
+       and ``top_enc_bad_and_bus_error`` check records against the stated
+       order).
    * - Review of the decision and launch proofs. The load-start list holds
        64 entries and its push takes no ready, and every admitted job holds
        one of the 64 decode result credits, but a job refused ``LATE``
