@@ -990,6 +990,31 @@ decision, the load-start queue, the trackers and the merge) and the
 decision's contract on every admission. The contract's terms for
 reservations have no twin.
 
+Mutants
+-------
+
+``dv/mutants.tsv`` holds 39 one-line faults across 15 units. Each row's
+status is one of the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - status
+     - rows
+     - shown by
+   * - killed
+     - 30
+     - ``make mutants``, which passed in the CI run above
+   * - equivalent
+     - 4
+     - eqy (``m008``, ``m016``, ``m018``, ``m027``)
+   * - equivalent, a changed reset value
+     - 4
+     - a SymbiYosys miter from reset (``m004``, ``m006``, ``m026``, ``m034``)
+   * - waived
+     - 1
+     - ``m017``, whose reset value is never read (the reason is in its row)
+
 Synthesis and static timing
 ---------------------------
 
