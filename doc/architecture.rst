@@ -185,12 +185,14 @@ Each unit resets synchronously and forces its readies and valid outputs low
 from its own ``rst``, which is the registered copy, so the block is in reset
 one cycle after the port. On the first cycle of ``rst`` the units still run,
 so fsl_top masks each valid and ready port with the port's ``rst``, one gate
-deep. A handshake that a unit sees on that cycle but the port does not is
-discarded by the reset on the next cycle.
+deep. A handshake that a unit sees on that cycle but the port does not
+changes the unit's state at the end of the cycle, and the unit's reset clears
+that change at the end of the next cycle.
 
 The timer input registers of fsl_top are cleared by the port itself. A
-strobe on the port lands in them on the next cycle, which is the cycle on
-which the block is in reset exactly when ``rst`` was high with the strobe.
+strobe on the port is loaded into them at the end of its cycle, and the units
+see it on the next cycle, the strobe's cycle. That cycle is in reset exactly
+when ``rst`` was high with the strobe, and then the port's clear drops it.
 Cleared by a registered copy, they would instead drop a strobe that arrives
 on the first cycle with ``rst`` low after a reset, whose strobe's cycle is
 the first cycle after reset.
@@ -605,10 +607,12 @@ in decision order, and their records are produced, written and answered in
 the same order, so the k-th answered marked record and the k-th leave are one
 job's. fsl_regs keeps the mark of every decode record between the scheduler
 and its write response in a 64 x 1 FIFO (the credits bound these records to
-64). A response whose record is not marked returns its credit at once. A marked response adds one to a count of answered
-reservations, a leave adds one to a count of leaves, and a credit is returned
-on every cycle on which both counts are non-zero, so it comes back on the
-cycle of the later event and at most one such credit is returned per cycle.
+64). A response whose record is not marked returns its credit at once. A
+marked response adds one to a count of answered reservations, a leave adds
+one to a count of leaves, and a credit is returned on every cycle on which
+both counts, each with the event of that cycle added, are non-zero. The
+credit therefore comes back on the cycle of the later event, and at most one
+such credit is returned per cycle.
 An ordinary response, a held credit and a discarded read can return decode
 credits on one cycle, and the count takes all three. As for every return,
 ``CREDITS`` shows the credit from the next cycle.

@@ -71,6 +71,34 @@ that after about 2^(CYCLE_W - 6) decisions (1,024 at ``CYCLE_W`` = 16,
 2^26 in the shipped block), and the outcome of a job decided past that point
 is not specified.
 
+Cycles
+------
+
+A cycle is one period of ``clk``, from one rising edge to the next. Every rule
+of this specification places events on cycles in the same way:
+
+* An input, a handshake or a condition on cycle c is its value during cycle c,
+  which the rising edge at the end of cycle c samples.
+* A register, flag, index, count or credit that is set, cleared, written,
+  advanced, returned or released on cycle c changes at the rising edge at the
+  end of cycle c, and so does anything that takes effect on cycle c. It keeps
+  its old value throughout cycle c and has its new value from cycle c + 1.
+* The state on cycle c, or at the start of cycle c, is the state during
+  cycle c. It includes the changes of every earlier cycle and none of
+  cycle c.
+* A register read returns the state on its read cycle (see AXI4-Lite slave),
+  so it shows a change made on cycle c when its read cycle is c + 1 or later.
+* An output port that is high, low or presented on cycle c has that value
+  during cycle c. A port driven from a register shows a change made on
+  cycle c from cycle c + 1.
+* A span from cycle c or through cycle c includes cycle c.
+
+For example, a register write performed on write cycle w changes the register
+at the end of cycle w, so a read whose read cycle is w returns the old value
+and a read whose read cycle is w + 1 returns the new one. The rules in which a
+decision or a record sees a strobe on its own cycle say so with the words
+"counting a strobe on that cycle".
+
 
 Ports
 =====
@@ -337,8 +365,8 @@ accepted separately and in either order.
 A write is performed on its write cycle, the first cycle on which both of its
 holding registers are full and no write response is waiting (``s_axil_bvalid``
 is low). It takes effect at the end of that cycle, both holding registers are
-empty from the next cycle, and ``s_axil_bvalid`` rises on the next cycle. A
-read is performed on its read cycle, the first cycle after its address
+empty from the next cycle, and ``s_axil_bvalid`` is high from the next cycle.
+A read is performed on its read cycle, the first cycle after its address
 handshake on which no read response is waiting (``s_axil_rvalid`` is low).
 Read data is the register's value on the read cycle and is returned with
 ``s_axil_rvalid`` on the next cycle, when the holding register is empty again.
@@ -346,9 +374,10 @@ Reads have no side effects.
 
 With ``s_axil_bready`` and ``s_axil_rready`` high, the write cycle is the
 cycle after the later of the two write handshakes, and the read cycle is the
-cycle after the read handshake. ``s_axil_bvalid`` then rises two cycles after
-the later write handshake and ``s_axil_rvalid`` two cycles after the read
-handshake, and each channel can take a new write or read every second cycle.
+cycle after the read handshake. ``s_axil_bvalid`` is then high from the second
+cycle after the later write handshake and ``s_axil_rvalid`` from the second
+cycle after the read handshake, and each channel can take a new write or read
+every second cycle.
 Every rule of this specification that counts from a register write or read
 counts from its write cycle or read cycle.
 
@@ -456,12 +485,12 @@ is high and on every cycle the block is in reset, cycles a to b + 1 when
 ``rst`` is high on cycles a to b, so no beat is accepted on those cycles. On
 the first cycle after reset both buffers are free and it is high. Between
 occasions it is high while an occasion buffer is free. Once the first beat of
-an occasion has been accepted it stays high until that occasion's last beat
-has been accepted, whether the occasion is stored or discarded. A first beat
-that is also the last beat of its occasion is judged on the cycle after its
-handshake, while the stream is already between occasions, and may take a
-buffer then. On that cycle ``s_axis_llr_tready`` is therefore high only when
-both buffers are free.
+an occasion has been accepted it stays high through the cycle on which that
+occasion's last beat is accepted, whether the occasion is stored or discarded.
+A first beat that is also the last beat of its occasion is judged on the cycle
+after its handshake, while the stream is already between occasions, and may
+take a buffer then. On that cycle ``s_axis_llr_tready`` is therefore high only
+when both buffers are free.
 
 Encoder stream
 --------------
@@ -556,8 +585,9 @@ W1C (write one to clear) and WO (write only, reads return zero).
      - 0
      - Completion slots that can still be reserved, in [15:0]. Zero while
        the completion ring is disabled. It is computed from the indices and
-       reservations of the previous cycle, so it trails them by one cycle,
-       and it reads zero rather than wrapping when the size of an idle
+       reservations as they stand on the cycle before the read cycle, so a
+       read shows a change of either made on cycle c from read cycle c + 2.
+       It reads zero rather than wrapping when the size of an idle
        completion ring is lowered below the slots still reserved.
    * - 0x040
      - ``DEC_BASE_LO``
@@ -683,8 +713,9 @@ W1C (write one to clear) and WO (write only, reads return zero).
      - Description
    * - [0]
      - ``DEC_HALTED``
-     - The decode ring halted on a descriptor read error. Cleared by a
-       ``CTRL`` write with ``DEC_EN`` = 0.
+     - The decode ring halted on a descriptor read error. Set on the cycle
+       on which the error takes effect (see Halt on a read error), and
+       cleared on the write cycle of a ``CTRL`` write with ``DEC_EN`` = 0.
    * - [1]
      - ``ENC_HALTED``
      - As ``DEC_HALTED``, for the encode ring.
@@ -715,7 +746,8 @@ W1C (write one to clear) and WO (write only, reads return zero).
    * - [0]
      - ``DEC_FETCH``
      - A decode-ring descriptor read returns a response other than OKAY on
-       any beat. The decode ring halts.
+       any beat. The decode ring halts. Set on the cycle on which the error
+       takes effect (see Halt on a read error).
    * - [1]
      - ``ENC_FETCH``
      - As ``DEC_FETCH``, for the encode ring.
@@ -727,12 +759,13 @@ W1C (write one to clear) and WO (write only, reads return zero).
      - ``DOORBELL``
      - A producer index write to an enabled submission ring, or a consumer
        index write to the enabled completion ring, falls outside the legal
-       range. The write is ignored.
+       range. The write is ignored. Set on the write cycle.
    * - [4]
      - ``LLR_OVERFLOW``
      - A stored occasion is longer than an occasion buffer. Set on the
-       cycle after the cycle of the beat that does not fit (see LLR
-       stream), two cycles after that beat's handshake.
+       second cycle after the handshake h of the beat that does not fit,
+       which is the cycle after that beat's cycle (see LLR stream), so a
+       read shows the bit from read cycle h + 3.
    * - [5]
      - ``TIMING``
      - An engine's completion misses its predicted cycle, as given under
@@ -812,9 +845,9 @@ After reset every ring is disabled. Firmware programs each ring's base and
 size, sets ``CPL_EN`` and then ``DEC_EN`` and ``ENC_EN``. To submit, it writes
 descriptors into the slots from the producer index on and then writes the new
 producer index (the doorbell). The block reads descriptors in ring order. It
-advances the consumer index past a descriptor two cycles after the handshake
-of the last beat of its read, and from then on firmware may overwrite that
-slot.
+advances the consumer index past a descriptor on the second cycle after the
+handshake of the last beat of its read. A read of the consumer index shows the
+advance from the next cycle, and firmware may then overwrite that slot.
 
 Before each descriptor read the block reserves three things: an entry of that
 ring's job queue, one of that ring's result credits, and one completion slot.
@@ -893,12 +926,12 @@ idle, that is with ``CPL_EN`` clear and ``CPL_BUSY`` clear. A base or size
 write at any other time is ignored, as given above, and answered OKAY.
 
 ``CPL_BUSY`` is set while any completion slot is reserved. A slot counts from
-the cycle after its reservation to the cycle after the handshake of the write
-response of the record that uses it, or to the cycle on which a failed or
-discarded descriptor read returns it. ``CPL_BUSY`` is therefore set while a
-fetched job waits for its tick or runs, while its record passes through the
-block to the writer, and while the record's write is outstanding. A slot is
-reserved only while ``CPL_EN`` is set, so once ``CPL_EN`` is clear,
+the cycle after its reservation through the cycle after the handshake of the
+write response of the record that uses it, or through the cycle on which a
+failed or discarded descriptor read returns it. ``CPL_BUSY`` is therefore set
+while a fetched job waits for its tick or runs, while its record passes
+through the block to the writer, and while the record's write is outstanding.
+A slot is reserved only while ``CPL_EN`` is set, so once ``CPL_EN`` is clear,
 ``CPL_BUSY`` can fall but not rise.
 
 To move or resize the completion ring, firmware clears ``DEC_EN`` and
@@ -916,18 +949,20 @@ Halt on a read error
 --------------------
 
 A descriptor read that returns an error on any beat halts its ring. The error
-is acted on two cycles after the handshake of the read's last beat. On that
-cycle the ring's ``*_FETCH`` error and ``*_HALTED`` status are set, the ring
-issues no more reads, and the failed read's credits are returned. The consumer
-index stays at the failed descriptor. Every later read of that ring that was
-issued by then is discarded two cycles after the handshake of its own last
-beat, whatever its response, and its credits are returned on that cycle. Those
+takes effect on the second cycle after the handshake of the read's last beat.
+On that cycle the ring's ``*_FETCH`` bit of ``ERROR`` and ``*_HALTED`` bit of
+``STATUS`` are set and the failed read's credits are returned. The ring issues
+no read from that cycle on, and its consumer index stays at the failed
+descriptor. Every later read of that ring that was issued before that cycle is
+discarded on the second cycle after the handshake of its own last beat,
+whatever its response, and its credits are returned on that cycle. Those
 descriptors are read again on restart. Jobs fetched before the error run
 normally.
 
-``*_HALTED`` is cleared by a ``CTRL`` write whose enable bit for that ring is
-0, not by the enable being low. Firmware clears the ring's enable, repairs the
-ring, and sets the enable again to resume at the consumer index.
+``*_HALTED`` is cleared on the write cycle of a ``CTRL`` write whose enable
+bit for that ring is 0, not by the enable being low. Firmware clears the
+ring's enable, repairs the ring, and sets the enable again to resume at the
+consumer index.
 
 Clearing ``DEC_EN`` or ``ENC_EN`` stops new descriptor reads. Reads already
 issued complete, and their jobs run. Clearing ``CPL_EN`` holds produced
@@ -1487,9 +1522,10 @@ Decisions
 
 Decode jobs leave the decode job queue in ring order, one decision per pop,
 whether the job is admitted or refused. Decisions are at least C_ADM cycles
-apart, and the decision of job k takes effect D_ADM cycles after its decision
-cycle d_k. The job leaves the queue, and its ``DEC_QUEUE`` entry is returned,
-on cycle d_k + 1.
+apart. The outcome of job k, decided on its decision cycle d_k, applies from
+cycle d_k + D_ADM, which is the job's earliest load start and the cycle on
+which a refusal record is produced. The job leaves the queue, and its
+``DEC_QUEUE`` entry is returned, on cycle d_k + 1.
 
 .. list-table:: Admission constants
    :header-rows: 1
@@ -1600,10 +1636,10 @@ tick.
 The time from a doorbell to r_k depends on memory latency and on the
 scheduler's construction cache, which keeps the figures of eight
 configurations keyed by mode, A and E. A descriptor enters the decode job
-queue three cycles after the handshake of the fourth beat of its read. The
-scheduler then computes the figures of the queued jobs in order, in 4 cycles
-for a cache hit or a descriptor that fails its checks and in T_cons + 5 cycles
-for a miss, or 14 cycles for a miss whose N exceeds ``DEC_N_MAX``. An
+queue on the third cycle after the handshake of the fourth beat of its read.
+The scheduler then computes the figures of the queued jobs in order, in 4
+cycles for a cache hit or a descriptor that fails its checks and in T_cons + 5
+cycles for a miss, or 14 cycles for a miss whose N exceeds ``DEC_N_MAX``. An
 interleaved PDCCH candidate takes up to about 60 cycles more, because its LLR
 extent depends on its highest bundle index. A job is at the head of the queue
 with its figure 3 cycles after the later of its own figure and the previous
@@ -1709,20 +1745,20 @@ done - tick_k exceeds ``BUDGET``. The outcome is ``LATE`` in every case, so
 a job that is late and would have been refused ``DEADLINE`` on s_k is
 refused ``LATE`` and reserves nothing. The record is that of any ``LATE``
 refusal, produced on d_k + D_ADM, and does not show whether time was
-reserved. A job that reserved time holds its decode result credit until its
-reserved load start has come (see Rings, Normal operation), so at most 64 decode
-jobs are admitted or hold reservations at once.
+reserved. A job that reserved time keeps its decode result credit at least
+through its reserved load start (see Rings, Normal operation), so at most 64
+decode jobs are admitted or hold reservations at once.
 
 The reservation starts nothing. Rate recovery does not run for the job, no
-engine loads or decodes it, and the reserved time idles, so no result, done
-or ``TIMING`` error comes from it. The job still holds its occasion as if it
-had loaded in its reserved time (see Release), so the input status of a
-later job does not depend on when the job was decided. Its load start can fall before
-d_k + D_ADM, the cycle on which the refusal takes effect, and some of the
-reserved free-times can then be over already. A reserved free-time earlier
+engine loads or decodes it, and the reserved time idles, so no result, done or
+``TIMING`` error comes from it. The job still holds its occasion as if it had
+loaded in its reserved time (see Release), so the input status of a later job
+does not depend on when the job was decided. Its load start can fall before
+d_k + D_ADM, the cycle on which its refusal record is produced, and some of
+the reserved free-times can then be over already. A reserved free-time earlier
 than d_k + D_ADM sets no busy flag. It takes no part in the decisions of the
-jobs on schedule behind it, which all come later, but it does take part in
-the reservation of a later late job whose s_k lies before it. A reservation
+jobs on schedule behind it, which all come later, but it does take part in the
+reservation of a later late job whose s_k lies before it. A reservation
 therefore compares every free-time with s_k + D_ADM and with the others as a
 true time, whether its flag is set or not.
 
@@ -1852,13 +1888,13 @@ Encode timing
 -------------
 
 Encode jobs are taken in encode-ring order, each after the one ahead of it. A
-descriptor enters the encode job queue three cycles after the handshake of the
-second beat of its read. Let h_k be the first cycle on which job k is at the
-head of the queue. That is the cycle after the job ahead of it left the head, or the
-second cycle after job k entered an empty queue. Job k leaves the queue, and
-its ``ENC_QUEUE`` entry is returned, on cycle h_k - 1. It leaves the head on
-the cycle of its refusal or of its payload read issue, one cycle before its
-start.
+descriptor enters the encode job queue on the third cycle after the handshake
+of the second beat of its read. Let h_k be the first cycle on which job k is
+at the head of the queue. That is the cycle after the job ahead of it left the
+head, or the second cycle after job k entered an empty queue. Job k leaves the
+queue, and its ``ENC_QUEUE`` entry is returned, on cycle h_k - 1. It leaves
+the head on the cycle of its refusal or of its payload read issue, one cycle
+before its start.
 
 The tick of the job is seen on the first cycle c at or after h_k on which the
 latest strobe, counting a strobe on that cycle, carries ``START``. An encode
@@ -1953,9 +1989,9 @@ memory answers record writes. With at most four writes outstanding, the
 record writer keeps up with one record every I cycles only while each write
 is answered within 4I - 1 cycles of its address handshake, because the block
 takes each response on the cycle after its handshake. Each job also holds
-one of the 16 encode result credits from its descriptor read until the cycle
-after the handshake of its record's write response, and that span must be at
-most 16I cycles. The first job of
+one of the 16 encode result credits from the issue of its descriptor read
+until the credit is returned on the cycle after the handshake of its record's
+write response, and that span must be at most 16I cycles. The first job of
 a run of a new configuration also waits for the construction of its code in
 the front end, whose time the architecture document gives.
 
@@ -1979,11 +2015,11 @@ q. A dropped occasion's beats are accepted and discarded through its last
 beat, ``OCC_DROPS`` counts it, and no buffer is used. Otherwise it is stored
 in buffer 0 when both buffers are free, and in the free one otherwise.
 
-A stored occasion overflows on its first beat that does not fit in its
-buffer. It sets ``LLR_OVERFLOW`` and is marked bad. Its remaining beats are
-accepted and discarded, and it keeps its buffer until released. A dropped
-occasion, or one released while it arrives, is discarded without setting
-``LLR_OVERFLOW``, however long it is.
+A stored occasion overflows on its first beat that does not fit in its buffer.
+It is marked bad on that beat's cycle and sets ``LLR_OVERFLOW`` on the next
+cycle. Its remaining beats are accepted and discarded, and it keeps its buffer
+until released. A dropped occasion, or one released while it arrives, is
+discarded without setting ``LLR_OVERFLOW``, however long it is.
 
 Release
 -------
@@ -2003,12 +2039,12 @@ there. A job refused ``LATE`` that reserved time (see Late jobs) has to load
 from its occasion from cycle d_k + D_ADM through its reserved
 load_start + T_rr, or through d_k + D_ADM when that is later. A held occasion
 at or below the watermark is released on the first cycle on which no job
-still has to load from it. Its buffer is then
-free. If the occasion is still arriving, because the cycle of its last beat
-comes after the release, its remaining beats are accepted and
-discarded, its ``HELD``, ``COMPLETE`` and ``BAD`` bits read 0 from the cycle
-after the release, and the buffer becomes free on the cycle after its last
-beat's cycle. A released occasion is not counted as a drop.
+still has to load from it, and its buffer is free from the next cycle. If the
+occasion is still arriving, because the cycle of its last beat comes after
+the release, its remaining beats are accepted and discarded, its ``HELD``,
+``COMPLETE`` and ``BAD`` bits read 0 from the cycle after the release, and the
+buffer is free from the cycle after its last beat's cycle. A released occasion
+is not counted as a drop.
 
 These rules keep an occasion that jobs still need even when it
 arrives after the watermark has passed it. This happens when it was held back
@@ -2032,9 +2068,9 @@ mapping.
 Interrupts
 ==========
 
-``irq`` is high on the cycle after a cycle on which some bit is set in both
-``IRQ_STATUS`` and ``IRQ_ENABLE``. ``ERR`` follows the ``ERROR`` register, so
-errors are never coalesced.
+``irq`` is high on the cycle after each cycle on which some bit reads one in
+both ``IRQ_STATUS`` and ``IRQ_ENABLE``. ``ERR`` follows the ``ERROR``
+register, so errors are never coalesced.
 
 ``CPL`` is coalesced. Let pending be (``CPL_PROD`` - ``CPL_CONS``) mod 2^16.
 A timer counts strobes while pending is not zero. It is cleared when pending
@@ -2072,7 +2108,10 @@ through the last cycle in reset, cycles a to b + 1. ``s_axil_awready``,
 ``m_axi_rready`` and ``m_axi_bready`` are low, and every valid output is low,
 on each of these cycles. On cycle a they are held low by ``rst`` itself, which
 is the only path from an input port to an output port, through one gate. The
-block's state on cycle a is discarded by the reset that follows.
+block's logic sees ``rst`` only from cycle a + 1 and runs on cycle a, so it
+can act on a transfer on cycle a that the masked port does not show. The
+reset at the end of cycle a + 1 clears whatever such a transfer changed at the
+end of cycle a, so no later transfer or register read shows it.
 
 A reset in mid-operation abandons outstanding AXI transactions, a partly
 received occasion and a partly streamed encode job. The AXI peers (the
