@@ -189,6 +189,11 @@ deep. A handshake that a unit sees on that cycle but the port does not
 changes the unit's state at the end of the cycle, and the unit's reset clears
 that change at the end of the next cycle.
 
+``irq`` is neither a valid nor a ready, so fsl_top does not mask it. It is the
+output of a register in fsl_regs that the unit's reset clears. On the first
+cycle of ``rst`` and on the next it therefore still follows its causes a cycle
+late, and it is low from the cycle after the unit's first cycle in reset.
+
 The timer input registers of fsl_top are cleared by the port itself. A
 strobe on the port is loaded into them at the end of its cycle, and the units
 see it on the next cycle, the strobe's cycle. That cycle is in reset exactly
@@ -385,9 +390,14 @@ counter equals the committed stamps. The engine asserts its done on exactly
 T_core + T_out cycles after decode start, because every instruction has a
 fixed cost and the read-out has a fixed length. The scheduler compares the
 engine's done with the committed completion and flags ``TIMING`` on a
-mismatch. For a job cancelled at load start the scheduler does not start
-fsl_ratercv, because the job's occasion may already be released and refilled.
-The engine's load start, decode start and done still come, and the engine
+mismatch. Each engine's tracker in fsl_sched keeps its jobs from load start
+to done and compares the done, or its absence, with the oldest job that has
+started decoding. The tracker registers the mismatch, and fsl_sched registers
+the OR over the engines before fsl_regs sets the bit.
+
+For a job cancelled at load start the scheduler does not start fsl_ratercv,
+because the job's occasion may already be released and refilled. The engine's
+load start, decode start and done still come, and the engine
 decodes whatever its shadow channel buffer holds, so later commitments hold.
 Its result is replaced by the cancellation status.
 
@@ -1684,8 +1694,13 @@ order, because every read uses ID 0.
 
 Slots pass their jobs to fsl_enc_front in order, the payload masked to A bits.
 A slot whose read returned an error produces ``BUS_ERROR`` on its last beat and
-is dropped when it reaches the front of the slots. At most eight jobs are
-between the front end's input and their ``DONE`` record. Two FIFOs of that depth
+is dropped when it reaches the front of the slots. A slot is marked full at
+the end of the cycle on which its second beat leaves the read data register,
+and its job can pass or be dropped from the next cycle. The count of slots in
+use falls at the end of the cycle on which the job passes or is dropped, and
+the head asks for a payload read only from that registered count, so a slot
+is never emptied and taken again on one cycle. At most eight jobs are between
+the front end's input and their ``DONE`` record. Two FIFOs of that depth
 carry each job's E, mode and tag to fsl_enc_back and its tag, start, tick and
 start offset to the ``DONE`` record. The head refusal, the read error and the
 registered last beat are three record sources, so records of one cycle need no

@@ -1692,10 +1692,20 @@ All flags are clear after reset. The reservation of a late job is the one
 computation that also uses values whose flag is clear (see Late jobs).
 
 The engine hands the job's result to the result queue on cycle done, whatever
-the data, including when every path fails its CRC. The block sets ``TIMING``
-when an engine's done comes on a cycle other than the predicted one, and when
-the predicted cycle passes without it. The record is then produced when the
-done comes.
+the data, including when every path fails its CRC. On every cycle x the
+block checks each engine against one job, the oldest job of that engine whose
+decode start cycle is before x and whose done has not come before x. A done of
+the engine on cycle x is that job's done, and its record is produced on x. The
+block sets ``TIMING`` on cycle x + 2, so that a read shows it from read cycle
+x + 3, for every cycle x on which one of these holds for an engine:
+
+* x is the predicted cycle of the job checked, and no done comes on x.
+* A done comes on x, and x is not the predicted cycle of the job checked.
+* A done comes on x while there is no job to check. It produces no record.
+
+For a done that comes late, ``TIMING`` is therefore set for both its
+predicted cycle and its own. For one that comes early it is set only for the
+done's own cycle, because its job is no longer checked on its predicted cycle.
 
 A job cancelled at load start keeps its committed times. Rate recovery does
 not run for it, but its engine still loads and decodes whatever its shadow
@@ -1913,14 +1923,16 @@ whose record is produced on cycle x no longer counts from x + 1. On the
 cycle a job starts at most eleven other jobs count, which makes twelve with
 it: four in the payload slots and eight between the encoder's front end and
 their ``DONE`` record. A start can also wait while fewer jobs count, as
-given above for the payload slots.
+given below for the payload slots.
 
-A payload slot is taken from the start. It is free again from the cycle
-after the job leaves it for the encoder's front end, which is two cycles after
-the handshake of the payload read's second beat at the earliest, and not
-before the job ahead of it has left its slot. A job whose payload read
-returned an error leaves its slot in the same way, without entering the front
-end.
+A payload slot is taken from the start. Let h be the handshake cycle of the
+second beat of the job's payload read. The job leaves its slot on the cycle on
+which the encoder's front end takes it, which is h + 2 at the earliest and
+later than the cycle on which the job ahead of it left its own slot. A job
+whose payload read returned an error does not enter the front end. It leaves
+its slot on the first cycle from h + 2 on that is later than the cycle on
+which the job ahead left. The slot is free from the cycle after the job
+leaves it, so from h + 3 at the earliest.
 
 The start s is the first cycle from c + 2 on such that, on cycle s - 1, a
 payload slot is free, fewer than eight reads are outstanding (see AXI4 master)
@@ -1934,6 +1946,14 @@ was accepted on s - 1, and otherwise from the cycle after the handshake of
 that address, with no other address between them. While ``m_axi_arready`` is
 high the start is the first cycle on which the payload read's address is
 presented.
+
+Slots are freed in start order. A job that waits at the head while all four
+slots are taken therefore waits for the slot of the oldest job in them. With
+h taken from that job, the waiting job issues its payload read on h + 3 at
+the earliest, and its start and the first cycle on which its address is
+presented on ``m_axi_araddr`` are h + 4 at the earliest. Only these earliest
+cycles are specified, because the cycle on which the front end takes a job is
+not seen at the ports.
 
 .. list-table:: Refusals of an encode job
    :header-rows: 1
@@ -2068,8 +2088,9 @@ mapping.
 Interrupts
 ==========
 
-``irq`` is high on the cycle after each cycle on which some bit reads one in
-both ``IRQ_STATUS`` and ``IRQ_ENABLE``. ``ERR`` follows the ``ERROR``
+Outside the cycles given under Reset, ``irq`` is high on the cycle after each
+cycle on which some bit reads one in both ``IRQ_STATUS`` and ``IRQ_ENABLE``,
+and low on the cycle after every other cycle. ``ERR`` follows the ``ERROR``
 register, so errors are never coalesced.
 
 ``CPL`` is coalesced. Let pending be (``CPL_PROD`` - ``CPL_CONS``) mod 2^16.
@@ -2112,6 +2133,16 @@ block's logic sees ``rst`` only from cycle a + 1 and runs on cycle a, so it
 can act on a transfer on cycle a that the masked port does not show. The
 reset at the end of cycle a + 1 clears whatever such a transfer changed at the
 end of cycle a, so no later transfer or register read shows it.
+
+``irq`` is not masked by ``rst``. On cycles a and a + 1 it follows the rule of
+Interrupts, from the state on cycles a - 1 and a, and it is low on cycles
+a + 2 to b + 2, each of which follows a cycle in reset. A transfer on cycle a
+that the masked ports do not show therefore never reaches ``irq``. From cycle
+b + 3 on, ``irq`` follows the rule of Interrupts again. ``IRQ_ENABLE`` reads
+zero until the end of the write cycle w of the first write after reset that
+sets one of its bits, so ``irq`` stays low through cycle w + 1. The earliest
+write cycle after reset is b + 3, so ``irq`` is low at least through cycle
+b + 4. After power-up, ``irq`` is known from cycle a + 2 of the first reset.
 
 A reset in mid-operation abandons outstanding AXI transactions, a partly
 received occasion and a partly streamed encode job. The AXI peers (the
