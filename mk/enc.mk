@@ -1,8 +1,9 @@
 ENC_DIR       := $(BUILD)/enc
 ENC_F         := rtl/fsl_enc.f
 ENC_RTL       := $(shell sed -n 's|^\(rtl/.*\.v\)$$|\1|p' $(ENC_F)) rtl/fsl_defs.vh
-ENC_TB        := dv/sva/fsl_fifo_chk.sv dv/sva/fsl_enc_chk.sv dv/sva/fsl_enc_slice_chk.sv dv/tb/tb_enc.sv
-ENC_BACK_TB   := dv/sva/fsl_enc_slice_chk.sv dv/tb/tb_enc_back.sv
+ENC_TB        := dv/sva/fsl_fifo_chk.sv dv/sva/fsl_enc_chk.sv dv/sva/fsl_slice_chk.sv \
+                 dv/sva/fsl_enc_stream_chk.sv dv/tb/tb_enc.sv
+ENC_BACK_TB   := dv/sva/fsl_slice_chk.sv dv/sva/fsl_enc_stream_chk.sv dv/tb/tb_enc_back.sv
 ENC_BACK_RTL  := rtl/job/fsl_ratercv_rows.v rtl/enc/fsl_enc_back_fill.v rtl/enc/fsl_enc_back_select.v \
                  rtl/enc/fsl_enc_back_uci.v rtl/enc/fsl_enc_back_uci_read.v \
                  rtl/enc/fsl_enc_back_stream.v rtl/enc/fsl_enc_back.v

@@ -230,69 +230,23 @@ module fsl_dma_chk (
 
 endmodule
 
-module fsl_dma_slice_chk #(
-    parameter int WIDTH = 8
-) (
+module fsl_dma_slice_chk (
     input logic clk,
     input logic rst,
-    input logic s_valid,
-    input logic s_ready,
-    input logic [WIDTH-1:0] s_data,
     input logic m_valid,
-    input logic m_ready,
-    input logic [WIDTH-1:0] m_data,
     input logic [1:0] valid,
     input logic read_ptr
 );
 
-  logic [WIDTH-1:0] held[$];
-
-  // the logic behind the buffer pushes only into room, and its ready comes from the
-  // entry flags alone
-  a_slice_no_overflow :
-  assert property (@(posedge clk) disable iff (rst) s_valid |-> s_ready);
-
-  a_slice_ready_from_flops :
-  assert property (@(posedge clk) s_ready == !(valid[0] && valid[1]));
-
   a_slice_head_valid :
   assert property (@(posedge clk) disable iff (rst) m_valid == valid[read_ptr]);
 
-  a_slice_held :
-  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
-      m_data
-  ));
-
-  // every pushed entry leaves once, in push order
-  always @(posedge clk) begin
-    if (rst) begin
-      held.delete();
-    end else begin
-      a_slice_count :
-      assert (held.size() == int'(valid[0]) + int'(valid[1]))
-      else
-        $error("fsl_dma_slice holds %0d entries, expected %0d", valid[0] + valid[1], held.size());
-      if (m_valid && m_ready) begin
-        a_slice_order :
-        assert (held.size() != 0 && m_data == held[0])
-        else $error("fsl_dma_slice entry lost, repeated or reordered");
-        if (held.size() != 0) void'(held.pop_front());
-      end
-      if (s_valid && s_ready) held.push_back(s_data);
-    end
-  end
-
-  c_slice_full :
-  cover property (@(posedge clk) disable iff (rst) valid == 2'b11 && m_ready);
-
-  c_slice_push_while_stalled :
-  cover property (@(posedge clk) disable iff (rst) s_valid && s_ready && m_valid && !m_ready);
-
 endmodule
 
-bind fsl_dma_slice fsl_dma_slice_chk #(
+// occupancy from the entry flags
+bind fsl_dma_slice fsl_slice_chk #(
     .WIDTH(WIDTH)
-) u_fsl_dma_slice_chk (
+) u_fsl_slice_chk (
     .clk(clk),
     .rst(rst),
     .s_valid(s_valid),
@@ -301,6 +255,13 @@ bind fsl_dma_slice fsl_dma_slice_chk #(
     .m_valid(m_valid),
     .m_ready(m_ready),
     .m_data(m_data),
+    .count({1'b0, valid_reg[0]} + {1'b0, valid_reg[1]})
+);
+
+bind fsl_dma_slice fsl_dma_slice_chk u_fsl_dma_slice_chk (
+    .clk(clk),
+    .rst(rst),
+    .m_valid(m_valid),
     .valid(valid_reg),
     .read_ptr(read_ptr_reg)
 );
