@@ -234,12 +234,17 @@ module fsl_dma_slice_chk (
     input logic clk,
     input logic rst,
     input logic m_valid,
+    input logic m_ready,
     input logic [1:0] valid,
     input logic read_ptr
 );
 
   a_slice_head_valid :
   assert property (@(posedge clk) disable iff (rst) m_valid == valid[read_ptr]);
+
+  // the shared covers pool every slice, so a DMA buffer shows its own fill
+  c_dma_slice_full :
+  cover property (@(posedge clk) disable iff (rst) valid == 2'b11 && m_ready);
 
 endmodule
 
@@ -262,6 +267,7 @@ bind fsl_dma_slice fsl_dma_slice_chk u_fsl_dma_slice_chk (
     .clk(clk),
     .rst(rst),
     .m_valid(m_valid),
+    .m_ready(m_ready),
     .valid(valid_reg),
     .read_ptr(read_ptr_reg)
 );
