@@ -254,14 +254,14 @@ Decoder, scheduler and encoder
      - exact
      - exact
      - ``make test-dec``
-   * - engine against the model on 2,000 frames of the three frame error rate configurations at their operating points (DCI -3.0 dB, UCI -4.75 dB, short UCI -1.5 dB, seed 1), on the RTL before the per-path F and G strobe registers of the engine: 1,985 found with the sent payload, 1 found with a wrong payload, 2 not found with a path that passed its CRC bits but matched no RNTI, 12 not found with every path failed, and the bench's four reset tests
+   * - engine against the model on 2,000 frames of the three frame error rate configurations at their operating points (DCI -3.0 dB, UCI -4.75 dB, short UCI -1.5 dB, seed 1), on the present RTL: 1,985 found with the sent payload, 1 found with a wrong payload, 2 not found with a path that passed its CRC bits but matched no RNTI, 12 not found with every path failed, and the bench's four reset tests
      - 2,004 of 2,004 equal
      - equal
      - ``make test-dec-frames``
-   * - engine against the model on 2,000 random frames (seed 1), on the RTL after the merge of the single decode start cycle with the per-bank stage RAM controls and before the per-path F and G strobe registers
+   * - engine against the model on 2,000 random frames (seed 1), on the present RTL
      - 2,012 of 2,012 jobs equal
      - equal
-     - the random batch of ``make test-dec-random``, run when the target was named ``make test-dec-frames``
+     - ``make test-dec-random``
    * - encoder streams against the model at the top level: DCI at every aggregation level, BCH, UCI with CRC6, PC bits and CRC11 across repetition, puncturing and shortening, loopback through the decoder
      - exact
      - exact
@@ -1304,50 +1304,40 @@ Gate level
 ----------
 
 ``make gates`` checks the synthesized netlist of a reduced UE build with one
-engine, ``DEC_N_MAX`` 128 and list size 2. The part sizes and times below
-are of the RTL before the changes named under Synthesis and static timing.
-``make gates`` was then run again on the present RTL (with the edge registers
-of the block's inputs) from a clean clone, with every part synthesized
-again, in 35 minutes (yosys, the Verilator libraries and both checks,
-``JOBS`` = 2, beside a layout run, the tops' synthesis and a CI run). Both
-checks passed: ``top_gates_loopback`` in 8,001 cycles, as on the RTL, and
-``gates-x`` with its 13 control outputs known in each of 600 cycles after
-reset. Its run with ``+inject_x`` reported ``s_axil_arready`` unknown in
-cycle 22, as it must. The scheduler, encoder, rate
+engine, ``DEC_N_MAX`` 128 and list size 2. The scheduler, encoder, rate
 recovery, DMA, registers and occasion buffer are those of the shipped UE
 build. The full UE top is 2.1 million cells (``make synth-top``), too large
-to simulate here. N = 128 is the smallest code of a DCI (AL1, E = 108), so no smaller
-build can run a decode with its record next to an encode with its stream.
-The top-level bench and the model both take the reduced build, and the case
-``top_gates_loopback`` also runs in ``make test-top`` on the RTL, which builds a
-fourth bench for it.
+to simulate here. N = 128 is the smallest code of a DCI (AL1, E = 108), so no
+smaller build can run a decode with its record next to an encode with its
+stream. The top-level bench and the model both take the reduced build, and
+the case ``top_gates_loopback`` also runs in ``make test-top`` on the RTL,
+which builds a fourth bench for it.
 
 ``make synth-gates`` builds the netlist with ``syn/synth.tcl`` in the way that
 ``make synth`` builds a top. Five parts are mapped flat by their own runs (the
 scheduler, the encoder, the engine, rate recovery and the construction unit
 of the engine), and a top run maps the rest with the parts as black boxes.
-The encoder, engine, rate recovery and construction netlists were made
-before the scheduler's schedule spacing and late reservation were merged.
-That change touched only the scheduler, the DMA and the register unit, and
-no file of those four parts, so only the scheduler and the top run were
-synthesized again. The Verible formatting of ``fsl_construct.v``,
-``fsl_dec.v`` and ``fsl_top.v`` that came after changed white space only. The fakeram macros stay black boxes in the netlist. At
-simulation they bind to the project's own models in
-``dv/gates/fsl_macro_models.v``, which lose the read word on a cycle without a
-chip enable, as the macros do. The platform's ``verilog`` folder has fakeram
-models too, but their write ORs the new word into the old one, and its
-register-file models have the single-port pins, so they are not used. The
-cell models are the platform's own, read where they lie: the combinational
-cells in both simulators, the flow's UDP-free flop models with one added
-flop (``DFFHQx4``, in ``dv/gates/fsl_asap7_dff_models.v``) in Verilator, and the
-PDK's UDP flops, which start at X, in Icarus. Both simulations run at zero
-delay with the timing checks off.
+The fakeram macros stay black boxes in the netlist. At simulation they bind
+to the project's own models in ``dv/gates/fsl_macro_models.v``, which lose the
+read word on a cycle without a chip enable, as the macros do. The platform's
+``verilog`` folder has fakeram models too, but their write ORs the new word
+into the old one, and its register-file models have the single-port pins, so
+they are not used. The cell models are the platform's own, read where they
+lie: the combinational cells in both simulators, the flow's UDP-free flop
+models with one added flop (``DFFHQx4``, in
+``dv/gates/fsl_asap7_dff_models.v``) in Verilator, and the PDK's UDP flops,
+which start at X, in Icarus. Both simulations run at zero delay with the
+timing checks off.
 
 Verilator builds each mapped part from its own netlist into a library
 (``--lib-create``), and the bench's top run takes the libraries' wrappers with
 the top netlist. Verilator's ``--hierarchical`` mode parses every netlist in
 every block run, and one flat run of the whole netlist did not finish in 37
 CPU minutes. A part's library is built again only when its netlist changes.
+
+The netlist below is of the present RTL, made by one ``make gates`` from a
+clean clone with ``JOBS`` = 2, while a layout run and the tops' synthesis
+shared the machine:
 
 .. list-table::
    :header-rows: 1
@@ -1357,48 +1347,53 @@ CPU minutes. A part's library is built again only when its netlist changes.
      - flops
      - macros
      - yosys wall time (s)
+     - Verilator library build (s)
    * - ``fsl_sched``, one engine, ``DEC_N_MAX`` 128
-     - 107,814
-     - 16,781
+     - 108,734
+     - 16,831
      - 25
-     - 771
+     - 196
+     - 134
    * - ``fsl_enc``
-     - 179,912
-     - 19,714
+     - 180,467
+     - 19,799
      - 9
-     - 2,907
+     - 368
+     - 286
    * - ``fsl_dec``, N 128, L = 2
-     - 143,136
-     - 19,160
+     - 146,316
+     - 19,178
      - 27
-     - 3,088
+     - 388
+     - 208
    * - ``fsl_ratercv``, one engine, ``DEC_N_MAX`` 128
      - 25,809
      - 3,040
      - 0
-     - 551
+     - 52
+     - 32
    * - ``fsl_construct``, ``DEC_N_MAX`` 128
      - 25,164
      - 3,262
      - 0
-     - 407
+     - 48
+     - 33
    * - ``fsl_top`` with the parts as black boxes
-     - 21,979
-     - 3,674
+     - 24,714
+     - 4,423
      - 31
-     - 91
+     - 30
+     - 46 (the bench)
    * - whole netlist
-     - 503,814
-     - 65,631
+     - 511,204
+     - 66,533
      - 92
-     - 70 minutes for the first ``make synth-gates``
+     - 
+     - 
 
-The first runs went two at a time on the shared machine at a load average of
-20 to 28 on eight cores, so the times are longer than on an idle machine.
-The scheduler and top runs were made again one at a time. The macros of this
-build are ``fakeram7_256x32``, ``fakeram_64x20``, ``fakeregfile_32x46``,
-``fakeregfile_64x64`` and ``fakeregfile_128x64``, so only those five of the
-eighteen macro models were simulated.
+The macros of this build are ``fakeram7_256x32``, ``fakeram_64x20``,
+``fakeregfile_32x46``, ``fakeregfile_64x64`` and ``fakeregfile_128x64``, so
+only those five of the eighteen macro models were simulated.
 
 .. list-table::
    :header-rows: 1
@@ -1406,32 +1401,29 @@ eighteen macro models were simulated.
    * - check
      - what was run
      - result
-     - wall time
-     - peak memory
+     - wall time (s)
    * - ``make gates-top``
-     - ``tb_top`` with ``+define+TB_GATES`` in Verilator on the netlist, case ``top_gates_loopback`` (one DCI encode with its stream and record, one decode with its record, expected values from the model), 7,993 cycles as on the RTL
-     - pass
-     - 1,955 s for the five part libraries one at a time at ``JOBS=2`` (``fsl_enc`` 758 s, ``fsl_dec`` 715 s, ``fsl_sched`` 303 s), 91 s for the top build, 48 to 57 s for the case
-     - 3.1 GB (``fsl_enc`` library), 0.45 GB for the top build, 44 MB for the case
+     - ``tb_top`` with ``+define+TB_GATES`` in Verilator on the netlist, case ``top_gates_loopback`` (one DCI encode with its stream and record, one decode with its record, expected values from the model)
+     - pass, 8,001 cycles as on the RTL
+     - 36 for the case
    * - ``make gates-x``
      - ``dv/gates/tb_gates_x.v`` in Icarus (``iverilog -g2012``): every input driven, every flop and macro word at X, reset held 16 cycles, then 600 cycles with symbol strobes and one ``ID`` read. ``s_axil`` ready and valid, ``m_axi`` valid and ready, ``m_axis_enc_tvalid``, ``s_axis_llr_tready`` and ``irq`` must be 0 or 1 on every cycle after reset, and the read must return 0x4653_0100
-     - pass
-     - about 80 s for the compile and 313 s for both runs
-     - 4.9 GB for the largest process of ``make gates``, 1.8 GB for a run
+     - pass, 13 control outputs known in each of 600 cycles
+     - 212 for the whole step
 
-Both rows are of the netlist described above, and ``make gates`` ran the two in
-446 s with the bench and part libraries already built. The case compares the
-decode record and the encoded stream, and it fails on the netlist when either
-expected value has one bit changed (a copy of the case, run by hand and not
-committed: record word 8 and stream beat 0 each reported as one error).
+The whole ``make gates`` took 2,117 s. The case compares the decode record
+and the encoded stream, and it fails on the netlist when either expected
+value has one bit changed (a copy of the case, run by hand on an earlier
+netlist and not committed: record word 8 and stream beat 0 each reported as
+one error).
 
 ``gates-x`` also runs the harness a second time with ``+inject_x``, which drives
 ``s_axil_arvalid`` to X for one cycle after reset, and fails unless that run
-reports an unknown output (it reports ``s_axil_rvalid`` and ``s_axil_arready``
-unknown in cycle 22). Once, in a copy of the tree that was not committed, the
-reset of ``read_response_reg`` in ``fsl_regs`` was removed and the top run
-synthesized again. ``gates-x`` then failed with ``s_axil_rvalid`` and
-``s_axil_arready`` unknown in cycle 0 after reset.
+reports an unknown output. On the present netlist it reports
+``s_axil_arready`` unknown in cycle 22. Once, in a copy of the tree that was
+not committed, the reset of ``read_response_reg`` in ``fsl_regs`` was removed
+and the top run synthesized again. ``gates-x`` then failed with
+``s_axil_rvalid`` and ``s_axil_arready`` unknown in cycle 0 after reset.
 
 Place and route
 ---------------

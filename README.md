@@ -149,9 +149,7 @@ each step and ends with a `N passed, N failed` line over the six steps.
 Every figure comes from the make target named beside it. The details of each
 run, the frame error rate curves, the formal runs, synthesis, the gate-level
 checks and the layout runs are in `doc/results.rst`. The synthesis figures of
-the engines and tops and the gate-level checks are of the present RTL. The
-engine's frame runs (`make test-dec-frames`) were made on the RTL before the
-per-path F and G strobe registers of the engine.
+the engines and tops and the gate-level checks are of the present RTL.
 
 | figure | value | target | measured by |
 |---|---|---|---|
