@@ -949,7 +949,9 @@ class OccasionFate:
 
 
 def seq_at_or_below(q, mark):
-    return mark is not None and not serial_before(mark, q, SEQ_BITS)
+    """q is at or below the watermark mark: (mark - q) mod 2^16 < 2^15, so at a distance of
+    exactly 2^15 neither is at or below the other."""
+    return mark is not None and (mark - q) % (1 << SEQ_BITS) < 1 << (SEQ_BITS - 1)
 
 
 def simulate_occasions(occasions, decisions, descs, releases=(), stretch=1.0, first_delay=0):
@@ -1011,7 +1013,8 @@ def simulate_occasions(occasions, decisions, descs, releases=(), stretch=1.0, fi
             at, _, kind, value = events[state["index"]]
             state["index"] += 1
             if kind == "mark":
-                if mark is None or serial_before(mark, value, SEQ_BITS):
+                # the watermark stays only where it is already at or past q
+                if not seq_at_or_below(value, mark):
                     mark = value
             elif kind == "need":
                 q = descs[value].occasion

@@ -1074,3 +1074,30 @@ def test_encode_done_record_is_produced_after_the_last_beat():
     data = 1000 + 4 + job.ENC_START_DELAY
     assert fast.produced[0] == data + 4 + job.ENC_DONE_DELAY
     assert error.produced[0] == data + job.RESPONSE_DELAY
+
+
+def test_sequence_numbers_compare_in_serial_order_across_the_wrap():
+    # from a watermark of 0xFFFE, 0x0001 is above it and 0xFFFD and 0xFFFE at or below
+    assert not job.seq_at_or_below(0x0001, 0xFFFE)
+    assert job.seq_at_or_below(0xFFFD, 0xFFFE) and job.seq_at_or_below(0xFFFE, 0xFFFE)
+    # at a distance of exactly 2^15 neither is at or below the other
+    assert not job.seq_at_or_below(0x8001, 0x0001) and not job.seq_at_or_below(0x0001, 0x8001)
+    assert job.seq_at_or_below(0x8002, 0x0001) and job.seq_at_or_below(0x0002, 0x8001)
+    assert not job.seq_at_or_below(0, None)
+
+
+def test_occasion_at_half_the_sequence_range_from_the_watermark_is_stored():
+    fates, _ = occasion_fates([pinned(0x8001, 1, 200), pinned(0x8002, 1, 300)],
+                              releases=[(100, 0x0001)])
+    assert [f.stored for f in fates] == [True, False]
+
+
+def test_release_at_half_the_sequence_range_moves_the_watermark():
+    # the watermark 0x0001 is not at or past 0x8001, so a release of 0x8001 moves it there
+    # and frees the buffer; one of 0xFFF0, behind 0x0001 across the wrap, leaves it
+    fates, _ = occasion_fates([pinned(0x8001, 1, 200), pinned(0x8000, 1, 600)],
+                              releases=[(100, 0x0001), (300, 0xFFF0), (400, 0x8001)])
+    assert fates[0].stored and fates[0].released == 401
+    assert not fates[1].stored
+    fates, _ = occasion_fates([pinned(0x0000, 1, 200)], releases=[(100, 0x0001), (150, 0xFFF0)])
+    assert not fates[0].stored
