@@ -104,7 +104,8 @@ module fsl_top_ring_chk (
       if (m_axi_wvalid && m_axi_wready) write_beat <= write_beat + 2'd1;
       if (w_first && produced.size() != 0) void'(produced.pop_front());
       writes_out <= writes_out + (aw_take ? 1 : 0) - (b_taken ? 1 : 0);
-      b_taken <= b_take;
+      // a response with no write outstanding is accepted and ignored (Reset)
+      b_taken <= b_take && writes_out != (b_taken ? 1 : 0);
     end
   end
 

@@ -106,6 +106,8 @@ module tb_top;
   localparam bit [11:0] REG_CPL_SIZE = 12'h088;
   localparam bit [11:0] REG_CPL_PROD = 12'h08C;
   localparam bit [11:0] REG_CPL_CONS = 12'h090;
+  localparam bit [11:0] REG_CTRL = 12'h008;
+  localparam bit [11:0] REG_IRQ_ENABLE = 12'h018;
   localparam bit [31:0] ERROR_TIMING = 32'h20;
   // an encode job seen at its tick presents its payload read two cycles later at the earliest
   localparam longint ENC_START_DELAY = 2;
@@ -278,6 +280,7 @@ module tb_top;
 
   longint unsigned cpl_base;
   int cpl_size_log;
+  bit [2:0] ctrl_written;
   int allowed_errors;
   int seen_errors;
 
@@ -432,6 +435,7 @@ module tb_top;
     int beats;
     longint ready_at;
     bit [1:0] resp;
+    int resp_beat;
   } burst_t;
 
   burst_t read_queue[$];
@@ -450,6 +454,21 @@ module tb_top;
   int reads_outstanding;
   longint unsigned inject_read_address[$];
   bit [1:0] inject_read_resp[$];
+  // an error on one beat of a read, the others OKAY
+  longint unsigned inject_beat_address[$];
+  int inject_beat_index[$];
+  bit [1:0] inject_beat_resp[$];
+  // a read beat or a write response with no transaction outstanding
+  bit stray_read;
+  bit stray_read_on;
+  bit [1:0] stray_read_resp;
+  bit stray_write;
+  bit stray_write_on;
+  bit [1:0] stray_write_resp;
+  int stray_taken;
+  // read and write response IDs, which the block ignores
+  TbRandom rng_id;
+  bit response_ids;
   longint unsigned inject_write_address[$];
   bit [1:0] inject_write_resp[$];
   longint unsigned hold_read_address[$];
@@ -480,6 +499,21 @@ module tb_top;
     return 2'b00;
   endfunction
 
+  function automatic int take_beat_injection(input longint unsigned address,
+                                             output bit [1:0] resp);
+    for (int i = 0; i < inject_beat_address.size(); i++)
+    if (inject_beat_address[i] == address) begin
+      int beat = inject_beat_index[i];
+      resp = inject_beat_resp[i];
+      inject_beat_address.delete(i);
+      inject_beat_index.delete(i);
+      inject_beat_resp.delete(i);
+      return beat;
+    end
+    resp = 2'b00;
+    return -1;
+  endfunction
+
   task automatic check_burst(string channel, logic [63:0] address, logic [7:0] len,
                              logic [2:0] size, logic [1:0] burst, logic [3:0] cache,
                              logic [2:0] prot, logic [3:0] id);
@@ -504,13 +538,23 @@ module tb_top;
       m_axi_arready = rng_read.chance(arready_percent);
       if (!read_pending) begin
         m_axi_rvalid = 1'b0;
-        if (read_queue.size() != 0 && cyc >= read_queue[0].ready_at &&
+        if (stray_read && read_queue.size() == 0 && reads_outstanding == 0) begin
+          m_axi_rvalid = 1'b1;
+          m_axi_rdata = {4{32'hDEAD_BEEF}};
+          m_axi_rresp = stray_read_resp;
+          m_axi_rlast = 1'b1;
+          m_axi_rid = response_ids ? 4'(rng_id.next()) : 4'd0;
+          read_pending = 1'b1;
+          stray_read = 1'b0;
+          stray_read_on = 1'b1;
+        end else if (read_queue.size() != 0 && cyc >= read_queue[0].ready_at &&
             rng_read.chance(rvalid_percent)) begin
           m_axi_rvalid = 1'b1;
           m_axi_rdata = mem.read_beat(read_queue[0].address + 16 * read_beat);
-          m_axi_rresp = read_queue[0].resp;
+          m_axi_rresp = read_queue[0].resp_beat < 0 || read_queue[0].resp_beat == read_beat ?
+              read_queue[0].resp : 2'b00;
           m_axi_rlast = read_beat == read_queue[0].beats - 1;
-          m_axi_rid = 4'd0;
+          m_axi_rid = response_ids ? 4'(rng_id.next()) : 4'd0;
           read_pending = 1'b1;
         end
       end
@@ -522,6 +566,7 @@ module tb_top;
       read_queue.delete();
       read_beat = 0;
       reads_outstanding = 0;
+      stray_read_on = 1'b0;
     end else if (started) begin
       if (m_axi_rready !== 1'b1 && !in_reset) fail("m_axi_rready low outside reset");
       if (m_axi_arvalid && m_axi_arready) begin
@@ -534,11 +579,19 @@ module tb_top;
         burst.ready_at = cyc + longint'(rng_read.range(read_latency_min, read_latency_max));
         burst.ready_at = take_hold(m_axi_araddr, burst.ready_at);
         burst.resp = take_injection(inject_read_address, inject_read_resp, m_axi_araddr);
+        burst.resp_beat = -1;
+        if (burst.resp == 2'b00)
+          burst.resp_beat = take_beat_injection(m_axi_araddr, burst.resp);
         read_queue.push_back(burst);
         reads_outstanding++;
         if (reads_outstanding > 8) fail("more than eight reads outstanding");
       end
-      if (m_axi_rvalid && m_axi_rready) begin
+      if (m_axi_rvalid && m_axi_rready && stray_read_on) begin
+        read_pending = 1'b0;
+        stray_read_on = 1'b0;
+        stray_taken++;
+        if (trace) $display("tb_top trace cycle %0d: stray R resp %0d", cyc, m_axi_rresp);
+      end else if (m_axi_rvalid && m_axi_rready) begin
         read_pending = 1'b0;
         if (m_axi_rlast) begin
           if (trace)
@@ -576,14 +629,48 @@ module tb_top;
       m_axi_wready = rng_write.chance(wready_percent);
       if (!response_pending) begin
         m_axi_bvalid = 1'b0;
-        if (response_queue.size() != 0 && cyc >= response_queue[0].ready_at &&
+        if (stray_write && writes_outstanding == 0 && write_queue.size() == 0) begin
+          m_axi_bvalid = 1'b1;
+          m_axi_bresp = stray_write_resp;
+          m_axi_bid = response_ids ? 4'(rng_id.next()) : 4'd0;
+          response_pending = 1'b1;
+          stray_write = 1'b0;
+          stray_write_on = 1'b1;
+        end else if (response_queue.size() != 0 && cyc >= response_queue[0].ready_at &&
             rng_write.chance(bvalid_percent)) begin
           m_axi_bvalid = 1'b1;
           m_axi_bresp = response_queue[0].resp;
-          m_axi_bid = 4'd0;
+          m_axi_bid = response_ids ? 4'(rng_id.next()) : 4'd0;
           response_pending = 1'b1;
         end
       end
+    end
+  end
+
+  // a record write address is first presented at least three cycles after the one before,
+  // and the beats of a burst follow on consecutive cycles while wready stays high
+  localparam longint RECORD_ADDRESS_SPACING = 3;
+  bit aw_prev_valid;
+  bit aw_prev_accepted;
+  longint aw_last_first;
+  bit w_next_due;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      aw_prev_valid = 1'b0;
+      aw_last_first = -1000;
+      w_next_due = 1'b0;
+    end else if (started) begin
+      if (m_axi_awvalid && !(aw_prev_valid && !aw_prev_accepted)) begin
+        if (cyc - aw_last_first < RECORD_ADDRESS_SPACING)
+          fail($sformatf("record write address first presented %0d cycles after the one before",
+                         cyc - aw_last_first));
+        aw_last_first = cyc;
+      end
+      aw_prev_valid = m_axi_awvalid;
+      aw_prev_accepted = m_axi_awvalid && m_axi_awready;
+      if (w_next_due && !m_axi_wvalid) fail("m_axi_wvalid low inside a burst after a beat was taken");
+      w_next_due = m_axi_wvalid && m_axi_wready && !m_axi_wlast;
     end
   end
 
@@ -593,6 +680,7 @@ module tb_top;
       response_queue.delete();
       write_beat = 0;
       writes_outstanding = 0;
+      stray_write_on = 1'b0;
     end else if (started) begin
       if (m_axi_bready !== 1'b1 && !in_reset) fail("m_axi_bready low outside reset");
       if (m_axi_awvalid && m_axi_awready) begin
@@ -626,7 +714,12 @@ module tb_top;
           write_beat++;
         end
       end
-      if (m_axi_bvalid && m_axi_bready) begin
+      if (m_axi_bvalid && m_axi_bready && stray_write_on) begin
+        response_pending = 1'b0;
+        stray_write_on = 1'b0;
+        stray_taken++;
+        if (trace) $display("tb_top trace cycle %0d: stray B resp %0d", cyc, m_axi_bresp);
+      end else if (m_axi_bvalid && m_axi_bready) begin
         response_pending = 1'b0;
         void'(response_queue.pop_front());
         writes_outstanding--;
@@ -752,6 +845,9 @@ module tb_top;
     s_axil_bready = 1'b0;
   endtask
 
+  logic irq_at_response;
+  bit [1:0] irq_enable_written;
+
   task automatic axil_read(input bit [11:0] address, output bit [31:0] data,
                            output bit [1:0] resp);
     int waited = 0;
@@ -784,7 +880,10 @@ module tb_top;
       s_axil_rready = rng_axil.chance(axil_percent);
       now = cyc;
       @(posedge clk);
-      if (s_axil_rvalid && response < 0) response = now;
+      if (s_axil_rvalid && response < 0) begin
+        response = now;
+        irq_at_response = irq;
+      end
       if (s_axil_rvalid && s_axil_rready) break;
       if (++waited > 10000) begin
         fail($sformatf("register read %h got no data", address));
@@ -797,6 +896,12 @@ module tb_top;
                      address, response, handshake));
     data = s_axil_rdata;
     resp = s_axil_rresp;
+    // irq is high on the cycle after one with a bit set in both IRQ_STATUS and IRQ_ENABLE,
+    // and the read returns IRQ_STATUS of its read cycle with rvalid on the cycle after
+    if (address == REG_IRQ_STATUS && resp == 2'b00 &&
+        irq_at_response !== ((data[1:0] & irq_enable_written) != 2'b00))
+      fail($sformatf("irq %0d on the cycle after a read cycle with IRQ_STATUS %h, IRQ_ENABLE %h",
+                     irq_at_response, data, irq_enable_written));
     @(negedge clk);
     s_axil_rready = 1'b0;
   endtask
@@ -1064,8 +1169,11 @@ module tb_top;
     if (worst > target) fail("completion interval over its cycle target");
   endtask
 
-  // traffic that a reset in mid-traffic must hit
+  // traffic that a reset in mid-traffic must hit: with reset_in_write a record write between
+  // its first and last W beat, otherwise reads, an occasion and, with reset_in_stream, an
+  // encode job
   function automatic bit traffic_in_flight();
+    if (cfg.get("reset_in_write", 0) != 0) return write_beat != 0;
     return reads_outstanding != 0 && occasion_beat != 0 &&
         (cfg.get("reset_in_stream", 0) == 0 || enc_beat != 0);
   endfunction
@@ -1076,6 +1184,8 @@ module tb_top;
              cyc, reads_outstanding, writes_outstanding, occasion_beat, enc_beat);
     if (cfg.get("reset_in_traffic", 0) != 0 && (reads_outstanding == 0 || occasion_beat == 0))
       fail("reset did not hit a read and an occasion in flight");
+    if (cfg.get("reset_in_write", 0) != 0 && write_beat == 0)
+      fail("reset did not hit a record write between its W beats");
     reset_length = cycles;
     if (aligned) rst = 1'b1;
     else #0.5 rst = 1'b1;
@@ -1083,6 +1193,8 @@ module tb_top;
     repeat (cycles) @(posedge clk);
     phase++;
     cpl_consumer = 0;
+    ctrl_written = 3'd0;
+    irq_enable_written = 2'd0;
     record_write_cycle.delete();
     done_cycles.delete();
     #0.5 rst = 1'b0;
@@ -1157,11 +1269,15 @@ module tb_top;
         "W": begin
           void'($fscanf(fd, "%h %h", address, data));
           reg_write(address[11:0], data);
-          // firmware collects records from the completion ring it last programmed
+          // firmware collects records from the completion ring it last programmed, from the
+          // consumer index it last wrote while the ring was disabled
           case (address[11:0])
             REG_CPL_BASE_LO: cpl_base[31:0] = data & 32'hffff_ffc0;
             REG_CPL_BASE_HI: cpl_base[63:32] = data;
             REG_CPL_SIZE: cpl_size_log = int'(data[3:0]);
+            REG_CPL_CONS: if (!ctrl_written[2]) cpl_consumer = int'(data[15:0]);
+            REG_CTRL: ctrl_written = data[2:0];
+            REG_IRQ_ENABLE: irq_enable_written = data[1:0];
             default: ;
           endcase
         end
@@ -1237,6 +1353,12 @@ module tb_top;
           if (text == "h") begin
             hold_read_address.push_back(longint'(address));
             hold_read_cycle.push_back(count);
+          end else if (text == "b") begin
+            // SLVERR or DECERR on one beat of the read, given as beat and response
+            void'($fscanf(fd, "%d", timeout));
+            inject_beat_address.push_back(longint'(address));
+            inject_beat_index.push_back(int'(count));
+            inject_beat_resp.push_back(2'(timeout));
           end else if (text == "r") begin
             inject_read_address.push_back(longint'(address));
             inject_read_resp.push_back(2'(count));
@@ -1244,6 +1366,23 @@ module tb_top;
             inject_write_address.push_back(longint'(address));
             inject_write_resp.push_back(2'(count));
           end
+        end
+        "O": begin
+          // a read beat (r) or a write response (b) with the given response, presented once
+          // no transaction of its kind is outstanding, and accepted within the time-out
+          void'($fscanf(fd, "%s %d %d", text, count, timeout));
+          value = 32'(stray_taken);
+          if (text == "r") begin
+            stray_read_resp = 2'(count);
+            stray_read = 1'b1;
+          end else begin
+            stray_write_resp = 2'(count);
+            stray_write = 1'b1;
+          end
+          timeout += cyc;
+          while (stray_taken == int'(value) && cyc < timeout) @(posedge clk);
+          if (stray_taken == int'(value)) fail($sformatf("stray %s response never accepted", text));
+          else $display("tb_top stray %s response %0d accepted by cycle %0d", text, count, cyc);
         end
         "X": begin
           void'($fscanf(fd, "%d", count));
@@ -1354,6 +1493,8 @@ module tb_top;
   longint ar_prev_first;
   longint ar_first;
   bit [63:0] enc_captured[int][$];
+  localparam longint DESC_READ_SPACING = 3;
+  longint desc_last_first;
 
   bit [511:0] enc_expect_record[$];
   int enc_expect_phase[$];
@@ -1517,6 +1658,7 @@ module tb_top;
       enc_request_cycle.delete();
       enc_request_behind.delete();
       ar_prev_valid = 1'b0;
+      desc_last_first = -1000;
       enc_response_cycle.delete();
       enc_first_cycle.delete();
       enc_last_cycle.delete();
@@ -1540,6 +1682,14 @@ module tb_top;
           (m_axi_arlen == 8'd3 || in_enc_ring(m_axi_araddr)))
         fail($sformatf("descriptor read %h first presented on the cycle after another address",
                        m_axi_araddr));
+      // descriptor reads are issued at most once every three cycles
+      if (m_axi_arvalid && ar_first == cyc && (m_axi_arlen == 8'd3 || in_enc_ring(m_axi_araddr)))
+      begin
+        if (cyc - desc_last_first < DESC_READ_SPACING)
+          fail($sformatf("descriptor read %h first presented %0d cycles after the one before",
+                         m_axi_araddr, cyc - desc_last_first));
+        desc_last_first = cyc;
+      end
       ar_prev_valid = m_axi_arvalid;
       ar_prev_accepted = m_axi_arvalid && m_axi_arready;
       ar_prev_first = ar_first;
@@ -1586,6 +1736,36 @@ module tb_top;
     return found;
   endfunction
 
+  // The start s of an encode job, from the ports. Its payload read is issued on s - 1 and
+  // presented from s, unless an address still on the port on s - 1 holds it until the cycle
+  // after that address's handshake, so s lies from the cycle after that address's first cycle
+  // up to the payload address's own first cycle. The earliest start is c + 2, where c is at
+  // or after the tick and after the job ahead left the head on its own s - 1 (Encode timing),
+  // so s is at least tick + 2 and the start of the job ahead + 2. Where that leaves one
+  // cycle, the start is exact. The cycle on which a payload slot frees is not given at the
+  // ports, so a wider window is the most the specification fixes.
+  int waited_starts;
+  int closed_starts;
+
+  function automatic void start_bounds(int slot, output longint low, output longint high);
+    longint unsigned address = enc_expect_address[slot];
+    longint behind = enc_request_behind[address];
+    longint tick = tick_cycle(enc_expect_phase[slot], 64'(enc_expect_record[slot][95:64]));
+    high = enc_request_cycle[address];
+    low = behind >= 0 && behind < high - 1 ? behind + 1 : high;
+    if (low < tick + ENC_START_DELAY) low = tick + ENC_START_DELAY;
+    for (int i = slot - 1; i >= 0; i--)
+    if (enc_expect_phase[i] == enc_expect_phase[slot] &&
+        (enc_expect_record[i][3:0] == 4'd8 || enc_expect_record[i][3:0] == 4'd9) &&
+        enc_request_cycle.exists(enc_expect_address[i])) begin
+      longint ahead_low;
+      longint ahead_high;
+      start_bounds(i, ahead_low, ahead_high);
+      if (low < ahead_low + ENC_START_DELAY) low = ahead_low + ENC_START_DELAY;
+      break;
+    end
+  endfunction
+
   // DONE and BUS_ERROR times are checked against what the bench saw at the ports
   task automatic check_encode_record(bit [511:0] record);
     int index;
@@ -1613,19 +1793,26 @@ module tb_top;
       if (!enc_request_cycle.exists(address)) begin
         fail($sformatf("encode job %h has no payload read at %h", tag, address));
       end else begin
-        // The start is the first cycle the payload address is presented, unless it waited
-        // behind an address that was still presented; then it lies after that address's
-        // first cycle (Encode timing), and the record's own value is checked against that.
-        longint start = enc_request_cycle[address] - tick;
-        longint behind = enc_request_behind[address];
-        longint reported = longint'(record[223:192]);
-        if (behind >= 0 && behind < enc_request_cycle[address] - 1 &&
-            reported >= behind + 1 - tick && reported <= start)
-          start = reported;
-        expected[223:192] = 32'(start);
-        if (start < ENC_START_DELAY || start > enc_expect_latest[slot])
-          fail($sformatf("encode job %h started %0d cycles from its tick, earliest %0d, latest %0d",
-                         tag, start, ENC_START_DELAY, enc_expect_latest[slot]));
+        longint low;
+        longint high;
+        longint reported = longint'(record[223:192]) + tick;
+        start_bounds(slot, low, high);
+        if (low > high)
+          fail($sformatf("encode job %h presented its payload read on cycle %0d, before its earliest start %0d",
+                         tag, high, low));
+        expected[223:192] = 32'(high - tick);
+        if (reported >= low && reported <= high) expected[223:192] = record[223:192];
+        if (low == high && enc_request_behind[address] >= 0 &&
+            enc_request_behind[address] < high - 1)
+          closed_starts++;
+        if (low < high) begin
+          waited_starts++;
+          $display("tb_top encode job %h: start from its tick in [%0d, %0d], record %0d", tag,
+                   low - tick, high - tick, record[223:192]);
+        end
+        if (high - tick > enc_expect_latest[slot])
+          fail($sformatf("encode job %h started %0d cycles from its tick, latest %0d", tag,
+                         high - tick, enc_expect_latest[slot]));
       end
       // a DONE record is produced on the cycle after the last beat and counts OBSERVED and
       // DONE_SLOT on the cycle of the last beat
@@ -1749,6 +1936,9 @@ module tb_top;
     rng_read = new(seed * 5 + 2);
     rng_write = new(seed * 5 + 3);
     rng_stream = new(seed * 5 + 4);
+    rng_id = new(seed * 5 + 6);
+    response_ids = cfg.get("response_ids", 0) != 0;
+    stray_taken = 0;
     mem = new();
     cpl_base = longint'(cfg.get("cpl_base", 0));
     cpl_size_log = int'(cfg.get("cpl_size_log", 0));
@@ -1795,8 +1985,9 @@ module tb_top;
     repeat (8) @(posedge clk);
     #0.5 rst = 1'b0;
     run_firmware();
-    $display("tb_top %s: %0d cycles, %0d LLR beats, worst record write %0d cycles after completion, errors seen %h",
-             case_dir, total_cycles, stream_accepted, worst_write_lag, seen_errors);
+    $display("tb_top %s: %0d cycles, %0d LLR beats, worst record write %0d cycles after completion, errors seen %h, encode starts behind another address %0d exact and %0d in a window",
+             case_dir, total_cycles, stream_accepted, worst_write_lag, seen_errors, closed_starts,
+             waited_starts);
     if ((seen_errors & int'(cfg.get("required_errors", 0))) != int'(cfg.get("required_errors", 0)))
       fail($sformatf("errors seen %h, expected at least %h", seen_errors,
                      cfg.get("required_errors", 0)));
