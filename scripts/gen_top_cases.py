@@ -3006,6 +3006,395 @@ CASES += EDGE_CASES
 GNB_CASES += EDGE_GNB_CASES
 
 
+
+# rules at their limits: single-beat read errors, races of register writes with the block's
+# own updates, index wrap and stray responses
+
+ERROR_DEC_FETCH = 1
+ERROR_ENC_FETCH = 2
+ERROR_RECORD_WRITE = 4
+ERROR_DOORBELL = 8
+STATUS_DEC_HALTED = 1
+STATUS_ENC_HALTED = 2
+CTRL_ALL = CTRL_CPL_EN | CTRL_DEC_EN | topcase.CTRL_ENC_EN
+DECERR = 3
+WRITE_CYCLE_DELAY = topcase.WRITE_CYCLE_DELAY
+
+
+def beat_error(case, address, beat, resp=topcase.SLVERR):
+    """The next read of address answers resp on one beat and OKAY on the others."""
+    case.fw.append(f"J b {address:x} {beat} {resp}")
+
+
+def read_error(case, address, resp=topcase.SLVERR):
+    case.fw.append(f"J r {address:x} {resp}")
+
+
+def put_descriptor(case, desc, window):
+    """A descriptor written into the next decode slot without a doorbell."""
+    slot = case.producer % (1 << case.dec_size_log)
+    case.fw.append(f"M {DEC_BASE + 64 * slot:x} " + " ".join(f"{w:x}" for w in desc.words()))
+    case.producer = (case.producer + 1) % (1 << 16)
+    case.phase.submissions.append(topcase.Submission(desc, window))
+    return DEC_BASE + 64 * slot
+
+
+def fetch_beat_errors(name="top_fetch_beat_errors_ue", seed=140):
+    """A decode descriptor read answered SLVERR on its second beat alone and an encode
+    descriptor read answered SLVERR on its first beat alone each halt their ring with the
+    consumer index on the failed descriptor. A W1C write clears ERROR while the HALTED bits
+    stay, a CTRL write with both enables clear clears them, and both rings resume and read the
+    failed descriptors again. Payload reads answered SLVERR on their first or their second
+    beat alone end BUS_ERROR, and the jobs around them encode."""
+    errors = ERROR_DEC_FETCH | ERROR_ENC_FETCH
+    case = EncodeTopCase(name, seed, encode=1, allowed_errors=errors)
+    probe = timer_job(2, 0, first=2)
+    llrs = case.noise(8 * 108)
+    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
+    case.occasion(1, llrs, present=100)
+    case.program(dec_size_log=3)
+    case.program_encode(enc_size_log=3)
+    case.tick(4000, 1)
+    case.tick(9000, 2)
+    case.tick(10000, 3)
+    resume = 5000
+    window = (resume, resume + topcase.READY_MARGIN)
+
+    descs = [timer_job(1, 0x7E00)] + [timer_job(2, 0x7E01 + k, first=2 * k, last=k == 2)
+                                      for k in range(3)]
+    beat_error(case, DEC_BASE + 64 * 1, 1)
+    case.submit(descs, 300, ready=[None, window, window, window])
+
+    beat_error(case, topcase.ENC_BASE, 0)
+    items = [plain(case, 0, 40, 216, 3, 0xEA00, rnti=UE_RNTI),
+             (case.enc_desc(0, 40, 216, 3, FAR_START, 0xEA01, UE_RNTI), None, True),
+             (case.enc_desc(1, 32, 864, 3, FAR_START, 0xEA02), None, True),
+             plain(case, 2, 19, 300, 3, 0xEA03)]
+    case.submit_encode(items, 320, ready=window)
+    for desc, beat in ((items[1][0], 0), (items[2][0], 1)):
+        line = case.fw.index(f"J r {desc.payload_address:x} {topcase.SLVERR}")
+        case.fw[line] = f"J b {desc.payload_address:x} {beat} {topcase.SLVERR}"
+
+    halted = STATUS_DEC_HALTED | STATUS_ENC_HALTED
+    case.poll(REG_STATUS, halted, halted)
+    case.expect_reg(REG_DEC_CONS, 1)
+    case.expect_reg(REG_ENC_CONS, 0)
+    case.expect_reg(REG_ERROR, errors, errors)
+    case.write(REG_ERROR, errors)
+    case.expect_reg(REG_ERROR, 0, errors)
+    case.expect_reg(REG_STATUS, halted, halted)
+    case.wait(resume)
+    case.write(REG_CTRL, CTRL_CPL_EN)
+    case.expect_reg(REG_STATUS, 0, halted)
+    case.write(REG_CTRL, CTRL_ALL)
+    case.consume(4)
+    case.consume_encode(4)
+    case.finish_encode()
+    case.finish()
+    case.solve()
+    assert [r.record.status for r in case.enc_phases[0].results] == [job.DONE, job.BUS_ERROR,
+                                                                   job.BUS_ERROR, job.DONE]
+    return case
+
+
+def ring_races(name="top_ring_races_ue", seed=141):
+    """Register writes on the cycle of the block's own update of the same state, with each
+    descriptor read held so that its beats are accepted on X to X + 3 and the block acts on
+    it on X + 5. A doorbell to a full four-entry ring on X + 5, where the consumer index
+    advances, is checked against the old index and refused DOORBELL, and one on X + 6 is
+    legal. A CTRL write clearing DEC_EN on the X + 5 of a failed read leaves DEC_HALTED set,
+    so firmware clears the enable once more, and one on X + 6 clears it. A doorbell on the
+    X + 5 of a failed read takes effect, and the ring halts with the new producer index."""
+    errors = ERROR_DEC_FETCH | ERROR_DOORBELL
+    case = TopCase(name, seed, allowed_errors=errors)
+    one_occasion(case, timer_job(1, 0, first=2), present=100, dec_size_log=2)
+    acted = topcase.DESC_BEATS - 1 + 2
+    size_log = 2
+    ticks = (8000, 18000, 30000, 40000, 50000)
+    for slot, cycle in enumerate(ticks):
+        case.tick(cycle, slot + 1)
+
+    def round_jobs(slot, count, tag, last=False):
+        return [timer_job(slot, tag + k, first=2 * (k % 4), last=last and k == count - 1)
+                for k in range(count)]
+
+    # doorbell on the cycle the consumer index of a full ring advances
+    hold = 3000
+    case.submit(round_jobs(1, 4, 0x7E10), 2000, holds={0: hold})
+    producer, consumer = case.producer, 0
+    assert job.ring_count(producer, consumer) == 1 << size_log
+    assert not job.doorbell_legal(producer + 1, producer, consumer, size_log)
+    case.write_on(hold + acted, REG_DEC_PROD, producer + 1)
+    case.expect_reg(REG_DEC_PROD, producer)
+    case.expect_reg(REG_ERROR, ERROR_DOORBELL, ERROR_DOORBELL)
+    case.write(REG_ERROR, ERROR_DOORBELL)
+
+    # and on the cycle after it
+    hold = 13000
+    case.submit(round_jobs(2, 4, 0x7E20), 12000, holds={0: hold})
+    consumer = case.producer - 4
+    assert job.doorbell_legal(case.producer + 1, case.producer, consumer + 1, size_log)
+    # the slot is written on the cycle the consumer index passes it: a wait for cycle t
+    # returns on t + 1
+    case.wait(hold + acted - 1)
+    put_descriptor(case, timer_job(2, 0x7E24, first=2), (hold, hold + topcase.READY_MARGIN))
+    case.write_on(hold + acted + 1, REG_DEC_PROD, case.producer)
+    case.wait(hold + 200)
+    case.expect_reg(REG_DEC_PROD, case.producer)
+    case.expect_reg(REG_DEC_CONS, case.producer)
+
+    # CTRL clearing the enable on the cycle a failed read halts the ring, and the cycle after
+    for number, (offset, base) in enumerate(((0, 22000), (1, 32000))):
+        hold = base + 1000
+        address = DEC_BASE + 64 * (case.producer % (1 << size_log))
+        read_error(case, address)
+        window = (hold, hold + topcase.READY_MARGIN)
+        case.submit(round_jobs(3 + number, 1, 0x7E30 + 16 * number), base, ready=window,
+                    holds={0: hold})
+        case.write_on(hold + acted + offset, REG_CTRL, CTRL_CPL_EN)
+        case.wait(hold + 100)
+        case.expect_reg(REG_STATUS, STATUS_DEC_HALTED if offset == 0 else 0, STATUS_DEC_HALTED)
+        case.expect_reg(REG_ERROR, ERROR_DEC_FETCH, ERROR_DEC_FETCH)
+        case.expect_reg(REG_DEC_CONS, case.producer - 1)
+        case.write(REG_ERROR, ERROR_DEC_FETCH)
+        case.write(REG_CTRL, CTRL_CPL_EN)
+        case.expect_reg(REG_STATUS, 0, STATUS_DEC_HALTED)
+        case.write(REG_CTRL, CTRL_CPL_EN | CTRL_DEC_EN)
+
+    # doorbell on the cycle a failed read halts the ring
+    hold = 43000
+    address = DEC_BASE + 64 * (case.producer % (1 << size_log))
+    read_error(case, address)
+    window = (hold, hold + topcase.READY_MARGIN)
+    case.submit(round_jobs(5, 1, 0x7E50), 42000, ready=window, holds={0: hold})
+    failed = case.producer - 1
+    put_descriptor(case, timer_job(5, 0x7E51, first=2, last=True), window)
+    case.write_on(hold + acted, REG_DEC_PROD, case.producer)
+    case.wait(hold + 100)
+    case.expect_reg(REG_STATUS, STATUS_DEC_HALTED, STATUS_DEC_HALTED)
+    case.expect_reg(REG_DEC_PROD, case.producer)
+    case.expect_reg(REG_DEC_CONS, failed)
+    case.write(REG_ERROR, ERROR_DEC_FETCH)
+    case.write(REG_CTRL, CTRL_CPL_EN)
+    case.write(REG_CTRL, CTRL_CPL_EN | CTRL_DEC_EN)
+    case.consume(13)
+    case.finish()
+    case.solve()
+    assert len(case.records(0)) == 13
+    assert all(r.status in (job.FOUND, job.NOT_FOUND) for r in case.records(0))
+    return case
+
+
+def error_w1c_race(name="top_error_w1c_race_ue", seed=142):
+    """Three occasions one beat longer than a buffer. The beat that does not fit is accepted on
+    h and LLR_OVERFLOW is set on h + 2. A W1C write of the bit performed on h + 2 loses to the
+    new error and the bit stays set, one on h + 1 clears the old error before the new one sets
+    it again, and one on h + 3 clears it."""
+    case = TopCase(name, seed, allowed_errors=ERROR_LLR_OVERFLOW)
+    case.program()
+    case.pin_stream()
+    beats = job.OCC_BUFFER_LLRS // job.LLRS_PER_BEAT + 1
+    rounds = ((2, True), (1, True), (3, False))
+    releases = []
+    for number in range(len(rounds)):
+        present = 2000 + 4000 * number
+        case.occasion(number + 1, [0] * (beats * job.LLRS_PER_BEAT), present=present)
+        releases.append((present + beats + 300 + WRITE_CYCLE_DELAY, number + 1))
+    fates, _ = job.simulate_occasions(case.phase.occasions, [], [], releases, 1.0, 0)
+    for number, (offset, stays) in enumerate(rounds):
+        overflow = fates[number].last_beat
+        case.write_on(overflow + offset, REG_ERROR, ERROR_LLR_OVERFLOW)
+        case.expect_reg(REG_ERROR, ERROR_LLR_OVERFLOW if stays else 0, ERROR_LLR_OVERFLOW)
+        case.release(releases[number][0] - WRITE_CYCLE_DELAY, number + 1)
+    case.poll(REG_OCC_STATUS, 0)
+    case.write(REG_ERROR, ERROR_LLR_OVERFLOW)
+    case.finish()
+    case.solve()
+    assert all(f.bad and f.stored for f in fates)
+    assert [f.last_beat for f in fates] == [2000 + 4000 * n + beats - 1 for n in range(3)]
+    return case
+
+
+def ring_index_wrap(name="top_ring_index_wrap_ue", seed=143):
+    """Indices written while the rings are disabled and idle take any value, so the decode,
+    encode and completion rings start two to five entries short of 2^16 and their indices
+    wrap. A doorbell past the decode ring's size across the wrap is refused DOORBELL, the
+    legal ones fill it, records land at slot P mod 2^S of an eight-entry completion ring
+    from index 0xFFFB, and a consumer write past the producer across the wrap is refused.
+    CPL_FREE reads zero while the ring is disabled and the free slots once it is enabled."""
+    case = EncodeTopCase(name, seed, encode=1, allowed_errors=ERROR_DOORBELL)
+    probe = timer_job(1, 0, first=2)
+    llrs = case.noise(8 * 108)
+    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
+    case.occasion(1, llrs, present=100)
+    dec_log, enc_log, cpl_log = 2, 2, 3
+    case.program(dec_size_log=dec_log, cpl_size_log=cpl_log)
+    case.program_encode(enc_size_log=enc_log)
+    case.tick(6000, 1)
+    case.tick(7000, 2)
+
+    start = {topcase.REG_DEC_PROD: 0xFFFE, topcase.REG_ENC_PROD: 0xFFFD,
+             topcase.REG_CPL_PROD: 0xFFFB}
+    case.write(REG_CTRL, 0)
+    for producer, value in start.items():
+        case.write(producer, value)
+        case.write(producer + 4, value)
+        case.expect_reg(producer, value)
+        case.expect_reg(producer + 4, value)
+    case.expect_reg(REG_CPL_FREE, 0)
+    case.write(REG_CTRL, CTRL_CPL_EN)
+    case.expect_reg(REG_CPL_FREE, 1 << cpl_log)
+    case.write(REG_CTRL, CTRL_ALL)
+    case.producer = start[topcase.REG_DEC_PROD]
+    case.enc_producer = start[topcase.REG_ENC_PROD]
+
+    over = (case.producer + (1 << dec_log) + 1) % (1 << 16)
+    assert not job.doorbell_legal(over, case.producer, case.producer, dec_log)
+    case.write(REG_DEC_PROD, over)
+    case.expect_reg(REG_DEC_PROD, case.producer)
+    case.expect_reg(REG_ERROR, ERROR_DOORBELL, ERROR_DOORBELL)
+    case.write(REG_ERROR, ERROR_DOORBELL)
+
+    descs = [timer_job(1, 0x7F00 + k, first=2 * k, last=k == 3) for k in range(4)]
+    case.submit(descs, 2000)
+    assert case.producer == 2
+    items = [plain(case, 0, 40, 216, 2, 0xEB00, rnti=UE_RNTI),
+             plain(case, 1, 32, 864, 2, 0xEB01),
+             plain(case, 2, 19, 300, 2, 0xEB02)]
+    case.submit_encode(items, 2100)
+    assert case.enc_producer == 0
+    case.poll(REG_DEC_CONS, case.producer)
+    case.poll(topcase.REG_ENC_CONS, 0)
+    case.consume(4)
+    case.consume_encode(3)
+    produced = (start[topcase.REG_CPL_PROD] + 7) % (1 << 16)
+    case.expect_reg(REG_CPL_PROD, produced)
+    case.expect_reg(topcase.REG_CPL_CONS, produced)
+    case.expect_reg(REG_CPL_FREE, 1 << cpl_log)
+    assert not job.completion_consumer_legal(produced + 1, produced, produced)
+    case.write(topcase.REG_CPL_CONS, produced + 1)
+    case.expect_reg(topcase.REG_CPL_CONS, produced)
+    case.expect_reg(REG_ERROR, ERROR_DOORBELL, ERROR_DOORBELL)
+    case.write(REG_ERROR, ERROR_DOORBELL)
+    case.finish_encode()
+    case.finish()
+    case.solve()
+    return case
+
+
+def stray_responses(name="top_stray_responses_ue", seed=144):
+    """Read beats and write responses with no transaction outstanding are accepted and
+    ignored: an OKAY and a SLVERR read beat and a SLVERR and an OKAY write response between
+    jobs, and, after a reset that hits a record write between its W beats, a SLVERR read beat
+    and a DECERR write response presented on the last cycle of the reset, as a memory that
+    was not reset would answer the abandoned transactions. ERROR, CREDITS, the producer
+    indices and STATUS keep their values, and the jobs after them run normally. Read and
+    write response IDs are random, and register addresses with bits [1:0] set reach their
+    registers."""
+    case = EncodeTopCase(name, seed, encode=1, response_ids=1, reset_in_write=1,
+                         awready_percent=60, wready_percent=40, bvalid_percent=50)
+    case.program()
+    case.program_encode()
+    for phase in (0, 1):
+        if phase == 1:
+            # a batch whose records are being written when the reset comes
+            batch = [timer_job(3, 0x7FC0 + k, first=2 * (k % 4)) for k in range(8)]
+            case.submit(batch, 14000)
+            case.tick(18000, 3)
+            case.reset(4, window=(18000, 40000))
+            case.payload_slot = 8
+            case.fw.append(f"O r {topcase.SLVERR} 100")
+            case.fw.append(f"O b {DECERR} 100")
+            case.expect_reg(REG_ERROR, 0)
+            case.expect_reg(REG_CREDITS, CREDITS_RESET)
+            case.program()
+            case.program_encode()
+        probe = timer_job(1, 0, first=2)
+        llrs = case.noise(8 * 108)
+        case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
+        case.occasion(1, llrs, present=100)
+        case.tick(4000, 1)
+        case.tick(10000, 2)
+        tag = 0x7F80 + 16 * phase
+        case.submit([timer_job(1, tag)], 300)
+        case.submit_encode([plain(case, 0, 40, 216, 1, 0xEC00 + 16 * phase, rnti=UE_RNTI)], 320)
+        case.consume(1)
+        case.consume_encode(1)
+        case.wait(6000)
+        for kind, resp in (("r", 0), ("r", topcase.SLVERR), ("b", topcase.SLVERR), ("b", 0)):
+            case.fw.append(f"O {kind} {resp} 100")
+        case.expect_reg(REG_ERROR, 0)
+        case.expect_reg(REG_CREDITS, CREDITS_RESET)
+        case.expect_reg(REG_CPL_PROD, 2)
+        case.expect_reg(REG_STATUS, 0, 0x1F)
+        case.submit([timer_job(2, tag + 1, first=2, last=True)], 6200)
+        case.submit_encode([plain(case, 1, 32, 864, 2, 0xEC01 + 16 * phase)], 6300)
+        case.consume(2)
+        case.consume_encode(2)
+        case.expect_reg(REG_CPL_PROD, 4)
+        case.expect_reg(REG_CREDITS, CREDITS_RESET)
+    for offset in (1, 2, 3):
+        case.fw.append(f"A {REG_ID + offset:03x} {ID_VALUE:x} ffffffff 0")
+    case.write(topcase.REG_IRQ_COUNT + 1, 3)
+    case.expect_reg(topcase.REG_IRQ_COUNT + 3, 3)
+    case.finish_encode()
+    case.finish()
+    case.solve()
+    return case
+
+
+def occ_seq_wrap(name="top_occ_seq_wrap_ue", seed=145):
+    """Occasion sequence numbers compared in serial order across the wrap of 2^16. A job's
+    decision moves the watermark to 0xFFFE, and occasion 0x0001 above it is stored, decoded
+    and moves the watermark across the wrap, while 0xFFFD and 0xFFFF are dropped. A release of
+    0xFFF0, behind the watermark, leaves it. At a distance of exactly 2^15 neither number is
+    at or below the other, so occasion 0x8001 is stored and a release of 0x8001 moves the
+    watermark there and frees its buffer, while 0x8002, 2^15 - 1 behind, is dropped."""
+    case = TopCase(name, seed)
+    case.program()
+    jobs = {}
+    for number, (seq, tick) in enumerate(((0xFFFE, 4000), (0x0001, 10000))):
+        jobs[seq] = dci(40, 1, 2, 8, start=number + 1, budget=BIG_BUDGET, occasion=seq,
+                        tag=0x7FA0 + number, last=True)
+        case.tick(tick, number + 1)
+    stream = ((0xFFFE, 100), (0xFFFD, 6000), (0x0001, 6500), (0xFFFF, 13000), (0x8001, 15000),
+              (0x8002, 16000))
+    for seq, present in stream:
+        if seq in jobs:
+            llrs = case.noise(8 * 108)
+            case.transmit(llrs, jobs[seq], rnti=UE_RNTI, es_n0_db=4.0)
+        else:
+            llrs = case.noise(job.LLRS_PER_BEAT)
+        case.occasion(seq, llrs, present=present)
+    jobs = list(jobs.values())
+    case.submit(jobs, 300)
+    case.release(14000, 0xFFF0)
+    case.wait(14100)
+    case.expect_reg(REG_OCC_WATERMARK, 0x80000001)
+    case.wait(16500)
+    case.expect_reg(REG_OCC_STATUS, OCC_STATUS_HELD | OCC_STATUS_COMPLETE, 0x77)
+    case.expect_reg(REG_OCC_SEQ, 0x8001, 0xFFFF)
+    case.release(17000, 0x8001)
+    case.wait(17100)
+    case.expect_reg(REG_OCC_WATERMARK, 0x80008001)
+    case.expect_reg(REG_OCC_STATUS, 0, 0x77)
+    case.consume(2)
+    case.solve()
+    fates = fates_by_seq(case)
+    assert [fates[q].stored for q in (0xFFFE, 0x0001, 0xFFFD, 0xFFFF, 0x8001, 0x8002)] == \
+        [True, True, False, False, True, False]
+    assert fates[0x8001].released is not None and fates[0x8001].released > 17000
+    assert fates[0x0001].released < 14000
+    case.expect_reg(REG_OCC_DROPS, job.occasion_drops(case.phases[0].fates))
+    case.finish()
+    assert [r.status for r in case.records(0)] == [job.FOUND, job.FOUND]
+    return case
+
+
+PROBE_CASES = [fetch_beat_errors, ring_races, error_w1c_race, ring_index_wrap, stray_responses,
+               occ_seq_wrap]
+CASES += PROBE_CASES
+
 def status_summary(phases, enc_phases=()):
     """Count of each record status over a case's decode and encode phases, for the log."""
     statuses = {}
