@@ -3349,16 +3349,20 @@ def occ_seq_wrap(name="top_occ_seq_wrap_ue", seed=145):
     and moves the watermark across the wrap, while 0xFFFD and 0xFFFF are dropped. A release of
     0xFFF0, behind the watermark, leaves it. At a distance of exactly 2^15 neither number is
     at or below the other, so occasion 0x8001 is stored and a release of 0x8001 moves the
-    watermark there and frees its buffer, while 0x8002, 2^15 - 1 behind, is dropped."""
+    watermark there and frees its buffer, while 0x8002, 2^15 - 1 behind, is dropped. Then an
+    OCC_RELEASE write on the d_k + D_ADM of a decision that moves the watermark leaves the
+    later of the two values, once the decision's and once the write's, and the job whose
+    occasion the write covers keeps it."""
     case = TopCase(name, seed)
     case.program()
+    decoded = ((0xFFFE, 4000), (0x0001, 10000), (0x8010, 22000), (0x8020, 26000))
     jobs = {}
-    for number, (seq, tick) in enumerate(((0xFFFE, 4000), (0x0001, 10000))):
+    for number, (seq, tick) in enumerate(decoded):
         jobs[seq] = dci(40, 1, 2, 8, start=number + 1, budget=BIG_BUDGET, occasion=seq,
                         tag=0x7FA0 + number, last=True)
         case.tick(tick, number + 1)
     stream = ((0xFFFE, 100), (0xFFFD, 6000), (0x0001, 6500), (0xFFFF, 13000), (0x8001, 15000),
-              (0x8002, 16000))
+              (0x8002, 16000), (0x8010, 18000), (0x8020, 23000))
     for seq, present in stream:
         if seq in jobs:
             llrs = case.noise(8 * 108)
@@ -3366,8 +3370,7 @@ def occ_seq_wrap(name="top_occ_seq_wrap_ue", seed=145):
         else:
             llrs = case.noise(job.LLRS_PER_BEAT)
         case.occasion(seq, llrs, present=present)
-    jobs = list(jobs.values())
-    case.submit(jobs, 300)
+    case.submit([jobs[0xFFFE], jobs[0x0001]], 300)
     case.release(14000, 0xFFF0)
     case.wait(14100)
     case.expect_reg(REG_OCC_WATERMARK, 0x80000001)
@@ -3378,7 +3381,21 @@ def occ_seq_wrap(name="top_occ_seq_wrap_ue", seed=145):
     case.wait(17100)
     case.expect_reg(REG_OCC_WATERMARK, 0x80008001)
     case.expect_reg(REG_OCC_STATUS, 0, 0x77)
-    case.consume(2)
+
+    # a release written on the cycle a decision moves the watermark
+    case.submit([jobs[0x8010], jobs[0x8020]], 18500)
+    case.solve()
+    moves = {r.desc.occasion: r.decision.decision + job.D_ADM for r in case.records(0)}
+    mark = 0x8001
+    for seq, written in ((0x8010, 0x800C), (0x8020, 0x8030)):
+        case.write_on(moves[seq], topcase.REG_OCC_RELEASE, written)
+        for value in (seq, written):
+            if not job.seq_at_or_below(value, mark):
+                mark = value
+        case.wait(moves[seq] + 100)
+        case.expect_reg(REG_OCC_WATERMARK, 0x80000000 | mark)
+    assert mark == 0x8030
+    case.consume(4)
     case.solve()
     fates = fates_by_seq(case)
     assert [fates[q].stored for q in (0xFFFE, 0x0001, 0xFFFD, 0xFFFF, 0x8001, 0x8002)] == \
@@ -3387,7 +3404,7 @@ def occ_seq_wrap(name="top_occ_seq_wrap_ue", seed=145):
     assert fates[0x0001].released < 14000
     case.expect_reg(REG_OCC_DROPS, job.occasion_drops(case.phases[0].fates))
     case.finish()
-    assert [r.status for r in case.records(0)] == [job.FOUND, job.FOUND]
+    assert [r.status for r in case.records(0)] == [job.FOUND] * 4
     return case
 
 
