@@ -3186,32 +3186,65 @@ def ring_races(name="top_ring_races_ue", seed=141):
 
 
 def error_w1c_race(name="top_error_w1c_race_ue", seed=142):
-    """Three occasions one beat longer than a buffer. The beat that does not fit is accepted on
-    h and LLR_OVERFLOW is set on h + 2. A W1C write of the bit performed on h + 2 loses to the
-    new error and the bit stays set, one on h + 1 clears the old error before the new one sets
-    it again, and one on h + 3 clears it."""
-    case = TopCase(name, seed, allowed_errors=ERROR_LLR_OVERFLOW)
+    """W1C writes of ERROR on the cycles around a new error of the same bit. Three occasions
+    one beat longer than a buffer each have the beat that does not fit accepted on h, and
+    LLR_OVERFLOW is set on h + 2. Three record writes are answered DECERR with their
+    responses held to a cycle c, and RECORD_WRITE is set on c + 1. A W1C write of the bit
+    performed on the cycle it is set loses to the new error and the bit stays set, one on
+    the cycle before clears the old error before the new one sets it again, and one on the
+    cycle after clears it."""
+    errors = ERROR_LLR_OVERFLOW | ERROR_RECORD_WRITE
+    case = TopCase(name, seed, allowed_errors=errors)
     case.program()
     case.pin_stream()
     beats = job.OCC_BUFFER_LLRS // job.LLRS_PER_BEAT + 1
-    rounds = ((2, True), (1, True), (3, False))
+    rounds = ((0, True), (-1, True), (1, False))
     releases = []
     for number in range(len(rounds)):
         present = 2000 + 4000 * number
         case.occasion(number + 1, [0] * (beats * job.LLRS_PER_BEAT), present=present)
         releases.append((present + beats + 300 + WRITE_CYCLE_DELAY, number + 1))
     fates, _ = job.simulate_occasions(case.phase.occasions, [], [], releases, 1.0, 0)
+    overflow_set = 2
     for number, (offset, stays) in enumerate(rounds):
         overflow = fates[number].last_beat
-        case.write_on(overflow + offset, REG_ERROR, ERROR_LLR_OVERFLOW)
+        case.write_on(overflow + overflow_set + offset, REG_ERROR, ERROR_LLR_OVERFLOW)
         case.expect_reg(REG_ERROR, ERROR_LLR_OVERFLOW if stays else 0, ERROR_LLR_OVERFLOW)
         case.release(releases[number][0] - WRITE_CYCLE_DELAY, number + 1)
     case.poll(REG_OCC_STATUS, 0)
     case.write(REG_ERROR, ERROR_LLR_OVERFLOW)
+
+    # record writes answered DECERR on a held cycle
+    probe = timer_job(1, 0, first=2)
+    llrs = case.noise(8 * 108)
+    case.transmit(llrs, probe, rnti=UE_RNTI, es_n0_db=4.0)
+    case.occasion(4, llrs, present=14000)
+    descs = []
+    for number in range(len(rounds)):
+        desc = timer_job(1 + number, 0x7E60 + number, first=2 * number, last=number == 2)
+        desc.occasion = 4
+        case.tick(20000 + 6000 * number, 1 + number)
+        descs.append(desc)
+    case.submit(descs, 15000)
+    case.solve()
+    produced = [r.decision.produced for r in case.records(0)]
+    record_set = 1
+    for number, (offset, stays) in enumerate(rounds):
+        address = CPL_BASE + 64 * number
+        answer = produced[number] + 400
+        case.fw.append(f"J w {address:x} {DECERR}")
+        case.fw.append(f"J a {address:x} {answer}")
+    for number, (offset, stays) in enumerate(rounds):
+        answer = produced[number] + 400
+        case.write_on(answer + record_set + offset, REG_ERROR, ERROR_RECORD_WRITE)
+        case.expect_reg(REG_ERROR, ERROR_RECORD_WRITE if stays else 0, ERROR_RECORD_WRITE)
+    case.write(REG_ERROR, ERROR_RECORD_WRITE)
+    case.consume(3)
     case.finish()
     case.solve()
     assert all(f.bad and f.stored for f in fates)
     assert [f.last_beat for f in fates] == [2000 + 4000 * n + beats - 1 for n in range(3)]
+    assert sorted(r.status for r in case.records(0)) == [job.FOUND, job.NOT_FOUND, job.NOT_FOUND]
     return case
 
 

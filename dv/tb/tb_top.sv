@@ -473,6 +473,8 @@ module tb_top;
   bit [1:0] inject_write_resp[$];
   longint unsigned hold_read_address[$];
   longint hold_read_cycle[$];
+  longint unsigned hold_write_address[$];
+  longint hold_write_cycle[$];
 
   // a held read answers its first beat no earlier than the given cycle
   function automatic longint take_hold(input longint unsigned address, input longint ready_at);
@@ -481,6 +483,19 @@ module tb_top;
       longint held = hold_read_cycle[i];
       hold_read_address.delete(i);
       hold_read_cycle.delete(i);
+      return held > ready_at ? held : ready_at;
+    end
+    return ready_at;
+  endfunction
+
+  // a held write answers its response no earlier than the given cycle
+  function automatic longint take_write_hold(input longint unsigned address,
+                                             input longint ready_at);
+    for (int i = 0; i < hold_write_address.size(); i++)
+    if (hold_write_address[i] == address) begin
+      longint held = hold_write_cycle[i];
+      hold_write_address.delete(i);
+      hold_write_cycle.delete(i);
       return held > ready_at ? held : ready_at;
     end
     return ready_at;
@@ -708,6 +723,7 @@ module tb_top;
           burst_t burst;
           burst = write_queue.pop_front();
           burst.ready_at = cyc + longint'(rng_write.range(write_latency_min, write_latency_max));
+          burst.ready_at = take_write_hold(burst.address, burst.ready_at);
           response_queue.push_back(burst);
           write_beat = 0;
         end else begin
@@ -1353,6 +1369,9 @@ module tb_top;
           if (text == "h") begin
             hold_read_address.push_back(longint'(address));
             hold_read_cycle.push_back(count);
+          end else if (text == "a") begin
+            hold_write_address.push_back(longint'(address));
+            hold_write_cycle.push_back(count);
           end else if (text == "b") begin
             // SLVERR or DECERR on one beat of the read, given as beat and response
             void'($fscanf(fd, "%d", timeout));
