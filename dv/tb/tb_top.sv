@@ -761,6 +761,25 @@ module tb_top;
                        m_axi_wvalid, m_axis_enc_tvalid));
     end
     if (!rst && !in_reset && started && irq === 1'bx) fail("irq unknown");
+    // the interrupt registers leave reset clear, so irq is low on the first cycle after it
+    if (!rst && !in_reset && started && cyc == 0 && irq !== 1'b0)
+      fail("irq high on the first cycle after reset");
+  end
+
+  // s_axis_llr_tready is high on the first cycle after reset, with both buffers free, and
+  // from an occasion's first beat until its last beat is accepted
+  bit llr_inside;
+
+  always @(posedge clk) begin
+    if (rst || in_reset) begin
+      llr_inside = 1'b0;
+    end else if (started) begin
+      if (cyc == 0 && s_axis_llr_tready !== 1'b1)
+        fail("s_axis_llr_tready low on the first cycle after reset");
+      if (llr_inside && s_axis_llr_tready !== 1'b1)
+        fail("s_axis_llr_tready low inside an occasion");
+      if (s_axis_llr_tvalid && s_axis_llr_tready) llr_inside = !s_axis_llr_tlast;
+    end
   end
 
   // the former modulator's draw, kept so that the LLR stream's random sequence is unchanged
