@@ -3248,13 +3248,19 @@ def error_w1c_race(name="top_error_w1c_race_ue", seed=142):
     return case
 
 
+FAR_PAYLOAD = 0x0040_0000
+
+
 def ring_index_wrap(name="top_ring_index_wrap_ue", seed=143):
     """Indices written while the rings are disabled and idle take any value, so the decode,
     encode and completion rings start two to five entries short of 2^16 and their indices
     wrap. A doorbell past the decode ring's size across the wrap is refused DOORBELL, the
     legal ones fill it, records land at slot P mod 2^S of an eight-entry completion ring
     from index 0xFFFB, and a consumer write past the producer across the wrap is refused.
-    CPL_FREE reads zero while the ring is disabled and the free slots once it is enabled."""
+    CPL_FREE reads zero while the ring is disabled and the free slots once it is enabled.
+    The rings then run at the smallest and largest sizes: one-entry decode and completion
+    rings, so one job at a time is in flight, and an encode ring of 2^15 entries whose index
+    wraps from its last slot to slot 0."""
     case = EncodeTopCase(name, seed, encode=1, allowed_errors=ERROR_DOORBELL)
     probe = timer_job(1, 0, first=2)
     llrs = case.noise(8 * 108)
@@ -3309,6 +3315,58 @@ def ring_index_wrap(name="top_ring_index_wrap_ue", seed=143):
     case.expect_reg(topcase.REG_CPL_CONS, produced)
     case.expect_reg(REG_ERROR, ERROR_DOORBELL, ERROR_DOORBELL)
     case.write(REG_ERROR, ERROR_DOORBELL)
+
+    # the smallest and largest sizes: one-entry decode and completion rings, and an encode
+    # ring of 2^15 entries whose index wraps from slot 2^15 - 1 to slot 0
+    dec_log, enc_log, cpl_log = 0, 15, 0
+    case.write(REG_CTRL, 0)
+    case.poll(REG_STATUS, 0, 0x1C)
+    case.write(topcase.REG_DEC_SIZE, dec_log)
+    case.write(topcase.REG_ENC_SIZE, enc_log)
+    case.write(REG_CPL_SIZE, cpl_log)
+    start = {topcase.REG_DEC_PROD: 0x1234, topcase.REG_ENC_PROD: 0xFFFF,
+             topcase.REG_CPL_PROD: 0x8000}
+    for producer, value in start.items():
+        case.write(producer, value)
+        case.write(producer + 4, value)
+    case.write(REG_CTRL, CTRL_CPL_EN)
+    case.expect_reg(REG_CPL_FREE, 1 << cpl_log)
+    case.write(REG_CTRL, CTRL_ALL)
+    case.dec_size_log, case.enc_size_log = dec_log, enc_log
+    case.producer = start[topcase.REG_DEC_PROD]
+    case.enc_producer = start[topcase.REG_ENC_PROD]
+    assert not job.doorbell_legal(case.producer + 2, case.producer, case.producer, dec_log)
+    case.write(REG_DEC_PROD, case.producer + 2)
+    case.expect_reg(REG_DEC_PROD, case.producer)
+    case.expect_reg(REG_ERROR, ERROR_DOORBELL, ERROR_DOORBELL)
+    case.write(REG_ERROR, ERROR_DOORBELL)
+
+    # one job in flight at a time, each waiting for the record ahead to be consumed
+    base = 12000
+    llrs = case.noise(8 * 108)
+    second = timer_job(3, 0, first=4)
+    case.transmit(llrs, second, rnti=UE_RNTI, es_n0_db=4.0)
+    second.occasion = 2
+    case.occasion(2, llrs, present=base)
+    # slots 3, 5 and 6 for the decode jobs and 4 for the encode jobs, in strobe order
+    for number, slot in enumerate((3, 5, 6)):
+        tick = base + 4000 + 8000 * number
+        desc = timer_job(slot, 0x7F10 + number, first=2 * number, last=number == 2)
+        desc.occasion = 2
+        case.tick(tick, slot)
+        case.submit([desc], tick - 3000, ready=(tick - 3000, tick - 1000))
+        case.consume(5 + number)
+        if number == 0:
+            # payloads above the 2 MB of the large encode ring
+            items = [plain(case, 0, 40, 216, 4, 0xEB10, rnti=UE_RNTI, address=FAR_PAYLOAD),
+                     plain(case, 2, 19, 300, 4, 0xEB11, address=FAR_PAYLOAD + 64)]
+            case.tick(tick + 2000, 4)
+            case.submit_encode(items, tick + 1500, ready=(tick + 1500, tick + 6000))
+            case.consume_encode(5)
+            case.poll(topcase.REG_ENC_CONS, 0x0001)
+    assert case.producer == 0x1237 and case.enc_producer == 0x0001
+    case.expect_reg(REG_CPL_PROD, 0x8005)
+    case.expect_reg(REG_CPL_FREE, 1 << cpl_log)
     case.finish_encode()
     case.finish()
     case.solve()
