@@ -3104,7 +3104,11 @@ def ring_races(name="top_ring_races_ue", seed=141):
     advances, is checked against the old index and refused DOORBELL, and one on X + 6 is
     legal. A CTRL write clearing DEC_EN on the X + 5 of a failed read leaves DEC_HALTED set,
     so firmware clears the enable once more, and one on X + 6 clears it. A doorbell on the
-    X + 5 of a failed read takes effect, and the ring halts with the new producer index."""
+    X + 5 of a failed read takes effect, and the ring halts with the new producer index.
+    A completion consumer write that consumes a record, performed on the cycle after the
+    handshake of that record's write response, where the producer index advances past it,
+    is checked against the old producer index and refused DOORBELL, and one a cycle later
+    lands."""
     errors = ERROR_DEC_FETCH | ERROR_DOORBELL
     case = TopCase(name, seed, allowed_errors=errors)
     one_occasion(case, timer_job(1, 0, first=2), present=100, dec_size_log=2)
@@ -3178,10 +3182,37 @@ def ring_races(name="top_ring_races_ue", seed=141):
     case.write(REG_CTRL, CTRL_CPL_EN)
     case.write(REG_CTRL, CTRL_CPL_EN | CTRL_DEC_EN)
     case.consume(13)
+
+    # a completion consumer write on the cycle the producer index advances past a record,
+    # the cycle after the handshake of its write response held to cycle c, and the cycle after
+    record_advance = 1
+    for number, (offset, legal) in enumerate(((0, False), (1, True))):
+        tick = 56000 + 6000 * number
+        case.tick(tick, 6 + number)
+        raced = timer_job(6 + number, 0x7E70 + number, first=2 * number)
+        descs = [raced]
+        if legal:
+            # the write consumes the raced record, so a record behind it raises the interrupt
+            # on which firmware reads both
+            case.tick(tick + 3000, 8)
+            descs.append(timer_job(8, 0x7E72, first=4))
+        case.submit(descs, tick - 3000)
+        case.solve()
+        index = [r.desc.tag for r in case.records(0)].index(raced.tag)
+        answer = case.records(0)[index].decision.produced + 400
+        case.fw.append(f"J a {CPL_BASE + 64 * index:x} {answer}")
+        assert job.completion_consumer_legal(index + 1, index + 1, index)
+        assert not job.completion_consumer_legal(index + 1, index, index)
+        case.write_on(answer + record_advance + offset, topcase.REG_CPL_CONS, index + 1)
+        case.expect_reg(topcase.REG_CPL_CONS, index + 1 if legal else index)
+        case.expect_reg(REG_ERROR, 0 if legal else ERROR_DOORBELL, ERROR_DOORBELL)
+        case.write(REG_ERROR, ERROR_DOORBELL)
+        case.consume(len(case.records(0)))
     case.finish()
     case.solve()
-    assert len(case.records(0)) == 13
-    assert all(r.status in (job.FOUND, job.NOT_FOUND) for r in case.records(0))
+    assert len(case.records(0)) == 16
+    assert all(r.status in (job.FOUND, job.NOT_FOUND, job.INPUT_MISSING)
+               for r in case.records(0))
     return case
 
 
