@@ -1630,6 +1630,34 @@ sinks at each corner.
      - DRC
      - unrouted
      - wall time
+   * - ``crc_l2``
+     - 34,068
+     - 3
+     - 41 %
+     - 220.8
+     - 75.3
+     - 985.5
+     - 29.2
+     - 0
+     - 233 to 272
+     - 135 to 163
+     - 0
+     - 0
+     - 94 min
+   * - ``dec_chbuf_n256``
+     - 28,612
+     - 0
+     - 42 %
+     - 538.3
+     - 100.4
+     - 1106.5
+     - 43.7
+     - 0
+     - 212 to 239
+     - 125 to 144
+     - 0
+     - 0
+     - 46 min
    * - ``dec_seq_n512_l8``
      - 1,867
      - 0
@@ -1644,6 +1672,20 @@ sinks at each corner.
      - 0
      - 0
      - 5 min
+   * - ``dma``
+     - 20,458
+     - 7
+     - 22 %
+     - 748.4
+     - 8.6
+     - 1064.5
+     - 7.1
+     - 226
+     - 223 to 289
+     - 132 to 177
+     - 0
+     - 0
+     - 40 min
    * - ``enc_back_fill``
      - 8,623
      - 0
@@ -1700,6 +1742,20 @@ sinks at each corner.
      - 0
      - 0
      - 16 min
+   * - ``enc_back_uci_read``
+     - 31,566
+     - 0
+     - 39 %
+     - 212.6
+     - 95.6
+     - 930.8
+     - 50.7
+     - 0
+     - 78 to 82
+     - 48 to 52
+     - 0
+     - 0
+     - 94 min
    * - ``enc_cache_store``
      - 10,585
      - 9
@@ -1728,6 +1784,20 @@ sinks at each corner.
      - 0
      - 0
      - 36 min
+   * - ``enc_rows``
+     - 24,605
+     - 0
+     - 39 %
+     - 507.5
+     - 43.8
+     - 944.9
+     - 28.1
+     - 0
+     - 128 to 147
+     - 74 to 88
+     - 0
+     - 0
+     - 49 min
    * - ``enc_xform``
      - 13,912
      - 0
@@ -1742,6 +1812,20 @@ sinks at each corner.
      - 0
      - 0
      - 23 min
+   * - ``llr_buf``
+     - 17,130
+     - 24
+     - 26 %
+     - 633.4
+     - 11.8
+     - 973.0
+     - 10.5
+     - 713
+     - 190 to 339
+     - 139 to 212
+     - 0
+     - 0
+     - 60 min
    * - ``path_l8``
      - 14,386
      - 0
@@ -1784,6 +1868,20 @@ sinks at each corner.
      - 0
      - 0
      - 80 min
+   * - ``psum_l8_n64``
+     - 34,271
+     - 0
+     - 40 %
+     - 224.5
+     - 72.3
+     - 986.2
+     - 37.9
+     - 0
+     - 174 to 213
+     - 104 to 135
+     - 0
+     - 0
+     - 129 min
    * - ``regs``
      - 6,039
      - 0
@@ -1826,6 +1924,20 @@ sinks at each corner.
      - 0
      - 0
      - 12 min
+   * - ``sched_latency_n256``
+     - 37,005
+     - 0
+     - 41 %
+     - 271.6
+     - 40.9
+     - 1031.9
+     - 25.6
+     - 0
+     - 201 to 238
+     - 118 to 145
+     - 0
+     - 0
+     - 94 min
    * - ``sched_launch``
      - 18,631
      - 7
@@ -1854,6 +1966,20 @@ sinks at each corner.
      - 0
      - 0
      - 19 min
+   * - ``sched_record_d8``
+     - 32,445
+     - 0
+     - 42 %
+     - 376.4
+     - 81.0
+     - 1060.2
+     - 43.0
+     - 0
+     - 212 to 245
+     - 124 to 148
+     - 0
+     - 0
+     - 123 min
    * - ``sched_timer``
      - 2,948
      - 0
@@ -1872,10 +1998,11 @@ sinks at each corner.
 Cells are the placed standard cells with tap cells, buffers and hold buffers,
 and without fill cells. Utilisation is that of the placed cells and macros in
 the core. The wall time runs from the start to the end of each run's flow.
-Each run was its own ``make pnr PNR_RUNS=<run>`` in its own clone, two to
-five at a time beside other builds, so the wall times are longer than on an
-idle machine. ``sched_latency_n256`` was held for 25 minutes before its
-detailed routing, to leave memory to another run.
+Each run was its own ``make pnr PNR_RUNS=<run>`` in its own clone, beside
+other builds, so the wall times are longer than on an idle machine. The
+``llr_buf``, ``dma`` and ``sched_latency_n256`` runs were continued from their
+own global routing result after an interruption, and their wall time is the
+sum of the flow's stage times.
 
 Only the runs with macros have hold buffers. Those of ``sched_queue``,
 ``sched_launch`` and ``enc_cache_store`` sit on paths from input ports to the
@@ -1911,34 +2038,19 @@ corners, on estimated parasitics.
        (``MPL-0065``), and at 20 % the power grid (``PDN-0233``): the
        platform's macro grid put no strap over seven of the 32 fakeram_512x8
        macros, which are 4.2 um wide. No figure past floorplan.
-   * - ``crc_l2``
-     - One attempt, stopped by the out-of-memory killer in detailed routing
-       at 9.1 GB. After global routing: +176.8 ps setup, +41.0 ps hold.
-   * - ``psum_l8_n64``
-     - One attempt, stopped by the out-of-memory killer in detailed routing
-       at 11.0 GB. After global routing: +241.6 ps setup, +39.9 ps hold.
-   * - ``enc_back_uci_read``
-     - One attempt, stopped by the out-of-memory killer in detailed routing
-       at 10.1 GB. After global routing: 31,566 cells, +289.4 ps setup,
-       +51.5 ps hold.
    * - ``construct_n512``
-     - One attempt, stopped by the out-of-memory killer in detailed routing
-       at 7.5 GB, and a second stopped unfinished. After global routing:
-       30,728 cells, +751.9 ps setup, +25.9 ps hold.
+     - Missed after two attempts: the first stopped by the out-of-memory killer
+       in detailed routing at 7.5 GB, the second stopped unfinished. After
+       global routing: 30,728 cells, +751.9 ps setup, +25.9 ps hold. The unit
+       is laid out at N = 256 inside ``sched_latency_n256``.
    * - ``pe_cross_n32_l2``
-     - One attempt, stopped by the out-of-memory killer in detailed routing
-       at 12.3 GB. Its 6,514 ports set a die of 44,210 um2 at 1.5 %
-       utilisation. After global routing: 16,168 cells, +456.0 ps setup,
-       +34.5 ps hold.
-   * - ``llr_buf``
-     - Clean under the earlier SDC and RTL. The edge registers changed the
-       unit, and its new run was stopped in detailed routing, unfinished,
-       to leave memory to another run.
-   * - ``sched_record_d8``, ``dec_chbuf_n256``, ``ratercv_n256``, ``enc_rows``
-     - Started, not finished. ``sched_record_d8`` had 25,877 violations after
-       the router's first pass.
-   * - ``dma``
-     - Clean under the earlier SDC and RTL, not run since the edge registers
-       changed it.
+     - One attempt stopped by the out-of-memory killer in detailed routing at
+       12.3 GB (a die of 44,210 um2 at 1.5 % set by its 6,514 ports; after
+       global routing 16,168 cells, +456.0 ps setup, +34.5 ps hold). The
+       second attempt had not finished when this table was written.
+   * - ``ratercv_n256``
+     - Started once, stopped unfinished, not run again. The ratercv units
+       fsl_ratercv_bundle and fsl_ratercv_rows are laid out at N = 256 inside
+       ``sched_latency_n256``.
    * - ``construct_n1024``, ``pe_cross_n512_l4``, ``crc_l4``
      - Not run.
