@@ -1447,7 +1447,7 @@ After it, the pin sees the tree's insertion delay at each corner, so the
 neighbour's clock arrives with the unit's own and a port path needs no hold
 buffer that a flop-to-flop path would not. The SDC has no timing exception.
 The insertion delay of each run's tree is in the table below. In those runs
-it was 105 to 290 ps at WC and 54 to 178 ps at BC, read with
+it was 78 to 339 ps at WC and 48 to 212 ps at BC, read with
 ``report_clock_latency`` at the end of the flow. Hold repair stays within the
 flow's own budget of 20 % of the instances.
 
