@@ -1475,6 +1475,10 @@ the same rule with the run given on the command line (for example
      - module and parameters
      - cells before placement
      - part of the block
+   * - ``sched_parse``
+     - fsl_sched_parse
+     - 848
+     - descriptor parser of fsl_sched
    * - ``enc_back_stream``
      - fsl_enc_back_stream
      - 1,034
@@ -1952,6 +1956,20 @@ sinks at each corner.
      - 0
      - 0
      - 30 min
+   * - ``sched_parse``
+     - 1,051
+     - 0
+     - 5 %
+     - 379.7
+     - 12.5
+     - 857.2
+     - 6.0
+     - 0
+     - no tree
+     - no tree
+     - 0
+     - 0
+     - 3 min
    * - ``sched_queue``
      - 8,671
      - 18
@@ -2011,7 +2029,10 @@ address and data pins of their macros, whose hold time is 50 ps, and those of
 data pins. ``sched_launch`` repairs hold with a 20 ps margin
 (``syn/config.mk``), because its first run with this SDC, without the margin,
 left -3.1 ps of BC hold on such a path after routing. The worst BC hold path of
-``pe_path_n1024`` (+3.5 ps) is one of those. The worst setup paths of
+``pe_path_n1024`` (+3.5 ps) is one of those. ``sched_parse`` has neither a flop nor a clock port, so it has no clock tree,
+and the SDC times its ports from the ideal edge of a virtual clock, because the
+flops on both sides of it share one insertion delay. Its worst setup path runs
+from the CORESET size field of the descriptor to ``bad``. The worst setup paths of
 ``path_l8``, ``pe_path_n1024``, ``enc_back_fill``, ``enc_xform``,
 ``enc_cache_store``, ``sched_timer`` and ``dec_seq_n512_l8`` start at input
 ports of the unit (``path_l8`` at ``split_pen1`` into its selector), and the

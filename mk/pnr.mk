@@ -8,7 +8,7 @@ FLOW_MAKE ?= make
 # Layout runs of syn/config.mk (FSL_RUN_*), smallest first. A run takes up to an hour for
 # 30,000 cells and memory that grows with its size, so the runs go one at a time, outside
 # make ci.
-PNR_RUNS ?= enc_back_stream dec_seq_n512_l8 sched_timer sched_engine regs llr_buf enc_cache_store \
+PNR_RUNS ?= sched_parse enc_back_stream dec_seq_n512_l8 sched_timer sched_engine regs llr_buf enc_cache_store \
             pe_cross_n32_l2 sched_queue enc_back_fill enc_crc enc_back_uci enc_back_select sched_admit \
             sched_launch dma enc_xform pe_node path_l8 pe_cross_n512_l4 dec_chbuf_n256 enc_rows \
             ratercv_n1024 sched_record_d8 construct_n512 ratercv_n256 enc_back_uci_read crc_l2 \

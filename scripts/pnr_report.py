@@ -38,6 +38,8 @@ def read_corners(path):
         words = line.split()
         if len(words) == 5 and words[0] in CORNERS and words[1] in CHECKS:
             slacks[words[0], words[1]] = (float(words[2]), words[3], words[4])
+        elif words[1:] == ["latency", "none", "none"] and words[0] in CORNERS:
+            trees[words[0]] = None
         elif len(words) == 4 and words[0] in CORNERS and words[1] == "latency":
             trees[words[0]] = (float(words[2]), float(words[3]))
         elif len(words) == 2 and words[0] in COUNTS and words[1].isdigit():
@@ -94,7 +96,8 @@ def run_row(build, run):
     row = [run, f"{cells:,}", str(macros), f"{area:,.0f}", f"{100 * utilisation:.0f} %"]
     row += [f"{slacks[c, k][0]:.1f}" for c in CORNERS for k in CHECKS]
     row += [f"{counts['hold_buffers']:,}"]
-    row += [f"{trees[c][0]:.0f} to {trees[c][1]:.0f}" for c in CORNERS]
+    row += ["no tree" if trees[c] is None else f"{trees[c][0]:.0f} to {trees[c][1]:.0f}"
+            for c in CORNERS]
     row += [str(drc), str(unrouted), f"{seconds / 60:.0f} min", f"{load_start} / {load_end}"]
     failures = [f"{c} {k} slack {slacks[c, k][0]:.1f} ps, {slacks[c, k][1]} -> {slacks[c, k][2]}"
                 for c in CORNERS for k in CHECKS if slacks[c, k][0] < 0]

@@ -29,6 +29,7 @@ FSL_RUN_sched_admit     := fsl_ue fsl_sched_admit
 FSL_RUN_sched_launch    := fsl_ue fsl_sched_launch
 FSL_RUN_sched_latency_n256 := fsl_ue fsl_sched_latency DEC_N_MAX 256
 FSL_RUN_sched_timer     := fsl_ue fsl_sched_timer CYCLE_W 32 N_STROBE 4 C_SCH 32
+FSL_RUN_sched_parse     := fsl_ue fsl_sched_parse
 FSL_RUN_sched_engine    := fsl_ue fsl_sched_engine CYCLE_W 32
 FSL_RUN_sched_record_d8 := fsl_ue fsl_sched_record ENGINES 2 ENC_SOURCES 3 DEPTH 8
 FSL_RUN_dec_seq_n512_l8 := fsl_dec fsl_dec_seq SCH_AW 9 SRAM_AW 3 BANKS 8 LM_AW 6 CH_WORD_AW 2
@@ -93,6 +94,8 @@ FSL_UTILIZATION_sched_queue := 15
 # make synth-pe reports (647 and 2,372 um2).
 FSL_UTILIZATION_pe_cross_n32_l2 := 1.5
 FSL_UTILIZATION_pe_cross_n512_l4 := 1.5
+# The descriptor parser has 621 port bits and 80 um2 of cells.
+FSL_UTILIZATION_sched_parse := 5
 export CORE_UTILIZATION = $(or $(FSL_UTILIZATION_$(FSL_UNIT)),40)
 
 # Hold is repaired at clock tree synthesis on placement parasitics, and after routing the

@@ -12,6 +12,11 @@ foreach corner $::env(CORNERS) {
       [get_full_name [get_property $path_end startpoint]] \
       [get_full_name [get_property $path_end endpoint]]]
   }
+  # a unit without a flop has no clock tree
+  if {[llength [all_registers]] == 0} {
+    puts $report "$corner latency none none"
+    continue
+  }
   sta::redirect_string_begin
   report_clock_latency -scenes $corner -digits 1
   set latency [sta::redirect_string_end]
