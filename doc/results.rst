@@ -2054,3 +2054,110 @@ corners, on estimated parasitics.
        ``sched_latency_n256``.
    * - ``construct_n1024``, ``pe_cross_n512_l4``, ``crc_l4``
      - Not run.
+
+Modules in the layout runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every module of ``rtl/`` is listed below with the runs of the clean rows
+above whose top contains it at some depth, at that run's parameters. The
+trees were read by elaborating each run of ``syn/config.mk`` in Yosys
+(``read_slang`` with ``--keep-hierarchy``, then ``hierarchy``) and listing the
+modules below its top. No make target makes this table. The RAM wrappers were
+elaborated without ``FSL_ASAP7_MACROS``, which changes only what sits inside
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - clean runs that contain it
+   * - fsl_regs, fsl_regs_ring, fsl_regs_credit, fsl_regs_irq
+     - ``regs``
+   * - fsl_dma, fsl_dma_fetch, fsl_dma_record, fsl_dma_slice
+     - ``dma``
+   * - fsl_llr_buf, fsl_llr_buf_store
+     - ``llr_buf``
+   * - fsl_fifo
+     - ``dma``, ``regs``, ``sched_launch``
+   * - fsl_ram_sp
+     - ``dec_chbuf_n256``, ``llr_buf``, ``pe_path_n1024``
+   * - fsl_ram_1r1w
+     - ``crc_l2``, ``dma``, ``enc_cache_store``, ``sched_launch``,
+       ``sched_queue``
+   * - fsl_sched_timer
+     - ``sched_timer``
+   * - fsl_sched_queue
+     - ``sched_queue``
+   * - fsl_sched_admit, fsl_sched_late, fsl_sched_stamp
+     - ``sched_admit``
+   * - fsl_sched_later
+     - ``sched_admit``, ``sched_launch``
+   * - fsl_sched_launch
+     - ``sched_launch``
+   * - fsl_sched_engine
+     - ``sched_engine``
+   * - fsl_sched_record
+     - ``sched_record_d8``, at a depth of 8 entries
+   * - fsl_sched_latency, fsl_ratercv_bundle
+     - ``sched_latency_n256``
+   * - fsl_construct, fsl_construct_walk, fsl_construct_leaf,
+       fsl_construct_prefrozen, fsl_construct_class, fsl_construct_dfs,
+       fsl_construct_pi, fsl_rel_rom, fsl_il_rom
+     - ``sched_latency_n256``, at N = 256
+   * - fsl_crc, fsl_crc_out, fsl_crc_store, fsl_crc_table, fsl_crc_rom
+     - ``crc_l2``
+   * - fsl_path, fsl_path_sel
+     - ``path_l8``
+   * - fsl_psum
+     - ``psum_l8_n64``
+   * - fsl_dec_seq
+     - ``dec_seq_n512_l8``
+   * - fsl_dec_chbuf
+     - ``dec_chbuf_n256``
+   * - fsl_pe_node
+     - ``pe_node``
+   * - fsl_pe_path
+     - ``pe_path_n1024``
+   * - fsl_enc_crc, fsl_enc_xform, fsl_enc_rows, fsl_enc_cache_store,
+       fsl_enc_back_fill, fsl_enc_back_select, fsl_enc_back_uci,
+       fsl_enc_back_uci_read, fsl_enc_back_stream
+     - the run of the same name (``enc_crc`` and so on)
+   * - fsl_ratercv_rows
+     - ``enc_back_uci``
+   * - fsl_top
+     - None. It is too large at every size, because its encoder alone has
+       180,467 cells (``make gates``).
+   * - fsl_sched
+     - None. Its smallest recorded size, one engine at DEC_N_MAX 128, has
+       108,734 cells (``make gates``).
+   * - fsl_sched_parse
+     - None. It has no flop and no clock port, so the SDC cannot time it
+       alone, and its only parent is fsl_sched.
+   * - fsl_dec
+     - None. Its smallest recorded size, N = 128 and L = 2, has 146,316
+       cells (``make gates``).
+   * - fsl_pe
+     - None. It contains only wiring between its parts.
+   * - fsl_pe_cross
+     - None. Its runs ``pe_cross_n32_l2`` and ``pe_cross_n512_l4`` have no
+       clean row.
+   * - fsl_enc
+     - None. It has 180,467 cells (``make gates``), and no parameter
+       reduces its front end (92,033 cells, ``make synth-enc``).
+   * - fsl_enc_front, fsl_enc_back, fsl_enc_cache
+     - None. Each contains only wiring between its parts.
+   * - fsl_ratercv, fsl_ratercv_read, fsl_ratercv_deil, fsl_ratercv_pack,
+       fsl_ratercv_gold
+     - None. Their only runs, ``ratercv_n1024`` and ``ratercv_n256``, have
+       no clean row.
+   * - fsl_ratercv_gold_table
+     - None. It is a constant table without inputs inside fsl_ratercv_gold.
+   * - fsl_ratercv_triangle
+     - None. Only the gNB build has it, and ``ratercv_n1024`` has no clean
+       row.
+
+fsl_top, fsl_sched, fsl_dec, fsl_enc, fsl_ratercv and fsl_ratercv_triangle
+have flops and gates of their own around their parts (the registered resets
+and slot time copies of fsl_top, for example, and the descriptor and job
+registers of fsl_sched), so the runs of their parts leave that logic out of
+layout.
