@@ -1844,6 +1844,20 @@ sinks at each corner.
      - 0
      - 0
      - 43 min
+   * - ``pe_cross_n32_l2``
+     - 16,168
+     - 0
+     - 3 %
+     - 520.7
+     - 67.2
+     - 1062.8
+     - 39.1
+     - 0
+     - 125 to 156
+     - 72 to 98
+     - 0
+     - 0
+     - 36 min
    * - ``pe_node``
      - 15,711
      - 0
@@ -2064,11 +2078,6 @@ corners, on estimated parasitics.
        in detailed routing at 7.5 GB, the second stopped unfinished. After
        global routing: 30,728 cells, +751.9 ps setup, +25.9 ps hold. The unit
        is laid out at N = 256 inside ``sched_latency_n256``.
-   * - ``pe_cross_n32_l2``
-     - One attempt stopped by the out-of-memory killer in detailed routing at
-       12.3 GB (a die of 44,210 um2 at 1.5 % set by its 6,514 ports; after
-       global routing 16,168 cells, +456.0 ps setup, +34.5 ps hold). The
-       second attempt had not finished when this table was written.
    * - ``ratercv_n256``
      - Started once, stopped unfinished, not run again. The ratercv units
        fsl_ratercv_bundle and fsl_ratercv_rows are laid out at N = 256 inside
@@ -2152,16 +2161,14 @@ them.
      - None. Its smallest recorded size, one engine at DEC_N_MAX 128, has
        108,734 cells (``make gates``).
    * - fsl_sched_parse
-     - None. It has no flop and no clock port, so the SDC cannot time it
-       alone, and its only parent is fsl_sched.
+     - ``sched_parse``
    * - fsl_dec
      - None. Its smallest recorded size, N = 128 and L = 2, has 146,316
        cells (``make gates``).
    * - fsl_pe
      - None. It contains only wiring between its parts.
    * - fsl_pe_cross
-     - None. Its runs ``pe_cross_n32_l2`` and ``pe_cross_n512_l4`` have no
-       clean row.
+     - ``pe_cross_n32_l2``, at N = 32 and L = 2
    * - fsl_enc
      - None. It has 180,467 cells (``make gates``), and no parameter
        reduces its front end (92,033 cells, ``make synth-enc``).
