@@ -1634,6 +1634,20 @@ sinks at each corner.
      - DRC
      - unrouted
      - wall time
+   * - ``construct_n512``
+     - 30,728
+     - 0
+     - 40 %
+     - 780.9
+     - 60.2
+     - 1457.0
+     - 23.5
+     - 0
+     - 174 to 205
+     - 102 to 126
+     - 0
+     - 0
+     - 71 min
    * - ``crc_l2``
      - 34,068
      - 3
@@ -2073,11 +2087,6 @@ corners, on estimated parasitics.
        (``MPL-0065``), and at 20 % the power grid (``PDN-0233``): the
        platform's macro grid put no strap over seven of the 32 fakeram_512x8
        macros, which are 4.2 um wide. No figure past floorplan.
-   * - ``construct_n512``
-     - Missed after two attempts: the first stopped by the out-of-memory killer
-       in detailed routing at 7.5 GB, the second stopped unfinished. After
-       global routing: 30,728 cells, +751.9 ps setup, +25.9 ps hold. The unit
-       is laid out at N = 256 inside ``sched_latency_n256``.
    * - ``ratercv_n256``
      - Started once, stopped unfinished, not run again. The ratercv units
        fsl_ratercv_bundle and fsl_ratercv_rows are laid out at N = 256 inside
