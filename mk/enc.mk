@@ -9,21 +9,25 @@ ENC_BACK_RTL  := rtl/job/fsl_ratercv_rows.v rtl/enc/fsl_enc_back_fill.v rtl/enc/
                  rtl/enc/fsl_enc_back_stream.v rtl/enc/fsl_enc_back.v
 ENC_MODEL     := dv/tb/tb_enc_expect.py $(wildcard dv/model/fslmodel/*.py)
 ENC_SEEDS     := 1 2
-ENC_VFLAGS    := --binary --quiet-build -j 2 --timing --assert --x-assign unique --x-initial unique \
-                 -Wno-fatal -Wno-lint -Wno-style $(BENCH_NO_IMPLICIT) $(COV_VFLAGS)
+ENC_VFLAGS    := $(BENCH_VFLAGS) --assert --x-assign unique --x-initial unique \
+                 -Wno-fatal -Wno-lint -Wno-style $(BENCH_NO_IMPLICIT)
 
 .PHONY: test-enc test-enc-back test-enc-unit
 
 # lint of the RTL belongs to the lint target; every flop starts from a random value per seed
 $(ENC_DIR)/back/Vtb_enc_back: $(ENC_BACK_RTL) rtl/fsl_defs.vh $(ENC_BACK_TB)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(ENC_VFLAGS) --top-module tb_enc_back -Mdir $(@D) +incdir+rtl \
+	@rm -f $@
+	$(VERILATOR) $(ENC_VFLAGS) --top-module tb_enc_back -Mdir $(@D) -o Vtb_enc_back +incdir+rtl \
 	  $(ENC_BACK_RTL) $(ENC_BACK_TB) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+	+@$(call BENCH_COMPILE,$(@D),Vtb_enc_back) >>$(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 $(ENC_DIR)/unit/Vtb_enc: $(ENC_RTL) $(ENC_TB) $(ENC_F)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(ENC_VFLAGS) --top-module tb_enc -Mdir $(@D) -f $(ENC_F) $(ENC_TB) \
+	@rm -f $@
+	$(VERILATOR) $(ENC_VFLAGS) --top-module tb_enc -Mdir $(@D) -o Vtb_enc -f $(ENC_F) $(ENC_TB) \
 	  > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+	+@$(call BENCH_COMPILE,$(@D),Vtb_enc) >>$(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 # expected streams come from the reference model
 $(ENC_DIR)/back/cases.txt: $(ENC_MODEL)
@@ -46,13 +50,21 @@ enc_run = for seed in $(ENC_SEEDS); do \
 	  fi; \
 	done
 
-test-enc-back: $(ENC_DIR)/back/Vtb_enc_back $(ENC_DIR)/back/cases.txt
+ENC_BACK_FILES := $(ENC_DIR)/back/Vtb_enc_back $(ENC_DIR)/back/cases.txt
+ENC_UNIT_FILES := $(ENC_DIR)/unit/Vtb_enc $(ENC_DIR)/unit/cases.txt
+
+test-enc-back:
+	@$(call build_parallel,$(ENC_BACK_FILES)) || { echo "FAIL test-enc-back: bench build"; exit 1; }
 	@$(call enc_run,back,tb_enc_back)
 
-test-enc-unit: $(ENC_DIR)/unit/Vtb_enc $(ENC_DIR)/unit/cases.txt
+test-enc-unit:
+	@$(call build_parallel,$(ENC_UNIT_FILES)) || { echo "FAIL test-enc-unit: bench build"; exit 1; }
 	@$(call enc_run,unit,tb_enc)
 
-test-enc: test-enc-back test-enc-unit
+# both benches and their vectors are made at the same time, then each bench runs its seeds
+test-enc:
+	@$(call build_parallel,$(ENC_BACK_FILES) $(ENC_UNIT_FILES)) || { echo "FAIL test-enc: bench build"; exit 1; }
+	@$(MAKE) --no-print-directory test-enc-back test-enc-unit
 	@echo "test-enc PASS"
 
 TEST_TARGETS += test-enc

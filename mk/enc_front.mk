@@ -12,16 +12,20 @@ ENC_FRONT_SEEDS := 1 2
 # every flop starts from a random value, seeded per run
 $(ENC_FRONT_DIR)/Vtb_enc_front: $(ENC_FRONT_RTL) $(ENC_FRONT_TB) $(ENC_FRONT_F)
 	@mkdir -p $(@D)
-	$(VERILATOR) --binary --quiet-build -j 2 --assert --x-assign unique --x-initial unique \
-	  -Wall -Wno-fatal $(BENCH_NO_IMPLICIT) $(COV_VFLAGS) --top-module tb_enc_front -Mdir $(@D) \
+	@rm -f $@
+	$(VERILATOR) $(BENCH_VFLAGS) --assert --x-assign unique --x-initial unique \
+	  -Wall -Wno-fatal $(BENCH_NO_IMPLICIT) --top-module tb_enc_front -Mdir $(@D) -o Vtb_enc_front \
 	  -f $(ENC_FRONT_F) $(ENC_FRONT_TB) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+	+@$(call BENCH_COMPILE,$(@D),Vtb_enc_front) >>$(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 # expected codewords come from the reference model
 $(ENC_FRONT_CASES): $(ENC_FRONT_MODEL)
 	@mkdir -p $(@D)
 	$(PYTHON) dv/tb/tb_enc_front_expect.py --seed 20262 --jobs 300 --out $@
 
-test-enc-front: $(ENC_FRONT_DIR)/Vtb_enc_front $(ENC_FRONT_CASES)
+test-enc-front:
+	@$(call build_parallel,$(ENC_FRONT_DIR)/Vtb_enc_front $(ENC_FRONT_CASES)) \
+	  || { echo "FAIL test-enc-front: bench build"; exit 1; }
 	@for seed in $(ENC_FRONT_SEEDS); do \
 	  log=$(ENC_FRONT_DIR)/seed$$seed.log; rm -f $(ENC_FRONT_DIR)/seed$$seed.dat; \
 	  $(ENC_FRONT_DIR)/Vtb_enc_front +cases=$(ENC_FRONT_CASES) +seed=$$seed \

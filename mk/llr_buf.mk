@@ -7,11 +7,14 @@ LLR_BUF_TB  := dv/sva/fsl_llr_buf_chk.sv dv/sva/fsl_ram_chk.sv dv/tb/tb_llr_buf.
 # expected ready and buffer states come from the stream rules of the interface specification
 $(LLR_BUF_DIR)/Vtb_llr_buf: $(LLR_BUF_RTL) $(LLR_BUF_TB)
 	@mkdir -p $(@D)
-	$(VERILATOR) --binary --quiet-build -j 2 --timing --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -Wno-lint -Wno-style $(BENCH_NO_IMPLICIT) $(COV_VFLAGS) --top-module tb_llr_buf \
-	  -Mdir $(@D) $(LLR_BUF_RTL) $(LLR_BUF_TB) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+	@rm -f $@
+	$(VERILATOR) $(BENCH_VFLAGS) --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style $(BENCH_NO_IMPLICIT) --top-module tb_llr_buf \
+	  -Mdir $(@D) -o Vtb_llr_buf $(LLR_BUF_RTL) $(LLR_BUF_TB) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+	+@$(call BENCH_COMPILE,$(@D),Vtb_llr_buf) >>$(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
-test-llr-buf: $(LLR_BUF_DIR)/Vtb_llr_buf
+test-llr-buf:
+	@$(call build_parallel,$(LLR_BUF_DIR)/Vtb_llr_buf) || { echo "FAIL test-llr-buf: bench build"; exit 1; }
 	@log=$(LLR_BUF_DIR)/run.log; rm -f $(LLR_BUF_DIR)/run.dat; \
 	$(LLR_BUF_DIR)/Vtb_llr_buf +verilator+seed+1 +verilator+rand+reset+2 \
 	  $(call cov_file,$(LLR_BUF_DIR)/run.dat) </dev/null >$$log 2>&1; \
