@@ -29,8 +29,6 @@ BENCH_CXX_OPT ?= -O1
 BENCH_COMPILE  = $(MAKE) --no-print-directory -C $(1) -f $(2).mk OPT_FAST=$(BENCH_CXX_OPT) \
                  OPT_GLOBAL=$(BENCH_CXX_OPT)
 
-comma := ,
-
 # $(call build_parallel,TARGETS): make TARGETS, JOBS compile jobs at a time
 build_parallel = $(MAKE) --no-print-directory -k -j$(JOBS) $(1)
 
@@ -53,47 +51,71 @@ elab: $(ELAB_TARGETS)
 clean:
 	rm -rf $(BUILD)
 
-# make ci runs six steps: lint, test, elab, coverage, formal and mutants. The lint and elab
-# targets are single-threaded tools, so each of those steps runs its targets JOBS at a
-# time, every target printing its own PASS or FAIL line. The test targets share the cores
-# inside themselves and run one after another, so one failure does not hide the rest, and
-# coverage then merges the data that their runs wrote. The mutant rows build their own
-# benches in copies of the tree, without coverage.
-CI_STEPS := lint test elab coverage formal mutants
+# make ci runs six steps: lint, test, elab, coverage, formal and mutants. They run in the
+# groups of CI_GROUPS, one group after another, and the steps of a group (joined by +) run at
+# the same time: formal beside test, whose targets leave cores idle while they verilate a
+# bench or finish their last runs, then lint beside elab, whose jobs are single-threaded.
+# Within test, test-top and test-dec run beside the other test targets, which run one after
+# another to bound the memory of the builds at the same time, and one failure does not hide
+# the rest. Coverage then merges what the test runs wrote. The mutants run last and alone,
+# because the wall-clock time-out of a row includes the build of its bench, and their rows
+# build their own benches without coverage. Each step and test target writes its own log,
+# printed with its wall and CPU seconds once it has ended.
+CI_STEPS  := lint test elab coverage formal mutants
+CI_GROUPS := formal+test lint+elab coverage mutants
+CI_LOGS   := $(BUILD)/ci/logs
 
-# $(call ci_mark,NAME): NAME_wall and NAME_cpu, the wall clock and the CPU seconds (user plus
-# system) of the finished children so far; $(call ci_time,NAME,LABEL) prints the time since
-ci_mark = times >$(BUILD)/ci-times.txt; $(1)_wall=$$(date +%s); \
-          $(1)_cpu=$$(awk -F '[ms ]+' 'NR == 2 { print $$1 * 60 + $$2 + $$3 * 60 + $$4 }' $(BUILD)/ci-times.txt)
-ci_time = $(call ci_mark,now); echo "== make $(2): $$((now_wall - $(1)_wall)) s, \
-          $$(awk -v a=$$now_cpu -v b=$$$(1)_cpu 'BEGIN { printf "%d", a - b }') CPU s$(3)"
+# the longest jobs of each step start first
+CI_LONG   := test-top test-dec lint-tb-top lint-fsl_ue lint-fsl_gnb lint-tb-dec lint-path \
+             elab-fsl_ue elab-fsl_gnb elab-fsl_dec elab-path
+ci_order   = $(foreach target,$(CI_LONG),$(filter $(target),$(1))) $(filter-out $(CI_LONG),$(1))
+CI_TESTS   = $(call ci_order,$(filter-out mutants,$(TEST_TARGETS)))
+
+# shell functions of the ci recipe. ci_timed NAME COMMAND runs COMMAND, then prints its
+# FAILED line if it failed and its time line, and writes its exit status to NAME.status. It
+# runs in a subshell of its own, so that times counts only the children of COMMAND.
+CI_FUNCTIONS = \
+  ci_cpu() { awk -F '[ms ]+' 'NR == 2 { printf "%d", $$1 * 60 + $$2 + $$3 * 60 + $$4 }' $(CI_LOGS)/$$1.times; }; \
+  ci_timed() { \
+    name=$$1; shift; began=$$(date +%s); "$$@"; status=$$?; \
+    [ $$status -eq 0 ] || echo "make $$name FAILED"; times >$(CI_LOGS)/$$name.times; \
+    echo "== make $$name: $$(($$(date +%s) - began)) s, $$(ci_cpu $$name) CPU s, $(JOBS) jobs, load $$(cut -d ' ' -f 1-3 /proc/loadavg)"; \
+    echo $$status >$(CI_LOGS)/$$name.status; }; \
+  ci_passed() { [ "$$(cat $(CI_LOGS)/$$1.status 2>/dev/null)" = 0 ]; }; \
+  ci_step() { \
+    case $$1 in \
+      lint) $(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(call ci_order,$(LINT_TARGETS));; \
+      elab) $(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(call ci_order,$(ELAB_TARGETS));; \
+      test) for target in $(filter $(CI_LONG),$(CI_TESTS)); do \
+              (ci_timed $$target $(MAKE) --no-print-directory $$target) >$(CI_LOGS)/$$target.log 2>&1 & \
+            done; \
+            for target in $(filter-out $(CI_LONG),$(CI_TESTS)); do \
+              (ci_timed $$target $(MAKE) --no-print-directory $$target) >$(CI_LOGS)/$$target.log 2>&1; \
+            done; wait; failed=0; \
+            for target in $(CI_TESTS); do \
+              cat $(CI_LOGS)/$$target.log; ci_passed $$target || failed=1; \
+            done; [ $$failed -eq 0 ];; \
+      formal) $(MAKE) --no-print-directory formal-ci;; \
+      mutants) $(MAKE) --no-print-directory COVERAGE=0 mutants;; \
+      *) $(MAKE) --no-print-directory $$1;; \
+    esac; }
 
 .PHONY: ci
 ci:
-	@mkdir -p $(BUILD)
-	@passed=0; failed=0; \
-	for step in $(CI_STEPS); do \
-	  flags=; each=; \
-	  case $$step in \
-	    lint) targets="$(LINT_TARGETS)"; flags="-k -j$(JOBS) --output-sync=target";; \
-	    elab) targets="$(ELAB_TARGETS)"; flags="-k -j$(JOBS) --output-sync=target";; \
-	    test) targets="$(filter-out mutants,$(TEST_TARGETS))"; each=1;; \
-	    formal) targets=formal-ci;; \
-	    mutants) targets=mutants; flags=COVERAGE=0;; \
-	    *) targets=$$step;; \
-	  esac; \
-	  echo "== make $$step"; $(call ci_mark,step); ok=1; \
-	  if [ -n "$$each" ]; then \
-	    for target in $$targets; do \
-	      $(call ci_mark,target); \
-	      $(MAKE) --no-print-directory $$target || { echo "make $$target FAILED"; ok=0; }; \
-	      $(call ci_time,target,$$target); \
-	    done; \
-	  else \
-	    $(MAKE) --no-print-directory $$flags $$targets || ok=0; \
-	  fi; \
-	  if [ $$ok = 1 ]; then passed=$$((passed + 1)); else echo "make $$step FAILED"; failed=$$((failed + 1)); fi; \
-	  $(call ci_time,step,$$step,$(comma) $(JOBS) jobs$(comma) load $$(cut -d ' ' -f 1-3 /proc/loadavg)); \
+	@rm -rf $(CI_LOGS)
+	@mkdir -p $(CI_LOGS)
+	@$(CI_FUNCTIONS); passed=0; failed=0; began=$$(date +%s); \
+	ci_count() { if ci_passed $$1; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; }; \
+	for group in $(CI_GROUPS); do \
+	  started=; \
+	  for step in $$(echo $$group | tr + ' '); do \
+	    case " $(CI_STEPS) " in *" $$step "*) ;; *) continue;; esac; \
+	    (ci_timed $$step ci_step $$step) >$(CI_LOGS)/$$step.log 2>&1 </dev/null & started="$$started $$step:$$!"; \
+	  done; \
+	  for entry in $$started; do \
+	    wait $${entry#*:}; echo "== make $${entry%%:*}"; cat $(CI_LOGS)/$${entry%%:*}.log; ci_count $${entry%%:*}; \
+	  done; \
 	done; \
+	times >$(CI_LOGS)/ci.times; echo "== make ci: $$(($$(date +%s) - began)) s, $$(ci_cpu ci) CPU s"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]

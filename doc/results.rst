@@ -6,18 +6,32 @@ Each figure below names the make target that measured it.
 Test flow
 ---------
 
-``make ci`` runs six steps in order: lint, test, elab, coverage, formal and
-mutants. The lint and elaboration steps run their targets ``JOBS`` at a time
-with one PASS or FAIL line per file list top line and per bench. The test step
-runs the test targets one after another, so one failure does not hide the
-rest. The coverage step merges the coverage data that the test runs wrote (see
-Coverage below). The formal step runs ``make formal-ci``, ``JOBS`` proofs at a
-time, and the mutants step runs ``make mutants``, whose rows build their own
-benches without coverage (``COVERAGE=0``). ``make ci`` prints
-the wall time and CPU seconds of each step and of each test target, with the
-job count and the load average, and ends with a ``N passed, N failed`` line over
-the six steps. ``bash .ci/run`` installs the Python packages of
-``dv/model/requirements.txt`` into ``build/ci/venv`` and then runs ``make ci``.
+``make ci`` runs six steps: lint, test, elab, coverage, formal and mutants.
+They run in four groups, one after another, and the steps of a group run at
+the same time (``CI_GROUPS``). The formal step runs beside the test step,
+whose targets leave cores idle while they verilate a bench or finish their
+last runs. The lint and elaboration steps then run side by side, because
+nearly all of their jobs are single-threaded. The coverage step follows, and
+the mutants step runs last and alone, because the wall-clock time-out of a row
+includes the build of its bench. The lint and elaboration steps run their
+targets ``JOBS`` at a time with one PASS or FAIL line per file list top line
+and per bench. In the test step, ``test-top`` and ``test-dec`` each run
+beside the other test targets, which run one after another, so that the bench
+builds running at once stay within memory. One failure does not hide the
+rest. The coverage step merges the coverage data that the test runs wrote
+(see Coverage below). The formal step runs ``make formal-ci``, ``JOBS`` proofs
+at a time, and the mutants step runs ``make mutants``, whose rows build their
+own benches without coverage (``COVERAGE=0``). Within each step the longest
+jobs start first: ``test-top`` and ``test-dec``, the top-level lint and
+elaboration runs, the longest proofs, and in ``test-top`` the cases with the
+highest cycle limit. Every step and test target writes its own log to
+``build/ci/logs``, which ``make ci`` prints once the step has ended, with the
+wall time and CPU seconds of the step or target, the job count and the load
+average. Because steps overlap, their wall times add up to more than the run.
+``make ci`` ends with its own wall time and CPU seconds and a
+``N passed, N failed`` line over the six steps. ``bash .ci/run`` installs the
+Python packages of ``dv/model/requirements.txt`` into ``build/ci/venv`` and
+then runs ``make ci``.
 
 The test targets use every core (``JOBS``, which defaults to the count from
 ``nproc``). Each bench is built once per configuration. The benches that a target
@@ -176,6 +190,12 @@ The run meets the aim of 30 minutes on eight cores. The present code has not
 been run on two cores, where the limit is 100 minutes. The last two-core run
 (``taskset -c 0,1``), of code with 34 fewer top-level cases, took 51.4
 minutes.
+
+That run ran the six steps one after another and the test targets one after
+another. Since then, formal runs beside test and lint beside elab, the
+longest jobs of each step start first, and the encoder, encoder front-end and
+occasion buffer benches are compiled at ``-O1`` like the others. The table
+has not been measured again since.
 
 Reference model
 ---------------

@@ -24,6 +24,14 @@ FORMAL_DEEP_RUNS := fsl_sched_decide-prove_short fsl_sched_decide-cover_full \
                     fsl_ring_cpl-bmc_enc_rule
 FORMAL_RUNS := $(FORMAL_CI_RUNS) $(FORMAL_DEEP_RUNS)
 
+# the runs that take longest start first, and the summary keeps the order above
+FORMAL_LONG  := fsl_sched_decide-prove_short fsl_sched_issue-prove_four fsl_sched_decide-cover_full \
+                fsl_sched_decide-prove fsl_sched_issue-cover fsl_ring_cpl-cover_enc_rule \
+                fsl_ring_cpl-prove_enc_rule fsl_lazy-l4 fsl_sched-bmc.d12 fsl_lazy-cover_l2 \
+                fsl_ring_cpl-prove_enc fsl_path-l4
+formal_goals  = $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(foreach run,$(FORMAL_LONG),\
+                $(filter $(run),$(1))) $(filter-out $(FORMAL_LONG),$(1))))
+
 FORMAL_SOURCES := $(wildcard dv/formal/*.sv dv/formal/*.svh) rtl/fsl_defs.vh \
                   rtl/dec/fsl_path.v rtl/dec/fsl_path_sel.v rtl/dec/fsl_dec_seq.v \
                   rtl/dec/fsl_pe_path.v rtl/dec/fsl_pe_node.v rtl/dec/fsl_pe_cross.v rtl/dec/fsl_pe.v rtl/dec/fsl_psum.v rtl/common/fsl_ram_sp.v \
@@ -81,10 +89,10 @@ formal_summary = echo "== formal summary"; passed=0; failed=0; \
 .PHONY: formal formal-ci
 formal-ci:
 	@rm -f $(foreach r,$(FORMAL_CI_RUNS),$(FORMAL_BUILD)/$(r).result)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach r,$(FORMAL_CI_RUNS),$(FORMAL_BUILD)/$(r).result) || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(call formal_goals,$(FORMAL_CI_RUNS)) || true
 	@$(call formal_summary,$(FORMAL_CI_RUNS))
 
 formal:
 	@rm -f $(foreach r,$(FORMAL_RUNS),$(FORMAL_BUILD)/$(r).result)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach r,$(FORMAL_RUNS),$(FORMAL_BUILD)/$(r).result) || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(call formal_goals,$(FORMAL_RUNS)) || true
 	@$(call formal_summary,$(FORMAL_RUNS))

@@ -39,6 +39,10 @@ $(TOP_DIR)/%/Vtb_top: rtl/fsl_ue.f rtl/fsl_gnb.f $(TOP_RTL) $(TOP_SVA) $(TOP_TB)
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
 	+@$(call BENCH_COMPILE,$(@D),Vtb_top) </dev/null >>$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
+# the cases with the highest cycle limit first, so that the long runs do not start last
+TOP_BY_LENGTH = $$(for case in $(TOP_CASES); do \
+  echo "$$(sed -n 's/^timeout //p' $$case/cfg.txt) $$case"; done | sort -k 1,1nr -k 2 | cut -d ' ' -f 2)
+
 # the benches build at the same time, then the cases run JOBS at a time; a case whose bench
 # does not build or whose run does not print PASS fails, unless the known-failure list
 # names it with its reason
@@ -47,7 +51,7 @@ test-top:
 	@test -n "$(TOP_CASES)" || { echo "FAIL test-top: no dv/tests/cases/top_* case"; exit 1; }
 	@benches=$$(for case in $(TOP_CASES); do $(TOP_BENCH_OF); echo $(TOP_DIR)/$$bench/Vtb_top; done | sort -u); \
 	$(call build_parallel,$$benches) || echo "test-top: a bench does not build"
-	@$(call run_parallel,$(TOP_CASES),case=$$0; $(TOP_BENCH_OF); log=$(TOP_DIR)/$$(basename $$case).log; \
+	@$(call run_parallel,$(TOP_BY_LENGTH),case=$$0; $(TOP_BENCH_OF); log=$(TOP_DIR)/$$(basename $$case).log; \
 	  rm -f $$log.status $${log%.log}.dat; test -x $(TOP_DIR)/$$bench/Vtb_top || exit 0; \
 	  timeout 1800 $(TOP_DIR)/$$bench/Vtb_top +case=$$case $(call cov_file,$${log%.log}.dat) \
 	    </dev/null >$$log 2>&1; echo $$? >$$log.status)

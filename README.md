@@ -118,9 +118,10 @@ The test command is:
 make ci
 ```
 
-It runs six steps in order (lint, test, elab, coverage, formal and mutants),
-`JOBS` targets at a time (`nproc` by default), prints the wall and CPU time of
-each step and ends with a `N passed, N failed` line over the six steps.
+It runs six steps (lint, test, elab, coverage, formal and mutants), `JOBS`
+jobs at a time within each (`nproc` by default). Formal runs beside test, then
+lint beside elab, then coverage and mutants. It prints the wall and CPU time
+of each step and ends with a `N passed, N failed` line over the six steps.
 `bash .ci/run` installs the Python packages into `build/ci/venv` and then runs
 `make ci`. The test flow, coverage rules and CI run times are described in
 `doc/results.rst`.
