@@ -67,16 +67,34 @@ $(TB_COMMON_DIR)/Vtb_common: rtl/fsl_common.f $(TB_COMMON_SRCS)
 	  dv/sva/fsl_fifo_chk.sv dv/sva/fsl_ram_chk.sv dv/tb/tb_common.sv
 	+@$(call BENCH_COMPILE,$(@D),Vtb_common) >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-# the seeds run at the same time
+# The same bench again with the wrappers on the macro simulation models, which is the only
+# run of their macro branches before synthesis. It has no coverage data.
+TB_MACROS_DIR := $(INFRA_BUILD)/tb_common_macros
+
+$(TB_MACROS_DIR)/Vtb_common: rtl/fsl_common.f $(TB_COMMON_SRCS) dv/gates/fsl_macro_models.v
+	@mkdir -p $(TB_MACROS_DIR)
+	@rm -f $@
+	$(VERILATOR) --cc --exe --main --timing --assert --timescale 1ns/1ps $(BENCH_NO_IMPLICIT) \
+	  --x-assign unique --x-initial unique -Mdir $(TB_MACROS_DIR) --top-module tb_common \
+	  +define+FSL_ASAP7_MACROS -f rtl/fsl_common.f dv/gates/fsl_macro_models.v \
+	  dv/sva/fsl_fifo_chk.sv dv/sva/fsl_ram_chk.sv dv/tb/tb_common.sv
+	+@$(call BENCH_COMPILE,$(@D),Vtb_common) >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+# the seeds of both benches run at the same time
+TB_COMMON_RUNS := $(foreach seed,$(TB_COMMON_SEEDS),$(TB_COMMON_DIR):$(seed) $(TB_MACROS_DIR):$(seed))
+
 test-common:
-	@$(call build_parallel,$(TB_COMMON_DIR)/Vtb_common) || { echo "test-common FAIL: bench build"; exit 1; }
-	@$(call run_parallel,$(TB_COMMON_SEEDS),log=$(TB_COMMON_DIR)/seed$$0.log; rm -f $$log.status $(TB_COMMON_DIR)/seed$$0.dat; \
-	  $(TB_COMMON_DIR)/Vtb_common +seed=$$0 +verilator+seed+$$0 +verilator+rand+reset+2 \
-	    $(call cov_file,$(TB_COMMON_DIR)/seed$$0.dat) </dev/null >$$log 2>&1; echo $$? >$$log.status)
-	@for seed in $(TB_COMMON_SEEDS); do \
-	  log=$(TB_COMMON_DIR)/seed$$seed.log; cat $$log; \
+	@$(call build_parallel,$(TB_COMMON_DIR)/Vtb_common $(TB_MACROS_DIR)/Vtb_common) \
+	  || { echo "test-common FAIL: bench build"; exit 1; }
+	@$(call run_parallel,$(TB_COMMON_RUNS),dir=$${0%:*}; seed=$${0#*:}; log=$$dir/seed$$seed.log; \
+	  rm -f $$log.status $$dir/seed$$seed.dat; \
+	  if [ $$dir = $(TB_COMMON_DIR) ]; then coverage="$(call cov_file,$$dir/seed$$seed.dat)"; else coverage=; fi; \
+	  $$dir/Vtb_common +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $$coverage \
+	    </dev/null >$$log 2>&1; echo $$? >$$log.status)
+	@for run in $(TB_COMMON_RUNS); do \
+	  dir=$${run%:*}; seed=$${run#*:}; log=$$dir/seed$$seed.log; cat $$log; \
 	  if [ "$$(cat $$log.status)" != 0 ] || ! grep -q '^tb_common PASS' $$log; then \
-	    echo "test-common seed $$seed FAIL"; exit 1; \
+	    echo "test-common $$(basename $$dir) seed $$seed FAIL"; exit 1; \
 	  fi; \
 	done; echo "test-common PASS"
 

@@ -1,5 +1,6 @@
 RATERCV_DIR   := $(BUILD)/ratercv
-RATERCV_RTL   := rtl/fsl_defs.vh rtl/common/fsl_ram_sp.v rtl/common/fsl_ram_1r1w.v \
+RATERCV_RTL   := rtl/fsl_defs.vh rtl/common/fsl_ram_sp.v rtl/common/fsl_ram_sp_packed.v \
+                 rtl/common/fsl_ram_1r1w.v \
                  rtl/job/fsl_ratercv_gold_table.v rtl/job/fsl_ratercv_gold.v rtl/job/fsl_ratercv_pack.v \
                  rtl/job/fsl_ratercv_rows.v rtl/job/fsl_ratercv_triangle.v rtl/job/fsl_ratercv_read.v \
                  rtl/job/fsl_ratercv_bundle.v \

@@ -1,6 +1,7 @@
 // top: fsl_top ENGINES=1 DEC_N_MAX=1024 DEC_UPLINK=1
 +incdir+rtl
 rtl/common/fsl_ram_sp.v
+rtl/common/fsl_ram_sp_packed.v
 rtl/common/fsl_ram_1r1w.v
 rtl/common/fsl_fifo.v
 rtl/dec/fsl_rel_rom.v

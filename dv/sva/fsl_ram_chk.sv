@@ -47,3 +47,14 @@ bind fsl_ram_1r1w fsl_ram_chk #(
     .write(we),
     .write_addr(waddr)
 );
+
+bind fsl_ram_sp_packed fsl_ram_chk #(
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_fsl_ram_chk (
+    .clk(clk),
+    .read(ce),
+    .read_addr(addr),
+    .write(ce && we),
+    .write_addr(addr)
+);

@@ -314,6 +314,119 @@ module tb_common_1r1w_agent #(
 
 endmodule
 
+module tb_common_packed_agent #(
+    parameter int WIDTH = 7,
+    parameter int DEPTH = 1024
+) (
+    input logic clk
+);
+
+  localparam int ADDR_W = $clog2(DEPTH);
+
+  // words that share one macro word, counted here from the macro width of 64
+  localparam int SLOTS = (WIDTH > 32) ? 1 : (WIDTH > 16) ? 2 : (WIDTH > 8) ? 4 : 8;
+
+  logic ce = 1'b0;
+  logic we = 1'b0;
+  logic [ADDR_W-1:0] addr;
+  logic [WIDTH-1:0] wdata;
+  logic [WIDTH-1:0] rdata;
+
+  logic [WIDTH-1:0] model[DEPTH];
+  bit written[DEPTH];
+  bit pending = 1'b0;
+  logic [WIDTH-1:0] expected;
+  bit wrote_last = 1'b0;
+  int last_addr = 0;
+  int errors = 0;
+  int checks = 0;
+  int neighbour_writes = 0;
+  int neighbour_reads = 0;
+
+  fsl_ram_sp_packed #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_dut (
+      .clk(clk),
+      .ce(ce),
+      .we(we),
+      .addr(addr),
+      .wdata(wdata),
+      .rdata(rdata)
+  );
+
+`ifdef FSL_ASAP7_MACROS
+  // a mapped size must build the macro branch, not the flops
+  if (WIDTH * DEPTH > 4096) begin : g_mapped
+    wire [63:0] first_word = u_dut.g_macros.g_row[0].u_macro.rdata_out;
+  end
+`endif
+
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH+31:0] bits;
+    bits = '0;
+    repeat ((WIDTH + 31) / 32) bits = {bits[WIDTH-1:0], $urandom()};
+    return bits[WIDTH-1:0];
+  endfunction
+
+  // half the accesses go to another slot of the word just accessed
+  always @(negedge clk) begin
+    int next_addr;
+    next_addr = int'($urandom_range(DEPTH - 1));
+    if ($urandom_range(99) < 50) begin
+      next_addr = (int'(addr) / SLOTS) * SLOTS + int'($urandom_range(SLOTS - 1));
+      if (next_addr >= DEPTH) begin
+        next_addr = int'(addr);
+      end
+    end
+    ce <= ($urandom_range(99) < 80);
+    we <= ($urandom_range(99) < 50);
+    addr <= ADDR_W'(next_addr);
+    wdata <= random_word();
+  end
+
+  always @(posedge clk) begin
+    bit neighbour;
+    if (pending) begin
+      checks++;
+      if (rdata != expected) begin
+        errors++;
+        $display("%t ram_sp_packed %0dx%0d: rdata %h, expected %h", $time, WIDTH, DEPTH, rdata,
+                 expected);
+      end
+    end
+
+    pending = 1'b0;
+    neighbour = wrote_last && int'(addr) != last_addr && int'(addr) / SLOTS == last_addr / SLOTS;
+    wrote_last = 1'b0;
+    if (ce) begin
+      pending  = written[addr];
+      expected = model[addr];
+      if (we) begin
+        if (neighbour) begin
+          neighbour_writes++;
+        end
+        model[addr]   = wdata;
+        written[addr] = 1'b1;
+        wrote_last    = 1'b1;
+        last_addr     = int'(addr);
+      end else if (neighbour && pending) begin
+        neighbour_reads++;
+      end
+    end
+  end
+
+  function automatic bit passed();
+    bit ok;
+    ok = errors == 0 && checks >= 2000 && neighbour_writes >= 300 && neighbour_reads >= 300;
+    $display("ram_sp_packed %0dx%0d: %0d errors, %0d reads checked, %0d writes and %0d reads",
+             WIDTH, DEPTH, errors, checks, neighbour_writes, neighbour_reads);
+    $display("  right after a write to another word of their macro word: %s", verdict(ok));
+    return ok;
+  endfunction
+
+endmodule
+
 module tb_common #(
     parameter int SP_WIDTH = 12,
     parameter int SP_DEPTH = 48,
@@ -322,7 +435,13 @@ module tb_common #(
     parameter int TP_WIDTH = 10,
     parameter int TP_DEPTH = 40,
     parameter int TP_LARGE_WIDTH = 100,
-    parameter int TP_LARGE_DEPTH = 90
+    parameter int TP_LARGE_DEPTH = 90,
+    parameter int PACKED_WIDTH = 5,
+    parameter int PACKED_DEPTH = 100,
+    parameter int PACKED_LARGE_WIDTH = 7,
+    parameter int PACKED_LARGE_DEPTH = 1024,
+    parameter int PACKED_ROWS_WIDTH = 12,
+    parameter int PACKED_ROWS_DEPTH = 1000
 );
 
   logic clk = 1'b0;
@@ -409,6 +528,29 @@ module tb_common #(
       .clk(clk)
   );
 
+  // packed wrapper below the flop limit, at the rate recovery triangle's size, and in
+  // several rows of macros
+  tb_common_packed_agent #(
+      .WIDTH(PACKED_WIDTH),
+      .DEPTH(PACKED_DEPTH)
+  ) u_packed (
+      .clk(clk)
+  );
+
+  tb_common_packed_agent #(
+      .WIDTH(PACKED_LARGE_WIDTH),
+      .DEPTH(PACKED_LARGE_DEPTH)
+  ) u_packed_large (
+      .clk(clk)
+  );
+
+  tb_common_packed_agent #(
+      .WIDTH(PACKED_ROWS_WIDTH),
+      .DEPTH(PACKED_ROWS_DEPTH)
+  ) u_packed_rows (
+      .clk(clk)
+  );
+
   // control changes just after the rising edge
   task automatic step(int cycles);
     repeat (cycles) begin
@@ -439,7 +581,11 @@ module tb_common #(
       seed = 1;
     end
     process::self().srandom(seed);
+`ifdef FSL_ASAP7_MACROS
+    $display("tb_common seed %0d, RAM wrappers on the macro models", seed);
+`else
     $display("tb_common seed %0d", seed);
+`endif
 
     step(3);
     pulse_reset(2);
@@ -468,6 +614,9 @@ module tb_common #(
     ok &= u_sp_large.passed();
     ok &= u_1r1w.passed();
     ok &= u_1r1w_large.passed();
+    ok &= u_packed.passed();
+    ok &= u_packed_large.passed();
+    ok &= u_packed_rows.passed();
     if (ok) begin
       $display("tb_common PASS");
       $finish;

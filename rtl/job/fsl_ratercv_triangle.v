@@ -325,7 +325,7 @@ module fsl_ratercv_triangle (
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      fsl_ram_sp #(
+      fsl_ram_sp_packed #(
           .WIDTH(CELL_W),
           .DEPTH(1 << WORD_W)
       ) u_bank (
