@@ -95,9 +95,11 @@ module fsl_ram_sp_packed #(
         assign row = {ROW_W{1'b0}};
       end
 
-      // write data in every slot, mask on one
+      // Write data goes to every slot and the mask picks one. The mask is gated with we, so
+      // that wrappers whose low address bits are equal do not share one mask net, which
+      // would drive the mask pins of all their macros unbuffered until placement.
       for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_mask
-        assign slot_mask[slot_index*WIDTH+:WIDTH] = {WIDTH{slot == slot_index}};
+        assign slot_mask[slot_index*WIDTH+:WIDTH] = {WIDTH{we && slot == slot_index}};
       end
 
       if (MACRO_WIDTH > PACKED_W) begin : g_pad
