@@ -162,9 +162,12 @@ Units
      - 1
 
 Shared pieces are the include file of definitions (``rtl/fsl_defs.vh``), the
-RAM wrappers ``fsl_ram_sp`` and ``fsl_ram_1r1w``, which map arrays over 4,096
-bits to macros and keep smaller ones in flops, a FIFO, and one bound
-SystemVerilog checker per unit.
+RAM wrappers ``fsl_ram_sp``, ``fsl_ram_1r1w`` and ``fsl_ram_sp_packed``, which
+map arrays over 4,096 bits to macros and keep smaller ones in flops, a FIFO,
+and one bound SystemVerilog checker per unit. ``fsl_ram_sp_packed`` is a
+single-port RAM of narrow words that places several words in each word of a
+``fakeregfile_128x64``, for stores whose narrow single-port macros the power
+grid would not reach (see the layout section of the results manual).
 
 
 Reset and register slave
@@ -329,7 +332,8 @@ Memories
      - Registers, every word of a buffer updated in one cycle.
    * - Coded-bit deinterleaving store
      - fsl_ratercv
-     - 16 banks x 1,024 x 7 bits (gNB only)
+     - 16 banks x 1,024 x 7 bits (gNB only), one 128 x 64 register file
+       a bank
      - Single port, one beat of up to 16 cells per cycle.
 
 The schedule and leaf-map writes pass through a register before the stores,
@@ -1519,6 +1523,13 @@ lanes by c mod 16 into bank order, and bank b takes row
 and is rotated by r mod 16 back into lane order. Cells are 7 bits because
 descrambling negates -32 to +32. The address needs no multiplier, at the
 cost of leaving about half of each bank unused.
+
+Each bank is one ``fakeregfile_128x64`` behind ``fsl_ram_sp_packed``, with
+words 8w to 8w + 7 of the bank in macro word w, 56 of its 64 bits. A write
+reaches one cell through the write mask, and a read takes the whole macro
+word and picks the cell with the registered low three address bits. The bank
+therefore behaves as a single-port RAM of 1,024 cells, which returns the old
+cell on a write, with the read on the next cycle as before.
 
 Each walk of the triangle, by columns or by rows, takes one beat a cycle,
 W = sum over r = 0 to T - 1 of ceil((T - r)/16) cycles, which is 576 at

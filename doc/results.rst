@@ -1053,7 +1053,9 @@ per-path F and G strobe registers of the engine, the registered start test and
 the credit hold of the scheduler and the input stage of the occasion buffer,
 and were not made again on the present RTL, except those of fsl_regs,
 fsl_dma, fsl_llr_buf, fsl_enc_back_stream and fsl_sched, which were made
-again after the edge registers were added:
+again after the edge registers were added, and that of the gNB rate recovery,
+made again with two builds and a layout run sharing the machine after its
+coded-bit deinterleaving store moved to register files:
 
 .. list-table::
    :header-rows: 1
@@ -1143,12 +1145,12 @@ again after the edge registers were added:
      - 3 min
      - ``make synth-job``
    * - fsl_ratercv, gNB, with the coded-bit deinterleaver
-     - 29,473
-     - 2,746
-     - 34
-     - 537
-     - 4 min
-     - ``make synth-job``
+     - 31,470
+     - 2,778
+     - 18
+     - 647
+     - 9 min
+     - ``make synth-job`` (run ``ratercv_n1024``)
    * - fsl_enc_front
      - 92,033
      - 10,159
@@ -2113,6 +2115,71 @@ corners, on estimated parasitics.
        ``sched_latency_n256``.
    * - ``construct_n1024``, ``pe_cross_n512_l4``, ``crc_l4``
      - Not run.
+
+Macros and the power grid
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The platform's power grid script, which the flow uses as shipped, runs VDD
+and VSS straps on M5, 0.12 um wide with each net at a pitch of 5.4 um. It
+connects a macro only through M4 to M5 vias where a strap crosses the macro's
+M4 power pins. A macro at least 5.52 um wide (one pitch and one strap) holds a
+whole strap of each net wherever it is placed. A narrower one is connected
+only where its placement happens to put a strap of each net over it, and the
+flow stops in power grid generation (``PDN-0233``) when one is missed.
+
+The RAM wrappers of the two builds pick these macros (widths from the
+platform's LEF files):
+
+.. list-table::
+   :header-rows: 1
+
+   * - macro
+     - width (um)
+     - stores
+     - reached by the power grid
+   * - ``fakeram7_256x32``
+     - 8.36
+     - occasion buffers (fsl_llr_buf)
+     - always, wider than 5.52 um
+   * - ``fakeram_32x46``
+     - 6.08
+     - stage LLRs at N = 1,024 (fsl_pe_path, gNB)
+     - always, wider than 5.52 um
+   * - ``fakeram_64x22``
+     - 5.89
+     - leaf map (fsl_dec)
+     - always, wider than 5.52 um
+   * - ``fakeram_64x20``
+     - 5.32
+     - schedule (fsl_dec)
+     - not always, because it is narrower than the pitch
+   * - ``fakeregfile_32x46``
+     - 6.08
+     - decode job queue, jobs and keys (fsl_sched)
+     - always, wider than 5.52 um
+   * - ``fakeregfile_64x64``
+     - 8.36
+     - decode job queue figures and launch queue (fsl_sched), CRC table
+       (fsl_crc), combining store at N = 1,024 (fsl_ratercv, gNB)
+     - always, wider than 5.52 um
+   * - ``fakeregfile_128x64``
+     - 8.36
+     - result queue (fsl_dma), leaf-map cache (fsl_enc_front), coded-bit
+       deinterleaving store (fsl_ratercv, gNB)
+     - always, wider than 5.52 um
+
+The coded-bit deinterleaving store would be two ``fakeram_512x8`` (4.18 um)
+a bank in ``fsl_ram_sp``, so it uses ``fsl_ram_sp_packed`` and one
+``fakeregfile_128x64`` a bank instead. ``make test-common`` runs its bench a
+second time with ``FSL_ASAP7_MACROS`` defined and the macro models of
+``dv/gates/fsl_macro_models.v``. That run checks the macro branches of
+``fsl_ram_sp_packed`` (at 1,024 x 7 bits, the store's size, and at 1,000 x 12
+bits, two macros deep), ``fsl_ram_sp`` and ``fsl_ram_1r1w`` against a
+reference memory in the bench under random reads and writes.
+
+The engine's schedule store still uses ``fakeram_64x20``. No layout run
+contains ``fsl_dec`` whole, so no run of ``PNR_RUNS`` depends on where those
+macros land, but a layout of an engine would.
 
 Modules in the layout runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
