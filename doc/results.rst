@@ -1656,6 +1656,20 @@ sinks at each corner.
      - DRC
      - unrouted
      - wall time
+   * - ``construct_n1024``
+     - 37,615
+     - 0
+     - 41 %
+     - 528.7
+     - 62.3
+     - 1316.0
+     - 29.2
+     - 0
+     - 204 to 242
+     - 120 to 147
+     - 0
+     - 0
+     - 103 min
    * - ``construct_n512``
      - 30,728
      - 0
@@ -2113,7 +2127,7 @@ corners, on estimated parasitics.
      - Started once, stopped unfinished, not run again. The ratercv units
        fsl_ratercv_bundle and fsl_ratercv_rows are laid out at N = 256 inside
        ``sched_latency_n256``.
-   * - ``construct_n1024``, ``pe_cross_n512_l4``, ``crc_l4``
+   * - ``pe_cross_n512_l4``, ``crc_l4``
      - Not run.
 
 Macros and the power grid
