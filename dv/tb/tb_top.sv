@@ -466,6 +466,9 @@ module tb_top;
   bit stray_write_on;
   bit [1:0] stray_write_resp;
   int stray_taken;
+  // set with the stray's valid, and cleared by the port monitor when the block takes it
+  bit stray_read_presented;
+  bit stray_write_presented;
   // read and write response IDs, which the block ignores
   TbRandom rng_id;
   bit response_ids;
@@ -562,6 +565,7 @@ module tb_top;
           read_pending = 1'b1;
           stray_read = 1'b0;
           stray_read_on = 1'b1;
+          stray_read_presented = 1'b1;
         end else if (read_queue.size() != 0 && cyc >= read_queue[0].ready_at &&
             rng_read.chance(rvalid_percent)) begin
           m_axi_rvalid = 1'b1;
@@ -651,6 +655,7 @@ module tb_top;
           response_pending = 1'b1;
           stray_write = 1'b0;
           stray_write_on = 1'b1;
+          stray_write_presented = 1'b1;
         end else if (response_queue.size() != 0 && cyc >= response_queue[0].ready_at &&
             rng_write.chance(bvalid_percent)) begin
           m_axi_bvalid = 1'b1;
@@ -779,6 +784,417 @@ module tb_top;
       if (llr_inside && s_axis_llr_tready !== 1'b1)
         fail("s_axis_llr_tready low inside an occasion");
       if (s_axis_llr_tvalid && s_axis_llr_tready) llr_inside = !s_axis_llr_tlast;
+    end
+  end
+
+  // Register state behind irq, followed from the ports alone: the register slave's holding
+  // registers and responses, the ring enables, sizes, indices and busy spans, the coalescing
+  // timer and ERROR. Each cycle's irq must equal the rule of Interrupts applied to this state
+  // on the cycle before. Whether an occasion longer than a buffer was stored, and so sets
+  // LLR_OVERFLOW, hangs on the watermark, which the ports do not show. That bit is left open
+  // from its cycle until a read of ERROR or IRQ_STATUS settles it.
+  localparam int RING_DEC = 0;
+  localparam int RING_ENC = 1;
+  localparam int RING_CPL = 2;
+  localparam int RING_PAYLOAD = 3;
+  localparam int OCCASION_BEATS = 1024;
+  localparam bit [5:0] ERROR_DEC_FETCH = 6'h01;
+  localparam bit [5:0] ERROR_ENC_FETCH = 6'h02;
+  localparam bit [5:0] ERROR_RECORD_WRITE = 6'h04;
+  localparam bit [5:0] ERROR_DOORBELL = 6'h08;
+  localparam bit [5:0] ERROR_LLR_OVERFLOW = 6'h10;
+  localparam int IRQ_TIMER_MAX = 65535;
+
+  typedef struct {
+    longint due;
+    int ring;
+    bit error;
+    longint issue;
+  } retire_t;
+
+  typedef struct {
+    int ring;
+    int beats;
+    longint issue;
+  } port_read_t;
+
+  bit slave_aw_full;
+  bit slave_w_full;
+  bit slave_ar_full;
+  bit slave_b_owed;
+  bit slave_r_owed;
+  bit [11:0] slave_aw_addr;
+  bit [31:0] slave_w_data;
+  bit [3:0] slave_w_strb;
+  bit [11:0] slave_ar_addr;
+  longint slave_read_cycle;
+  bit slave_read_error_open;
+  bit slave_read_error_known;
+
+  bit [2:0] shadow_ctrl;
+  bit [3:0] shadow_size[3];
+  bit [63:0] shadow_enc_base;
+  bit [15:0] shadow_prod[3];
+  bit [15:0] shadow_cons[3];
+  int shadow_busy[3];
+  longint shadow_halt[2];
+  bit [1:0] shadow_irq_enable;
+  bit [15:0] shadow_irq_count;
+  bit [15:0] shadow_irq_timeout;
+  bit [15:0] shadow_timer;
+  bit [5:0] shadow_error;
+  bit [5:0] shadow_error_open;
+  longint shadow_open_cycle;
+  longint shadow_error_write_cycle;
+
+  bit shadow_strobe;
+  bit shadow_b_taken;
+  bit [1:0] shadow_b_resp;
+  retire_t shadow_retire[$];
+  longint shadow_overflow_due[$];
+  port_read_t port_reads[$];
+  int port_read_beat;
+  bit port_read_error;
+  int port_writes_done;
+  int port_occasion_beat;
+  bit port_ar_prev_valid;
+  bit port_ar_prev_accepted;
+  longint port_ar_first;
+  logic irq_expect;
+  bit irq_expect_armed;
+  longint irq_checked;
+  longint irq_open;
+
+  function automatic bit shadow_in_enc_ring(bit [63:0] address);
+    return address >= shadow_enc_base &&
+        address < shadow_enc_base + (64'd64 << shadow_size[RING_ENC]);
+  endfunction
+
+  function automatic bit shadow_cpl_set();
+    bit [15:0] pending = shadow_prod[RING_CPL] - shadow_cons[RING_CPL];
+    return (shadow_irq_count != 0 && pending >= shadow_irq_count) ||
+        (shadow_irq_timeout != 0 && shadow_timer >= shadow_irq_timeout);
+  endfunction
+
+  task automatic shadow_reset();
+    slave_aw_full = 1'b0;
+    slave_w_full = 1'b0;
+    slave_ar_full = 1'b0;
+    slave_b_owed = 1'b0;
+    slave_r_owed = 1'b0;
+    slave_read_error_open = 1'b0;
+    shadow_ctrl = '0;
+    shadow_enc_base = '0;
+    for (int r = 0; r < 3; r++) begin
+      shadow_size[r] = '0;
+      shadow_prod[r] = '0;
+      shadow_cons[r] = '0;
+      shadow_busy[r] = 0;
+    end
+    shadow_halt[RING_DEC] = -1;
+    shadow_halt[RING_ENC] = -1;
+    shadow_irq_enable = '0;
+    shadow_irq_count = 16'd1;
+    shadow_irq_timeout = '0;
+    shadow_timer = '0;
+    shadow_error = '0;
+    shadow_error_open = '0;
+    shadow_open_cycle = -1;
+    shadow_error_write_cycle = -1;
+    shadow_b_taken = 1'b0;
+    shadow_retire.delete();
+    shadow_overflow_due.delete();
+    port_reads.delete();
+    port_read_beat = 0;
+    port_read_error = 1'b0;
+    port_writes_done = 0;
+    port_occasion_beat = 0;
+    port_ar_prev_valid = 1'b0;
+  endtask
+
+  // a register write performed on this cycle, judged on the state at its start
+  task automatic shadow_write(bit [11:0] address, bit [31:0] data, bit [3:0] strobes,
+                              ref bit [5:0] error_set, ref bit [5:0] error_clear,
+                              ref bit timer_clear);
+    int ring;
+    int field;
+    bit enabled;
+    bit idle;
+    bit [15:0] value = data[15:0];
+    bit [15:0] count;
+    if (strobes != 4'hF) return;
+    case ({address[11:2], 2'b00})
+      12'h008: shadow_ctrl = data[2:0];
+      12'h010: begin
+        error_clear = data[5:0];
+        shadow_error_write_cycle = cyc;
+      end
+      12'h018: shadow_irq_enable = data[1:0];
+      12'h01C: shadow_irq_count = data[15:0];
+      12'h020: shadow_irq_timeout = data[15:0];
+      default: ;
+    endcase
+    if (address[11:5] < 7'h2 || address[11:5] > 7'h4 || address[4:2] > 3'd4) return;
+    ring = int'(address[11:5]) - 2;
+    field = int'(address[4:2]);
+    enabled = shadow_ctrl[ring];
+    idle = !enabled && shadow_busy[ring] == 0;
+    if (field == 4 && ring == RING_CPL) timer_clear = 1'b1;
+    case (field)
+      0: if (idle && ring == RING_ENC) shadow_enc_base[31:0] = {data[31:6], 6'd0};
+      1: if (idle && ring == RING_ENC) shadow_enc_base[63:32] = data;
+      2: if (idle) shadow_size[ring] = data[3:0];
+      3: begin
+        if (idle) begin
+          shadow_prod[ring] = value;
+        end else if (enabled && ring != RING_CPL) begin
+          count = value - shadow_cons[ring];
+          if (shadow_prod[ring] - shadow_cons[ring] <= count &&
+              32'(count) <= (32'd1 << shadow_size[ring]))
+            shadow_prod[ring] = value;
+          else error_set |= ERROR_DOORBELL;
+        end
+      end
+      default: begin
+        if (idle) begin
+          shadow_cons[ring] = value;
+        end else if (enabled && ring == RING_CPL) begin
+          if (16'(value - shadow_cons[ring]) <= 16'(shadow_prod[ring] - shadow_cons[ring]))
+            shadow_cons[ring] = value;
+          else error_set |= ERROR_DOORBELL;
+        end
+      end
+    endcase
+  endtask
+
+  function automatic bit shadow_irq();
+    return (shadow_irq_enable[0] && shadow_cpl_set()) ||
+        (shadow_irq_enable[1] && (shadow_error & ~shadow_error_open) != 0);
+  endfunction
+
+  // irq is fixed unless the only enabled cause left is an error bit in doubt
+  function automatic bit shadow_irq_decided();
+    return shadow_irq() || !shadow_irq_enable[1] || shadow_error_open == 0;
+  endfunction
+
+  always @(posedge clk) begin
+    bit [5:0] error_set;
+    bit [5:0] error_clear;
+    bit timer_clear;
+    bit [15:0] pending;
+    bit strobe;
+    if (started) begin
+      if (irq_expect_armed) begin
+        irq_checked++;
+        if (irq !== irq_expect)
+          fail($sformatf("irq %0d, expected %0d from the register state of the cycle before",
+                         irq, irq_expect));
+      end else if (total_cycles >= 2) begin
+        irq_open++;
+      end
+    end
+    if (!started) begin
+      irq_expect_armed = 1'b0;
+    end else if (rst || in_reset) begin
+      // Cycle a runs on the state of the cycles before it, and what it changes is cleared by
+      // the reset at the end of cycle a + 1, so only the state on cycle a reaches irq. irq is
+      // low on every cycle after one in reset.
+      irq_expect = in_reset ? 1'b0 : shadow_irq();
+      irq_expect_armed = total_cycles >= 1 && (in_reset || shadow_irq_decided());
+      if (in_reset) shadow_reset();
+      // the peers drop their valids while rst is high, and a stray presented on the last
+      // cycle in reset waits for the first cycle after it
+      if (rst) begin
+        stray_read_presented = 1'b0;
+        stray_write_presented = 1'b0;
+      end
+      shadow_strobe = symbol_strobe && !rst;
+    end else begin
+      // a descriptor read holds its ring busy and a completion slot from its address's first
+      // cycle on the port, the cycle after its issue
+      if (m_axi_arvalid && !(port_ar_prev_valid && !port_ar_prev_accepted)) begin
+        port_ar_first = cyc;
+        if (m_axi_arlen == 8'd3 || shadow_in_enc_ring(m_axi_araddr)) begin
+          shadow_busy[m_axi_arlen == 8'd3 ? RING_DEC : RING_ENC]++;
+          shadow_busy[RING_CPL]++;
+        end
+      end
+      port_ar_prev_valid = m_axi_arvalid;
+      port_ar_prev_accepted = m_axi_arvalid && m_axi_arready;
+
+      // interrupt on the next cycle, from the state on this one
+      irq_expect = shadow_irq();
+      irq_expect_armed = shadow_irq_decided();
+
+      // the slave answers exactly the writes and reads it performed
+      if (s_axil_bvalid !== slave_b_owed)
+        fail($sformatf("s_axil_bvalid %0d with %0d write responses owed", s_axil_bvalid,
+                       slave_b_owed));
+      if (s_axil_rvalid !== slave_r_owed)
+        fail($sformatf("s_axil_rvalid %0d with %0d read responses owed", s_axil_rvalid,
+                       slave_r_owed));
+
+      error_set = '0;
+      error_clear = '0;
+      timer_clear = 1'b0;
+      pending = shadow_prod[RING_CPL] - shadow_cons[RING_CPL];
+      strobe = shadow_strobe;
+      shadow_strobe = symbol_strobe;
+
+      // register write and read performed on this cycle
+      if (slave_aw_full && slave_w_full && !slave_b_owed) begin
+        shadow_write(slave_aw_addr, slave_w_data, slave_w_strb, error_set, error_clear,
+                     timer_clear);
+        slave_aw_full = 1'b0;
+        slave_w_full = 1'b0;
+        slave_b_owed = 1'b1;
+      end
+      if (slave_ar_full && !slave_r_owed) begin
+        slave_ar_full = 1'b0;
+        slave_r_owed = 1'b1;
+        slave_read_cycle = cyc;
+        slave_read_error_open = shadow_error_open != 0;
+        slave_read_error_known = (shadow_error & ~shadow_error_open) != 0;
+      end
+
+      // coalescing timer
+      if (pending == 0 || timer_clear) shadow_timer = '0;
+      else if (strobe && shadow_timer != 16'(IRQ_TIMER_MAX)) shadow_timer++;
+
+      // a record's write response, taken on the cycle after its handshake
+      if (shadow_b_taken) begin
+        shadow_prod[RING_CPL]++;
+        shadow_busy[RING_CPL]--;
+        if (shadow_b_resp != 2'b00) error_set |= ERROR_RECORD_WRITE;
+      end
+      shadow_b_taken = 1'b0;
+
+      // descriptor reads retire on the second cycle after their last beat's handshake
+      while (shadow_retire.size() != 0 && shadow_retire[0].due <= cyc) begin
+        retire_t done;
+        done = shadow_retire.pop_front();
+        shadow_busy[done.ring]--;
+        if (shadow_halt[done.ring] >= 0 && done.issue < shadow_halt[done.ring]) begin
+          shadow_busy[RING_CPL]--;
+        end else if (done.error) begin
+          shadow_busy[RING_CPL]--;
+          shadow_halt[done.ring] = cyc;
+          error_set |= done.ring == RING_DEC ? ERROR_DEC_FETCH : ERROR_ENC_FETCH;
+        end else begin
+          shadow_cons[done.ring]++;
+        end
+      end
+
+      // W1C, where a new error of the same bit wins
+      shadow_error = (shadow_error & ~error_clear) | error_set;
+      shadow_error_open &= ~(error_clear & ~error_set);
+
+      // A beat that does not fit its buffer sets LLR_OVERFLOW two cycles after its handshake
+      // only if its occasion was stored, and it wins over a W1C write on that cycle.
+      while (shadow_overflow_due.size() != 0 && shadow_overflow_due[0] <= cyc) begin
+        void'(shadow_overflow_due.pop_front());
+        if ((shadow_error & ~shadow_error_open & ERROR_LLR_OVERFLOW) == 0) begin
+          shadow_error_open |= ERROR_LLR_OVERFLOW;
+          shadow_open_cycle = cyc;
+        end
+      end
+
+      // register port handshakes
+      if (s_axil_awvalid && s_axil_awready) begin
+        slave_aw_full = 1'b1;
+        slave_aw_addr = s_axil_awaddr;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        slave_w_full = 1'b1;
+        slave_w_data = s_axil_wdata;
+        slave_w_strb = s_axil_wstrb;
+      end
+      if (s_axil_arvalid && s_axil_arready) begin
+        slave_ar_full = 1'b1;
+        slave_ar_addr = s_axil_araddr;
+      end
+      if (s_axil_bvalid && s_axil_bready) slave_b_owed = 1'b0;
+      if (s_axil_rvalid && s_axil_rready) begin
+        slave_r_owed = 1'b0;
+        // a read of ERROR, or of IRQ_STATUS while LLR_OVERFLOW is the only error bit in
+        // doubt, settles that bit, unless it was opened or written since the read cycle
+        if (s_axil_rresp == 2'b00 && slave_read_error_open && shadow_error_open != 0 &&
+            shadow_open_cycle < slave_read_cycle && shadow_error_write_cycle < slave_read_cycle)
+        begin
+          if ({slave_ar_addr[11:2], 2'b00} == REG_ERROR) begin
+            shadow_error = (shadow_error & ~shadow_error_open) |
+                (s_axil_rdata[5:0] & shadow_error_open);
+            shadow_error_open = '0;
+          end else if ({slave_ar_addr[11:2], 2'b00} == REG_IRQ_STATUS &&
+                       !slave_read_error_known) begin
+            shadow_error = (shadow_error & ~shadow_error_open) |
+                (s_axil_rdata[1] ? shadow_error_open : 6'd0);
+            shadow_error_open = '0;
+          end
+        end
+      end
+
+      // m_axi reads, from address handshake to last beat
+      if (m_axi_arvalid && m_axi_arready) begin
+        port_read_t read;
+        read.beats = int'(m_axi_arlen) + 1;
+        read.ring = m_axi_arlen == 8'd3 ? RING_DEC :
+            shadow_in_enc_ring(m_axi_araddr) ? RING_ENC : RING_PAYLOAD;
+        read.issue = port_ar_first - 1;
+        port_reads.push_back(read);
+      end
+      if (m_axi_rvalid && m_axi_rready) begin
+        if (port_reads.size() == 0) begin
+          if (!stray_read_presented) fail("m_axi read beat with no read outstanding");
+          stray_read_presented = 1'b0;
+        end else begin
+          bit error;
+          error = port_read_error || m_axi_rresp != 2'b00;
+          if (m_axi_rid != 4'd0 && !response_ids)
+            fail($sformatf("m_axi read beat with ID %0d", m_axi_rid));
+          if (m_axi_rlast != (port_read_beat == port_reads[0].beats - 1))
+            fail($sformatf("m_axi rlast %0d on beat %0d of %0d", m_axi_rlast, port_read_beat,
+                           port_reads[0].beats));
+          if (port_read_beat == port_reads[0].beats - 1) begin
+            port_read_t read;
+            read = port_reads.pop_front();
+            if (read.ring != RING_PAYLOAD) begin
+              retire_t done;
+              done.due = cyc + 2;
+              done.ring = read.ring;
+              done.error = error;
+              done.issue = read.issue;
+              shadow_retire.push_back(done);
+            end
+            port_read_beat = 0;
+            port_read_error = 1'b0;
+          end else begin
+            port_read_beat++;
+            port_read_error = error;
+          end
+        end
+      end
+
+      // m_axi writes, from the last W beat to the response
+      if (m_axi_wvalid && m_axi_wready && m_axi_wlast) port_writes_done++;
+      if (m_axi_bvalid && m_axi_bready) begin
+        if (port_writes_done == 0) begin
+          if (!stray_write_presented) fail("m_axi write response with no write outstanding");
+          stray_write_presented = 1'b0;
+        end else begin
+          if (m_axi_bid != 4'd0 && !response_ids)
+            fail($sformatf("m_axi write response with ID %0d", m_axi_bid));
+          port_writes_done--;
+          shadow_b_taken = 1'b1;
+          shadow_b_resp = m_axi_bresp;
+        end
+      end
+
+      // LLR beats past the end of a buffer
+      if (s_axis_llr_tvalid && s_axis_llr_tready) begin
+        if (port_occasion_beat == OCCASION_BEATS) shadow_overflow_due.push_back(cyc + 2);
+        port_occasion_beat = s_axis_llr_tlast ? 0 : port_occasion_beat + 1;
+      end
     end
   end
 
@@ -1977,6 +2393,8 @@ module tb_top;
     rng_id = new(seed * 5 + 6);
     response_ids = cfg.get("response_ids", 0) != 0;
     stray_taken = 0;
+    irq_checked = 0;
+    irq_open = 0;
     mem = new();
     cpl_base = longint'(cfg.get("cpl_base", 0));
     cpl_size_log = int'(cfg.get("cpl_size_log", 0));
@@ -2026,6 +2444,8 @@ module tb_top;
     $display("tb_top %s: %0d cycles, %0d LLR beats, worst record write %0d cycles after completion, errors seen %h, encode starts behind another address %0d exact and %0d in a window",
              case_dir, total_cycles, stream_accepted, worst_write_lag, seen_errors, closed_starts,
              waited_starts);
+    $display("tb_top irq checked on %0d cycles, left open on %0d cycles with LLR_OVERFLOW in doubt",
+             irq_checked, irq_open);
     if ((seen_errors & int'(cfg.get("required_errors", 0))) != int'(cfg.get("required_errors", 0)))
       fail($sformatf("errors seen %h, expected at least %h", seen_errors,
                      cfg.get("required_errors", 0)));
