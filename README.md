@@ -180,7 +180,7 @@ behind them.
 
 - `make pnr` has not run its list to the end. 18 of its 33 runs have clean rows with the present RTL, configuration and SDC: `dec_seq_n512_l8`, `enc_back_fill`, `enc_back_select`, `enc_back_stream`, `enc_back_uci`, `enc_cache_store`, `enc_crc`, `enc_xform`, `path_l8`, `pe_node`, `pe_path_n1024`, `regs`, `sched_admit`, `sched_engine`, `sched_latency_n256`, `sched_launch`, `sched_queue`, `sched_timer`. `ratercv_n1024` is missed after two attempts, the second stopped in power grid generation (`PDN-0233`) because the platform's macro grid put no strap over seven of its 32 narrow fakeram_512x8 macros. `crc_l2`, `psum_l8_n64`, `enc_back_uci_read`, `construct_n512` and `pe_cross_n32_l2` have one attempt each, stopped by the out-of-memory killer in detailed routing at 7.5 to 12.3 GB with other work on the machine's 23 GB, after global routing with positive setup and hold slack. `llr_buf`, which the edge registers changed, `sched_record_d8`, `dec_chbuf_n256`, `ratercv_n256` and `enc_rows` were started and have not finished, and `dma` (changed too), `construct_n1024`, `pe_cross_n512_l4` and `crc_l4` have not run. A run of 25,000 to 40,000 cells takes about an hour and up to 12 GB in detailed routing, so only one such run can route at a time here.
 - `fsl_pe` itself has no layout run, because a layout run includes its path modules (72,614 cells at N = 32, L = 2), so only its parts are in `PNR_RUNS`: `fsl_pe_node`, `fsl_pe_path` (at N = 1,024) and the cross-path `fsl_pe_cross` at L = 2 and L = 4 (84,162 cells at the shipped L = 8). `fsl_sched_latency` is laid out at N = 256. `fsl_psum`, the UE build's `fsl_ratercv`, the engine's channel buffer `fsl_dec_chbuf` (46,627 cells at N = 512) and the record merge `fsl_sched_record` (47,412 cells in the UE build) have reduced-size runs in `PNR_RUNS` without a finished row (see the first line of this list). The record merge's run is at a depth of 8 entries, which is legal for the module alone but not in the scheduler, which needs 16.
-- The logic of `fsl_sched.v` itself (its descriptor register and the wiring between its units) has no layout run and is timed only by `make synth-job`, because `fsl_sched` is 108,734 cells at its smallest build (one engine, `DEC_N_MAX` 128). Each of its units has a run.
+- The logic of `fsl_sched.v` itself (its descriptor register and the wiring between its units) has no layout run and is timed only by `make synth-job`, because `fsl_sched` is 108,734 cells at its smallest build (one engine, `DEC_N_MAX` 128). Each of its units has a run, the record merge at a depth of 8 entries.
 - `make gates-top` runs one case on the netlist in a two-state simulator that starts every flop and macro word at a random value, so an unknown left by reset is seen only by `make gates-x`, which runs 600 cycles without traffic.
 - Only the reduced UE build (one engine, `DEC_N_MAX` 128, L = 2) is checked at gate level. The shipped netlists (1.2 million cells for the gNB top and 2.1 million for the UE top, `make synth-top`) are too large to simulate here, and the gate-level bench runs without the bound checkers, which read RTL signals.
 - The scheduler's "predicted completion equals the actual one" is proved unbounded in two parts that meet at the commit of a job (`fsl_sched_decide-prove`, `fsl_sched_issue-prove`), but only at small sizes: durations and budgets below 16 cycles, strobes at most 16 cycles apart, a two-entry load-start queue built as registers, and the latency unit's figures assumed. The `fsl_sched` glue between the parts is checked from reset only to depth 12, because no deeper whole-scheduler run has passed (`doc/results.rst`, Formal verification).
@@ -197,6 +197,9 @@ behind them.
 - `make coverage` merges whatever data the test runs left, so after an RTL change it must follow a full `make test`.
 - The late-job exceptions of an old tick or schedule term (more than 2^(CYCLE_W - 2) cycles) and late jobs after idle gaps are run at the 16-bit test counter in the UE build only (`top_late_*_w16`), because the shipped counter's limit of 2^30 cycles is out of reach of simulation.
 - With a 16-bit cycle counter, about 1,000 decisions C_SCH apart on one tick without a strobe make the deadline compare wrap (2^26 decisions with the shipped 32-bit counter).
+- The top-level bench checks `irq` on every cycle against its own shadow of the interrupt state, except while a possible `LLR_OVERFLOW` is the only enabled cause, from the cycle that bit could be set until a read of `ERROR` or `IRQ_STATUS` shows it, because whether an over-long occasion sets it depends on the release watermark, which the ports do not show (20 cycles over the committed cases).
+- The top-level bench tells encode descriptor reads from payload reads by the encode ring's address range, so cases must not place payloads inside that ring. Every committed case follows this rule.
+- The engine's schedule store still maps to `fakeram_64x20`, which is 5.32 um wide, narrower than the 5.4 um pitch of the platform's M5 power straps, so the power grid reaches such a macro only where its placement puts a strap of each net over it. No layout run contains `fsl_dec` whole, so no run of `make pnr` depends on it, but a layout of an engine would.
 - The top-level bench keeps armed read-error injections across a reset, and its ring checker matches records to jobs by `TAG`, so cases must not read one payload address again after a reset or reuse an open decode `TAG`. Every committed case follows both rules.
 - A RAW code at N <= 64 whose root is a node cannot be decoded. RAW is refused at the top level, and the engine bench's `a_no_root_node` flags such a schedule, but the engine does not refuse it at its input.
 - In RAW mode (engine tests only) the payload output carries the first 192 information bits, so a RAW test with more information bits compares those only.
