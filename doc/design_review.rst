@@ -849,3 +849,49 @@ case, or says why there is none.
      - The hand-over waits for the record's address handshake as well.
      - ``a_hand_over_after_address`` of the record writer's checker in every
        top-level case.
+   * - Review of the packed RAM wrapper of the coded-bit deinterleaving
+       store (``fsl_ram_sp_packed``, one ``fakeregfile_128x64`` a bank),
+       worked cycle by cycle through its macro branch on the register file
+       model against ``fsl_ram_sp``. The cases were a write then a read of
+       one cell, a read of a cell on the cycle after a write of another cell
+       of its macro word, a write (the only read and write of one cycle that
+       the single port allows, which returns the old cell), ``ce`` low,
+       ``we`` high with ``ce`` low, back-to-back writes to one macro word
+       and to one cell, a read followed by cycles of ``ce`` low while the
+       low address bits move, the first reads with the read selects still
+       unknown (the wrapper has no reset), reads alternating between the two
+       macros of 1,000 x 12 bits, and depths of 1,001 words that leave a
+       macro word part empty. No fault found.
+     - none
+     - None needed. In every case ``rdata`` equals that of ``fsl_ram_sp``,
+       unknown values included. After a cycle of ``ce`` low both macro
+       branches return an unknown word, and a read sampled then is outside
+       the contract of both wrappers. Two properties of the register file
+       come from the project's model and not from the platform, whose
+       behavioural model of this macro has one port and no mask. A read of a
+       word written on the same edge returns the old word, which every write
+       of the wrapper depends on, and a mask bit of one enables the write of
+       its bit. The triangle never uses ``rdata`` on the cycle after a
+       write.
+     - The macro-model run of ``tb_common`` in ``make test-common``
+       (1,024 x 7 and 1,000 x 12 against a reference memory). It fails on
+       seven one-line faults planted in a copy of the wrapper (cell or row
+       select not registered, mask on every slot or from the registered
+       slot, no read on a write, write without ``ce``, every row enabled),
+       and passes with the read selects loaded without ``ce``, which is
+       equivalent under the contract. The cycle-by-cycle comparison with
+       ``fsl_ram_sp`` was run in Icarus for the review and is not in the
+       suite.
+   * - Same review. The wrapper takes words of at most 64 bits under
+       ``FSL_ASAP7_MACROS`` and does not check it. At 70 x 200 bits, 0x15
+       written to cell 5 and read on the next cycle comes back with bits 69
+       to 64 unknown where ``fsl_ram_sp`` returns zero, because the write
+       data and mask are cut to the macro's 64 bits. Yosys maps the wrapper
+       at this size without a warning.
+     - low
+     - Not fixed, since no instance is wider than 7 bits. Elaboration should
+       stop on a width above 64, or the wrapper should fall back to
+       ``fsl_ram_sp`` there.
+     - None in the suite. A ``tb_common`` instance of 70 x 200 on the macro
+       models fails on its reads, and the bench's normal build stops on
+       Verilator's width warnings.
