@@ -889,9 +889,8 @@ case, or says why there is none.
        data and mask are cut to the macro's 64 bits. Yosys maps the wrapper
        at this size without a warning.
      - low
-     - Not fixed, since no instance is wider than 7 bits. Elaboration should
-       stop on a width above 64, or the wrapper should fall back to
-       ``fsl_ram_sp`` there.
-     - None in the suite. A ``tb_common`` instance of 70 x 200 on the macro
-       models fails on its reads, and the bench's normal build stops on
-       Verilator's width warnings.
+     - Fixed. A word wider than 64 bits goes to ``fsl_ram_sp`` inside the
+       wrapper (``g_wide``), which tiles it over its own macros.
+     - ``make test-common``, whose bench has a packed instance of 70 x 200
+       bits in both runs and checks in the macro-model run that it builds
+       ``g_wide``.

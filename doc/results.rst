@@ -2084,7 +2084,12 @@ Each run was its own ``make pnr PNR_RUNS=<run>`` in its own clone, beside
 other builds, so the wall times are longer than on an idle machine. The
 ``llr_buf``, ``dma`` and ``sched_latency_n256`` runs were continued from their
 own global routing result after an interruption, and their wall time is the
-sum of the flow's stage times.
+sum of the flow's stage times. The runs of ``pe_cross_n32_l2``,
+``construct_n512`` and ``construct_n1024`` were placed side by side, and each
+was routed alone, after the one before it had finished, so their wall times
+include that wait. Their detailed routing took 21.8 GB at its peak in
+``pe_cross_n32_l2``, whose die its ports set, 13.1 GB in ``construct_n1024``
+and 10.6 GB in ``construct_n512`` (the router's log).
 
 Only the runs with macros have hold buffers. Those of ``sched_queue``,
 ``sched_launch`` and ``enc_cache_store`` sit on paths from input ports to the
@@ -2093,7 +2098,12 @@ address and data pins of their macros, whose hold time is 50 ps, and those of
 data pins. ``sched_launch`` repairs hold with a 20 ps margin
 (``syn/config.mk``), because its first run with this SDC, without the margin,
 left -3.1 ps of BC hold on such a path after routing. The worst BC hold path of
-``pe_path_n1024`` (+3.5 ps) is one of those. ``sched_parse`` has neither a flop nor a clock port, so it has no clock tree,
+``pe_path_n1024`` (+3.5 ps) is one of those. The reports that show where the
+713 hold buffers of ``llr_buf`` and the 226 of ``dma`` sit were not kept, so
+their paths are not given here. The worst hold path of ``llr_buf`` starts at
+its ``s_axis_llr_tuser`` input.
+
+``sched_parse`` has neither a flop nor a clock port, so it has no clock tree,
 and the SDC times its ports from the ideal edge of a virtual clock, because the
 flops on both sides of it share one insertion delay. Its worst setup path runs
 from the CORESET size field of the descriptor to ``bad``. The worst setup paths of
@@ -2103,7 +2113,14 @@ ports of the unit (``path_l8`` at ``split_pen1`` into its selector), and the
 others run from a flop or a macro to a flop or an output (``regs`` from its
 write data holding register to the decode ring's producer index,
 ``sched_latency_n256`` from a latency term register to the ``lat_t_sum``
-output).
+output, ``construct_n512`` from a leaf-map base register to the
+interleaver's read window, ``construct_n1024`` from the tree walk's stage
+register to the node classifier, and ``pe_cross_n32_l2`` from the ``op``
+input to a split metric register). The worst setup path of ``llr_buf`` runs
+from its ``occ_query_seq`` input to its ``occ_query_length`` output, and that
+of ``dma`` from its registered reset to the record queue. The worst paths of
+``crc_l2``, ``dec_chbuf_n256``, ``enc_back_uci_read``, ``enc_rows``,
+``psum_l8_n64`` and ``sched_record_d8`` were not read from their reports.
 
 Runs without a clean row
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -357,7 +357,9 @@ module tb_common_packed_agent #(
 
 `ifdef FSL_ASAP7_MACROS
   // a mapped size must build the macro branch, not the flops
-  if (WIDTH * DEPTH > 4096) begin : g_mapped
+  if (WIDTH > 64) begin : g_wide
+    wire [WIDTH-1:0] wide_word = u_dut.g_wide.u_ram.rdata;
+  end else if (WIDTH * DEPTH > 4096) begin : g_mapped
     wire [63:0] first_word = u_dut.g_macros.g_row[0].u_macro.rdata_out;
   end
 `endif
@@ -376,7 +378,7 @@ module tb_common_packed_agent #(
     if ($urandom_range(99) < 50) begin
       next_addr = (int'(addr) / SLOTS) * SLOTS + int'($urandom_range(SLOTS - 1));
       if (next_addr >= DEPTH) begin
-        next_addr = int'(addr);
+        next_addr = int'($urandom_range(DEPTH - 1));
       end
     end
     ce <= ($urandom_range(99) < 80);
@@ -418,7 +420,10 @@ module tb_common_packed_agent #(
 
   function automatic bit passed();
     bit ok;
-    ok = errors == 0 && checks >= 2000 && neighbour_writes >= 300 && neighbour_reads >= 300;
+    ok = errors == 0 && checks >= 2000;
+    if (SLOTS > 1) begin
+      ok &= neighbour_writes >= 300 && neighbour_reads >= 300;
+    end
     $display("ram_sp_packed %0dx%0d: %0d errors, %0d reads checked, %0d writes and %0d reads",
              WIDTH, DEPTH, errors, checks, neighbour_writes, neighbour_reads);
     $display("  right after a write to another word of their macro word: %s", verdict(ok));
@@ -441,7 +446,9 @@ module tb_common #(
     parameter int PACKED_LARGE_WIDTH = 7,
     parameter int PACKED_LARGE_DEPTH = 1024,
     parameter int PACKED_ROWS_WIDTH = 12,
-    parameter int PACKED_ROWS_DEPTH = 1000
+    parameter int PACKED_ROWS_DEPTH = 1000,
+    parameter int PACKED_WIDE_WIDTH = 70,
+    parameter int PACKED_WIDE_DEPTH = 200
 );
 
   logic clk = 1'b0;
@@ -551,6 +558,14 @@ module tb_common #(
       .clk(clk)
   );
 
+  // a word wider than a macro word
+  tb_common_packed_agent #(
+      .WIDTH(PACKED_WIDE_WIDTH),
+      .DEPTH(PACKED_WIDE_DEPTH)
+  ) u_packed_wide (
+      .clk(clk)
+  );
+
   // control changes just after the rising edge
   task automatic step(int cycles);
     repeat (cycles) begin
@@ -617,6 +632,7 @@ module tb_common #(
     ok &= u_packed.passed();
     ok &= u_packed_large.passed();
     ok &= u_packed_rows.passed();
+    ok &= u_packed_wide.passed();
     if (ok) begin
       $display("tb_common PASS");
       $finish;

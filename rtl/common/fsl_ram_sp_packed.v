@@ -12,12 +12,12 @@ module fsl_ram_sp_packed #(
 );
 
 `ifdef FSL_ASAP7_MACROS
-  localparam MAPPED = (WIDTH * DEPTH > 4096);
-
-  // several words in each fakeregfile_128x64 word, so WIDTH is at most 64
+  // several words in each fakeregfile_128x64 word; a wider word goes to fsl_ram_sp
   localparam MACRO_DEPTH = 128;
   localparam MACRO_WIDTH = 64;
   localparam MACRO_ADDR_W = 7;
+  localparam WIDE = (WIDTH > MACRO_WIDTH);
+  localparam MAPPED = (WIDTH * DEPTH > 4096) && !WIDE;
 
   function integer select_width;
     input integer slot_width;
@@ -38,11 +38,24 @@ module fsl_ram_sp_packed #(
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam PACKED_W = SLOTS * WIDTH;
 `else
+  localparam WIDE = 0;
   localparam MAPPED = 0;
 `endif
 
   generate
-    if (!MAPPED) begin : g_flops
+    if (WIDE) begin : g_wide
+      fsl_ram_sp #(
+          .WIDTH(WIDTH),
+          .DEPTH(DEPTH)
+      ) u_ram (
+          .clk(clk),
+          .ce(ce),
+          .we(we),
+          .addr(addr),
+          .wdata(wdata),
+          .rdata(rdata)
+      );
+    end else if (!MAPPED) begin : g_flops
       reg [WIDTH-1:0] memory[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_reg;
 
