@@ -49,9 +49,8 @@ module fsl_ram_1r1w #(
 
 `ifdef FSL_ASAP7_MACROS
     if (MAPPED) begin : g_macros
-      // This branch has no simulation model and is only built by synthesis. The register
-      // file is taken to return the old word when one address is read and written in one
-      // cycle, and rdata is defined only in the cycle after a read.
+      // The register file is taken to return the old word when one address is read and
+      // written in one cycle, and rdata is defined only in the cycle after a read.
       wire [MACRO_ADDR_W-1:0] macro_raddr;
       wire [MACRO_ADDR_W-1:0] macro_waddr;
       wire [ROW_W-1:0] read_row;

@@ -48,8 +48,8 @@ module fsl_ram_sp #(
 
 `ifdef FSL_ASAP7_MACROS
     if (MAPPED) begin : g_macros
-      // This branch has no simulation model and is only built by synthesis. rdata is
-      // defined only in the cycle after a read, because the macros do not hold rd_out.
+      // rdata is defined only in the cycle after a read, because the macros do not hold
+      // rd_out.
       wire [MACRO_ADDR_W-1:0] macro_addr;
       wire [ROW_W-1:0] row;
       reg [ROW_W-1:0] row_reg;
