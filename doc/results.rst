@@ -1433,7 +1433,10 @@ only those five of the eighteen macro models were simulated.
      - pass, 13 control outputs known in each of 600 cycles
      - 212 for the whole step
 
-The whole ``make gates`` took 2,117 s. The case compares the decode record
+The whole ``make gates`` took 2,117 s. It was run again, on two cores beside
+other builds, after the top-level bench gained its per-cycle checks of
+``irq`` and of unrequested bus responses. It passed again, in about 1,700 s,
+with 63 s for the case and 291 s for ``gates-x``. The case compares the decode record
 and the encoded stream, and it fails on the netlist when either expected
 value has one bit changed (a copy of the case, run by hand on an earlier
 netlist and not committed: record word 8 and stream beat 0 each reported as
