@@ -1259,7 +1259,11 @@ the engines, scheduler, rate-recovery and construction parts one after
 another, then linked and timed each top. The engine, rate-recovery and
 construction parts were synthesized from files that have not changed since,
 so only the scheduler parts and the tops were built again after the edge
-registers were added. Each top's sta also finds, for every input port, the
+registers were added. The gNB top was built again after its coded-bit
+deinterleaving store moved to register files, with its rate recovery part
+built again and its engine, scheduler and construction parts built from the
+same sources in a clone of that tree. The UE build does not contain that
+store, so its netlist is unchanged. Each top's sta also finds, for every input port, the
 worst setup path that starts at it and counts its cells (``input_depth.txt``
 in the run's folder), and ``make synth-top`` fails when one has more than
 four (``SYNTH_INPUT_DEPTH_MAX``). Every slack is before placement:
@@ -1308,14 +1312,14 @@ four (``SYNTH_INPUT_DEPTH_MAX``). Every slack is before placement:
      - 14 min for the link and sta, after its parts
      - ``make synth-top``
    * - ``top_gnb1``, fsl_top, one engine at N 1024, L = 8, uplink, and the encoder
-     - 1,203,547
-     - 123,593
-     - 238
+     - 1,205,544
+     - 123,625
+     - 222
      - 379.1
      - 5.9
      - the encoder's timer strobe register to a record entry of the scheduler's merge, 34 cells
      - 4 cells, ``s_axis_llr_tvalid`` and ``m_axis_enc_tready``
-     - 10 min for the link and sta, after its parts
+     - 13 min for the link and sta, after its parts
      - ``make synth-top``
 
 The worst path of both tops now starts at a flop. The only path from an input
