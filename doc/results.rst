@@ -2267,7 +2267,8 @@ them.
    * - fsl_construct, fsl_construct_walk, fsl_construct_leaf,
        fsl_construct_prefrozen, fsl_construct_class, fsl_construct_dfs,
        fsl_construct_pi, fsl_rel_rom, fsl_il_rom
-     - ``sched_latency_n256``, at N = 256
+     - ``construct_n512``, ``construct_n1024``, and ``sched_latency_n256`` at
+       N = 256
    * - fsl_crc, fsl_crc_out, fsl_crc_store, fsl_crc_table, fsl_crc_rom
      - ``crc_l2``
    * - fsl_path, fsl_path_sel
