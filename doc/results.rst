@@ -147,10 +147,12 @@ ends in read-out and done and an upset LLR of -128 still gives a legal
 CI run time
 -----------
 
-A clean clone ran ``bash .ci/run`` with an empty home directory on all eight
-cores (``JOBS`` = 8) while one layout run routed, the tops were synthesized
-and ``make gates`` ran (one-minute load averages of 8 to 17). Every step
-passed. The steps, as ``make ci`` printed them:
+A clean clone ran ``bash .ci/run`` with an empty home directory on two cores
+(``taskset -c 6,7``, so ``JOBS`` = 2), while layout runs used four of the
+machine's other cores and a gate-level run the remaining two (one-minute load
+averages of 6 to 18 over the whole machine). Every step passed. The steps, as
+``make ci`` printed them (formal beside test, lint beside elab, then coverage
+and mutants):
 
 .. list-table::
    :header-rows: 1
@@ -158,44 +160,45 @@ passed. The steps, as ``make ci`` printed them:
    * - step
      - wall (s)
      - CPU (s)
-   * - lint
-     - 103
-     - 217
+   * - formal
+     - 1,613
+     - 979
    * - test
-     - 820
-     - 2,971
-   * - of which ``test-top`` (114 cases)
-     - 450
-     - 1,833
+     - 2,136
+     - 3,280
+   * - of which ``test-top`` (120 cases)
+     - 2,136
+     - 2,007
    * - of which ``test-dec``
-     - 163
-     - 691
+     - 1,414
+     - 764
+   * - lint
+     - 249
+     - 225
    * - elab
-     - 137
-     - 431
+     - 365
+     - 487
    * - coverage
      - 2
      - 2
-   * - formal
-     - 273
-     - 876
    * - mutants
-     - 214
-     - 943
+     - 495
+     - 939
+   * - ``make ci`` in all
+     - 2,998
+     - 5,915
    * - ``.ci/run`` in all
-     - 1,563 (26.1 minutes)
+     - 3,010 (50.2 minutes)
      -
 
-The run meets the aim of 30 minutes on eight cores. The present code has not
-been run on two cores, where the limit is 100 minutes. The last two-core run
-(``taskset -c 0,1``), of code with 34 fewer top-level cases, took 51.4
-minutes.
-
-That run ran the six steps one after another and the test targets one after
-another. Since then, formal runs beside test and lint beside elab, the
-longest jobs of each step start first, and the encoder, encoder front-end and
-occasion buffer benches are compiled at ``-O1`` like the others. The table
-has not been measured again since.
+The run was of the tree before the top-level bench gained its per-cycle
+checks of ``irq`` and of unrequested responses and ``make test-common`` its
+packed instance of 70 x 200 bits. It meets the aim of 75 minutes on two cores
+and the limit of 100. The
+present code has not been run on eight idle cores, where the aim is 20
+minutes. The last eight-core run, of code with six fewer top-level cases and
+with the steps and the test targets one after another, took 26.1 minutes
+beside a layout run, the tops' synthesis and ``make gates``.
 
 Reference model
 ---------------
@@ -1588,10 +1591,6 @@ the same rule with the run given on the command line (for example
      - fsl_dec_chbuf, DEC_N_MAX 256, CH_AW 4, WORD_AW 1
      - 24,476
      - channel buffer of an engine at reduced N
-   * - ``pe_cross_n512_l4``
-     - fsl_pe_cross, LIST_SIZE 4, DEC_N_MAX 512
-     - 18,747
-     - cross-path logic of fsl_pe at reduced list size
    * - ``enc_rows``
      - fsl_enc_rows, SLOTS 8, SLOT_W 3
      - 25,825
@@ -1705,6 +1704,20 @@ sinks at each corner.
      - 0
      - 0
      - 94 min
+   * - ``crc_l4``
+     - 40,585
+     - 3
+     - 41 %
+     - 315.0
+     - 41.8
+     - 1016.9
+     - 29.2
+     - 0
+     - 232 to 285
+     - 134 to 172
+     - 0
+     - 0
+     - 123 min
    * - ``dec_chbuf_n256``
      - 28,612
      - 0
@@ -2151,8 +2164,11 @@ corners, on estimated parasitics.
      - Started once, stopped unfinished, not run again. The ratercv units
        fsl_ratercv_bundle and fsl_ratercv_rows are laid out at N = 256 inside
        ``sched_latency_n256``.
-   * - ``pe_cross_n512_l4``, ``crc_l4``
-     - Not run.
+   * - ``pe_cross_n512_l4``
+     - Not run, and left out of ``PNR_RUNS``. Its die is set by its 12,964
+       ports, about 3.6 times the area of that of ``pe_cross_n32_l2``, whose
+       detailed routing already took 21.8 GB of the machine's 23 GB. The
+       cross-path logic is laid out at L = 2 in ``pe_cross_n32_l2``.
 
 Macros and the power grid
 ~~~~~~~~~~~~~~~~~~~~~~~~~

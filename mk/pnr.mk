@@ -10,7 +10,7 @@ FLOW_MAKE ?= make
 # make ci.
 PNR_RUNS ?= sched_parse enc_back_stream dec_seq_n512_l8 sched_timer sched_engine regs llr_buf enc_cache_store \
             pe_cross_n32_l2 sched_queue enc_back_fill enc_crc enc_back_uci enc_back_select sched_admit \
-            sched_launch dma enc_xform pe_node path_l8 pe_cross_n512_l4 dec_chbuf_n256 enc_rows \
+            sched_launch dma enc_xform pe_node path_l8 dec_chbuf_n256 enc_rows \
             ratercv_n1024 sched_record_d8 construct_n512 ratercv_n256 enc_back_uci_read crc_l2 \
             pe_path_n1024 psum_l8_n64 sched_latency_n256 construct_n1024 crc_l4
 

@@ -92,6 +92,8 @@ FSL_UTILIZATION_sched_queue := 15
 # cells. Pins two tracks apart on M4 and M5 take 0.096 um of edge each, so the die needs at
 # least 160 and 320 um a side. At 1.5 % it is about 210 and 400 um for the cell areas that
 # make synth-pe reports (647 and 2,372 um2).
+# pe_cross_n512_l4 is left out of PNR_RUNS: pe_cross_n32_l2 took 21.8 GB in detailed
+# routing, and a die 3.6 times larger would not fit a machine of 24 GB.
 FSL_UTILIZATION_pe_cross_n32_l2 := 1.5
 FSL_UTILIZATION_pe_cross_n512_l4 := 1.5
 # The descriptor parser has 621 port bits and 80 um2 of cells.
