@@ -1596,8 +1596,8 @@ the same rule with the run given on the command line (for example
      - 25,825
      - row store of fsl_enc_front
    * - ``ratercv_n1024``
-     - fsl_ratercv, ENGINES 1, DEC_N_MAX 1024, DEC_UPLINK 1, ENGINE_W 1, CH_AW 6, 34 macros
-     - 29,473
+     - fsl_ratercv, ENGINES 1, DEC_N_MAX 1024, DEC_UPLINK 1, ENGINE_W 1, CH_AW 6, 18 macros
+     - 31,470
      - whole unit, gNB build
    * - ``sched_record_d8``
      - fsl_sched_record, ENGINES 2, ENC_SOURCES 3, DEPTH 8
