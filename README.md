@@ -169,6 +169,7 @@ the engines and tops and the gate-level checks are of the present RTL.
 | worst setup slack before placement at 480 MHz, UE and gNB engines | +769 ps, +716 ps | 0 | `make synth-dec` (as parts of `make synth-top`) |
 | worst setup slack before placement at 480 MHz, UE and gNB tops, the worst path of each from a flop | +234 ps, +379 ps | 0 | `make synth-top` |
 | cells from any input port to its first flop or to an output port, UE and gNB tops | 4, 4 | at most 4 (`SYNTH_INPUT_DEPTH_MAX`) | `make synth-top` |
+| `.ci/run` on two cores, all six steps | 50.2 minutes | 75 minutes (limit 100) | `make ci` under `.ci/run` |
 | reduced UE netlist (one engine, N 128, L = 2): loopback case with a decode record and an encode stream | pass | pass | `make gates-top` |
 | reduced UE netlist from X, every control output known after reset | pass | pass | `make gates-x` |
 | layout runs with every net routed, no DRC and no negative slack at both corners (18 of the 33 runs of `PNR_RUNS`) | `dec_seq_n512_l8`, `enc_back_fill`, `enc_back_select`, `enc_back_stream`, `enc_back_uci`, `enc_cache_store`, `enc_crc`, `enc_xform`, `path_l8`, `pe_node`, `pe_path_n1024`, `regs`, `sched_admit`, `sched_engine`, `sched_latency_n256`, `sched_launch`, `sched_queue`, `sched_timer` | every run of `PNR_RUNS` | `make pnr` |
@@ -179,8 +180,7 @@ Each line gives the issue and its reason. `doc/results.rst` gives the runs
 behind them.
 
 - `make pnr` has not run its list to the end. 18 of its 33 runs have clean rows with the present RTL, configuration and SDC: `dec_seq_n512_l8`, `enc_back_fill`, `enc_back_select`, `enc_back_stream`, `enc_back_uci`, `enc_cache_store`, `enc_crc`, `enc_xform`, `path_l8`, `pe_node`, `pe_path_n1024`, `regs`, `sched_admit`, `sched_engine`, `sched_latency_n256`, `sched_launch`, `sched_queue`, `sched_timer`. `ratercv_n1024` is missed after two attempts, the second stopped in power grid generation (`PDN-0233`) because the platform's macro grid put no strap over seven of its 32 narrow fakeram_512x8 macros. `crc_l2`, `psum_l8_n64`, `enc_back_uci_read`, `construct_n512` and `pe_cross_n32_l2` have one attempt each, stopped by the out-of-memory killer in detailed routing at 7.5 to 12.3 GB with other work on the machine's 23 GB, after global routing with positive setup and hold slack. `llr_buf`, which the edge registers changed, `sched_record_d8`, `dec_chbuf_n256`, `ratercv_n256` and `enc_rows` were started and have not finished, and `dma` (changed too), `construct_n1024`, `pe_cross_n512_l4` and `crc_l4` have not run. A run of 25,000 to 40,000 cells takes about an hour and up to 12 GB in detailed routing, so only one such run can route at a time here.
-- `fsl_pe` itself has no layout run, because a layout run includes its path modules (72,614 cells at N = 32, L = 2), so only its parts are in `PNR_RUNS`: `fsl_pe_node`, `fsl_pe_path` (at N = 1,024) and the cross-path `fsl_pe_cross` at L = 2 and L = 4 (84,162 cells at the shipped L = 8). `fsl_sched_latency` is laid out at N = 256. `fsl_psum`, the UE build's `fsl_ratercv`, the engine's channel buffer `fsl_dec_chbuf` (46,627 cells at N = 512) and the record merge `fsl_sched_record` (47,412 cells in the UE build) have reduced-size runs in `PNR_RUNS` without a finished row (see the first line of this list). The record merge's run is at a depth of 8 entries, which is legal for the module alone but not in the scheduler, which needs 16.
-- The logic of `fsl_sched.v` itself (its descriptor register and the wiring between its units) has no layout run and is timed only by `make synth-job`, because `fsl_sched` is 108,734 cells at its smallest build (one engine, `DEC_N_MAX` 128). Each of its units has a run, the record merge at a depth of 8 entries.
+- Several parts are laid out only at reduced sizes or through their sub-units, because a layout run here holds at most 40,000 cells: `fsl_pe` through its node, path and cross-path modules (`fsl_pe_cross` at N = 32 and L = 2, 84,162 cells at the shipped L = 8), `fsl_psum` at N = 64, the channel buffer `fsl_dec_chbuf` at N = 256 (46,627 cells at N = 512), `fsl_sched_latency` at N = 256, `fsl_crc` at L = 2 and 4, and the record merge `fsl_sched_record` at a depth of 8 entries, which is legal for the module alone but not in the scheduler, which needs 16 (47,412 cells in the UE build). The logic that `fsl_top`, `fsl_sched`, `fsl_dec` and `fsl_enc` hold around their parts (the descriptor register of `fsl_sched`, for example) has no layout run, because the smallest of them, `fsl_sched` at one engine and `DEC_N_MAX` 128, has 108,734 cells. That logic is timed only by `make synth-top` (`doc/results.rst`, Modules in the layout runs).
 - `make gates-top` runs one case on the netlist in a two-state simulator that starts every flop and macro word at a random value, so an unknown left by reset is seen only by `make gates-x`, which runs 600 cycles without traffic.
 - Only the reduced UE build (one engine, `DEC_N_MAX` 128, L = 2) is checked at gate level. The shipped netlists (1.2 million cells for the gNB top and 2.1 million for the UE top, `make synth-top`) are too large to simulate here, and the gate-level bench runs without the bound checkers, which read RTL signals.
 - The scheduler's "predicted completion equals the actual one" is proved unbounded in two parts that meet at the commit of a job (`fsl_sched_decide-prove`, `fsl_sched_issue-prove`), but only at small sizes: durations and budgets below 16 cycles, strobes at most 16 cycles apart, a two-entry load-start queue built as registers, and the latency unit's figures assumed. The `fsl_sched` glue between the parts is checked from reset only to depth 12, because no deeper whole-scheduler run has passed (`doc/results.rst`, Formal verification).
@@ -204,4 +204,4 @@ behind them.
 - A RAW code at N <= 64 whose root is a node cannot be decoded. RAW is refused at the top level, and the engine bench's `a_no_root_node` flags such a schedule, but the engine does not refuse it at its input.
 - In RAW mode (engine tests only) the payload output carries the first 192 information bits, so a RAW test with more information bits compares those only.
 - Testbench lint leaves Verilator's style warnings off (declaration initializers, blocking assignments in clocked bench processes, several checkers in one file, unread fields of watched buses). The RTL is linted with them on.
-- `.ci/run` took 26.1 minutes on eight cores beside a layout run, the tops' synthesis and `make gates`, within the aim of 30. The present code has not been run on two cores, where the limit is 100 minutes. The last two-core run, of code with 34 fewer top-level cases, took 51.4 minutes. The compilation of the coverage-instrumented benches is most of the test step.
+- `.ci/run` has not been run on eight idle cores on the present code, where the aim is 20 minutes. On two cores (`taskset -c 6,7`) it took 50.2 minutes with the machine's other cores busy, within the aim of 75 and the limit of 100. The compilation of the coverage-instrumented benches is most of the test step.
