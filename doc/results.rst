@@ -1479,7 +1479,7 @@ After it, the pin sees the tree's insertion delay at each corner, so the
 neighbour's clock arrives with the unit's own and a port path needs no hold
 buffer that a flop-to-flop path would not. The SDC has no timing exception.
 The insertion delay of each run's tree is in the table below. In those runs
-it was 78 to 339 ps at WC and 48 to 212 ps at BC, read with
+it was 78 to 358 ps at WC and 48 to 218 ps at BC, read with
 ``report_clock_latency`` at the end of the flow. Hold repair stays within the
 flow's own budget of 20 % of the instances.
 
@@ -1970,6 +1970,20 @@ sinks at each corner.
      - 0
      - 0
      - 129 min
+   * - ``ratercv_n1024``
+     - 39,462
+     - 18
+     - 21 %
+     - 203.2
+     - 33.7
+     - 1231.4
+     - 21.0
+     - 446
+     - 197 to 358
+     - 117 to 218
+     - 0
+     - 0
+     - 100 min
    * - ``regs``
      - 6,039
      - 0
@@ -2107,9 +2121,11 @@ own global routing result after an interruption, and their wall time is the
 sum of the flow's stage times. The runs of ``pe_cross_n32_l2``,
 ``construct_n512`` and ``construct_n1024`` were placed side by side, and each
 was routed alone, after the one before it had finished, so their wall times
-include that wait. Their detailed routing took 21.8 GB at its peak in
-``pe_cross_n32_l2``, whose die its ports set, 13.1 GB in ``construct_n1024``
-and 10.6 GB in ``construct_n512`` (the router's log).
+include that wait, as do those of ``crc_l4`` and ``ratercv_n1024``, which
+followed in the same way. Their detailed routing took 21.8 GB at its peak in
+``pe_cross_n32_l2``, whose die its ports set, 17.5 GB in ``ratercv_n1024``,
+13.7 GB in ``crc_l4``, 13.1 GB in ``construct_n1024`` and 10.6 GB in
+``construct_n512`` (the router's log).
 
 Only the runs with macros have hold buffers. Those of ``sched_queue``,
 ``sched_launch`` and ``enc_cache_store`` sit on paths from input ports to the
@@ -2121,7 +2137,9 @@ left -3.1 ps of BC hold on such a path after routing. The worst BC hold path of
 ``pe_path_n1024`` (+3.5 ps) is one of those. The reports that show where the
 713 hold buffers of ``llr_buf`` and the 226 of ``dma`` sit were not kept, so
 their paths are not given here. The worst hold path of ``llr_buf`` starts at
-its ``s_axis_llr_tuser`` input.
+its ``s_axis_llr_tuser`` input. Where the 446 hold buffers of
+``ratercv_n1024`` sit was not read from its layout. Its worst hold path runs
+from the ``start_c_init`` input to the scrambling seed register.
 
 ``sched_parse`` has neither a flop nor a clock port, so it has no clock tree,
 and the SDC times its ports from the ideal edge of a virtual clock, because the
@@ -2136,7 +2154,10 @@ write data holding register to the decode ring's producer index,
 output, ``construct_n512`` from a leaf-map base register to the
 interleaver's read window, ``construct_n1024`` from the tree walk's stage
 register to the node classifier, and ``pe_cross_n32_l2`` from the ``op``
-input to a split metric register). The worst setup path of ``llr_buf`` runs
+input to a split metric register, ``ratercv_n1024`` from a bundle size
+register to the read unit's address register, and ``crc_l4`` from the
+``fold_valid`` input to the CRC table's low word register). The worst setup
+path of ``llr_buf`` runs
 from its ``occ_query_seq`` input to its ``occ_query_length`` output, and that
 of ``dma`` from its registered reset to the record queue. The worst paths of
 ``crc_l2``, ``dec_chbuf_n256``, ``enc_back_uci_read``, ``enc_rows``,
@@ -2155,11 +2176,6 @@ corners, on estimated parasitics.
 
    * - run
      - state
-   * - ``ratercv_n1024``
-     - Missed after two attempts. At 40 % utilisation macro placement failed
-       (``MPL-0065``), and at 20 % the power grid (``PDN-0233``): the
-       platform's macro grid put no strap over seven of the 32 fakeram_512x8
-       macros, which are 4.2 um wide. No figure past floorplan.
    * - ``ratercv_n256``
      - Started once, stopped unfinished, not run again. The ratercv units
        fsl_ratercv_bundle and fsl_ratercv_rows are laid out at N = 256 inside
@@ -2231,7 +2247,9 @@ second time with ``FSL_ASAP7_MACROS`` defined and the macro models of
 bits, two macros deep), ``fsl_ram_sp`` and ``fsl_ram_1r1w`` against a
 reference memory in the bench under random reads and writes.
 
-The engine's schedule store still uses ``fakeram_64x20``. No layout run
+With its 16 register files the run ``ratercv_n1024`` passes power grid
+generation and has a clean row. The engine's schedule store still uses
+``fakeram_64x20``. No layout run
 contains ``fsl_dec`` whole, so no run of ``PNR_RUNS`` depends on where those
 macros land, but a layout of an engine would.
 
@@ -2260,7 +2278,9 @@ them.
    * - fsl_fifo
      - ``dma``, ``regs``, ``sched_launch``
    * - fsl_ram_sp
-     - ``dec_chbuf_n256``, ``llr_buf``, ``pe_path_n1024``
+     - ``dec_chbuf_n256``, ``llr_buf``, ``pe_path_n1024``, ``ratercv_n1024``
+   * - fsl_ram_sp_packed
+     - ``ratercv_n1024``
    * - fsl_ram_1r1w
      - ``crc_l2``, ``dma``, ``enc_cache_store``, ``sched_launch``,
        ``sched_queue``
@@ -2278,8 +2298,10 @@ them.
      - ``sched_engine``
    * - fsl_sched_record
      - ``sched_record_d8``, at a depth of 8 entries
-   * - fsl_sched_latency, fsl_ratercv_bundle
+   * - fsl_sched_latency
      - ``sched_latency_n256``
+   * - fsl_ratercv_bundle
+     - ``ratercv_n1024``, ``sched_latency_n256``
    * - fsl_construct, fsl_construct_walk, fsl_construct_leaf,
        fsl_construct_prefrozen, fsl_construct_class, fsl_construct_dfs,
        fsl_construct_pi, fsl_rel_rom, fsl_il_rom
@@ -2304,7 +2326,7 @@ them.
        fsl_enc_back_uci_read, fsl_enc_back_stream
      - the run of the same name (``enc_crc`` and so on)
    * - fsl_ratercv_rows
-     - ``enc_back_uci``
+     - ``enc_back_uci``, ``ratercv_n1024``
    * - fsl_top
      - None. It is too large at every size, because its encoder alone has
        180,467 cells (``make gates``).
@@ -2326,16 +2348,10 @@ them.
    * - fsl_enc_front, fsl_enc_back, fsl_enc_cache
      - None. Each contains only wiring between its parts.
    * - fsl_ratercv, fsl_ratercv_read, fsl_ratercv_deil, fsl_ratercv_pack,
-       fsl_ratercv_gold
-     - None. Their only runs, ``ratercv_n1024`` and ``ratercv_n256``, have
-       no clean row.
-   * - fsl_ratercv_gold_table
-     - None. It is a constant table without inputs inside fsl_ratercv_gold.
-   * - fsl_ratercv_triangle
-     - None. Only the gNB build has it, and ``ratercv_n1024`` has no clean
-       row.
+       fsl_ratercv_gold, fsl_ratercv_gold_table, fsl_ratercv_triangle
+     - ``ratercv_n1024``, the gNB build
 
-fsl_top, fsl_sched, fsl_dec, fsl_enc, fsl_ratercv and fsl_ratercv_triangle
+fsl_top, fsl_sched, fsl_dec and fsl_enc
 have flops and gates of their own around their parts (the registered resets
 and slot time copies of fsl_top, for example, and the descriptor and job
 registers of fsl_sched), so the runs of their parts leave that logic out of

@@ -8,8 +8,8 @@ set data_inputs [all_inputs -no_clocks]
 # flop sits on the same clock tree, so its clock arrives when the clock of this block's own
 # flops does: the port delays count from the clock pin of one of this block's flops, which
 # is the ideal edge before clock tree synthesis and one insertion delay after it, at each
-# corner. In the make pnr runs that delay was 78 to 339 ps at the slow corner (WC) and 48
-# to 212 ps at the fast corner (BC), read with report_clock_latency after routing.
+# corner. In the make pnr runs that delay was 78 to 358 ps at the slow corner (WC) and 48
+# to 218 ps at the fast corner (BC), read with report_clock_latency after routing.
 set neighbour_flop [lindex [get_cells -filter "ref_name =~ DFF*" [all_registers -rise_clock clk]] 0]
 if {$neighbour_flop eq ""} {
   # A unit without a flop has no clock tree of its own, and the flops on both sides of it
