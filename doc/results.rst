@@ -2144,24 +2144,27 @@ from the ``start_c_init`` input to the scrambling seed register.
 ``sched_parse`` has neither a flop nor a clock port, so it has no clock tree,
 and the SDC times its ports from the ideal edge of a virtual clock, because the
 flops on both sides of it share one insertion delay. Its worst setup path runs
-from the CORESET size field of the descriptor to ``bad``. The worst setup paths of
-``path_l8``, ``pe_path_n1024``, ``enc_back_fill``, ``enc_xform``,
-``enc_cache_store``, ``sched_timer`` and ``dec_seq_n512_l8`` start at input
-ports of the unit (``path_l8`` at ``split_pen1`` into its selector), and the
-others run from a flop or a macro to a flop or an output (``regs`` from its
-write data holding register to the decode ring's producer index,
-``sched_latency_n256`` from a latency term register to the ``lat_t_sum``
-output, ``construct_n512`` from a leaf-map base register to the
-interleaver's read window, ``construct_n1024`` from the tree walk's stage
-register to the node classifier, and ``pe_cross_n32_l2`` from the ``op``
-input to a split metric register, ``ratercv_n1024`` from a bundle size
-register to the read unit's address register, and ``crc_l4`` from the
-``fold_valid`` input to the CRC table's low word register). The worst setup
-path of ``llr_buf`` runs
-from its ``occ_query_seq`` input to its ``occ_query_length`` output, and that
-of ``dma`` from its registered reset to the record queue. The worst paths of
-``crc_l2``, ``dec_chbuf_n256``, ``enc_back_uci_read``, ``enc_rows``,
-``psum_l8_n64`` and ``sched_record_d8`` were not read from their reports.
+from the CORESET size field of the descriptor to ``bad``.
+
+The worst setup paths of ``path_l8``, ``pe_path_n1024``, ``pe_cross_n32_l2``,
+``crc_l4``, ``enc_back_fill``, ``enc_xform``, ``enc_cache_store``,
+``sched_timer`` and ``dec_seq_n512_l8`` start at input ports of the unit
+(``path_l8`` at ``split_pen1`` into its selector, ``pe_cross_n32_l2`` at
+``op`` into a split metric register, ``crc_l4`` at ``fold_valid`` into the
+CRC table's low word register). That of ``llr_buf`` runs from its
+``occ_query_seq`` input to its ``occ_query_length`` output. Those of
+``regs``, ``dma``, ``sched_latency_n256``, ``construct_n512``,
+``construct_n1024`` and ``ratercv_n1024`` start at a flop: the write data
+holding register of ``regs`` into the decode ring's producer index, the
+registered reset of ``dma`` into its record queue, a latency term register
+of ``sched_latency_n256`` into its ``lat_t_sum`` output, a leaf-map base
+register of ``construct_n512`` into the interleaver's read window, the tree
+walk's stage register of ``construct_n1024`` into the node classifier, and a
+bundle size register of ``ratercv_n1024`` into the read unit's address
+register. The worst paths of ``crc_l2``, ``dec_chbuf_n256``,
+``enc_back_uci_read``, ``enc_rows``, ``psum_l8_n64`` and ``sched_record_d8``
+were not read from their reports, and those of the other runs run from a flop
+or a macro to a flop or an output.
 
 Runs without a clean row
 ~~~~~~~~~~~~~~~~~~~~~~~~
