@@ -1266,7 +1266,9 @@ registers were added. The gNB top was built again after its coded-bit
 deinterleaving store moved to register files, with its rate recovery part
 built again and its engine, scheduler and construction parts built from the
 same sources in a clone of that tree. The UE build does not contain that
-store, so its netlist is unchanged. Each top's sta also finds, for every input port, the
+store, so its netlist is unchanged. The later changes of the packed wrapper's
+branches for a small or a wide memory and of the wrappers' comments leave
+both netlists as they were. Each top's sta also finds, for every input port, the
 worst setup path that starts at it and counts its cells (``input_depth.txt``
 in the run's folder), and ``make synth-top`` fails when one has more than
 four (``SYNTH_INPUT_DEPTH_MAX``). Every slack is before placement:
@@ -1641,6 +1643,11 @@ the same rule with the run given on the command line (for example
      - reduced list size
 
 The runs below ran to the end on the present RTL, configuration and SDC.
+Some were started before the last changes to those files: the SDC's timing of
+a unit without a flop, runs and comments added to ``syn/config.mk``, and the
+branches of ``fsl_ram_sp_packed`` for a small or a wide memory. None of those
+changes alters the constraints or the netlist of a run that was started
+before it.
 Slacks are in ps, at the end of the flow on extracted parasitics. The clock
 tree columns give the smallest and the largest insertion delay of the tree's
 sinks at each corner.

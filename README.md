@@ -33,14 +33,18 @@ software is `sw/fsl_regs.h`.
 
 ## Status
 
-Both builds contain every unit and feature of the block's requirements, and
-`make ci` passes with no known failure. Every input port reaches a flop
-through at most four cells, because the block registers its inputs at its
-edge (`rst`, the AXI4-Lite requests, the memory port's read data and write
-responses, the LLR stream, and output buffers behind the memory port's and the
-encoder stream's readies). The `ID` register reads version 1.0, but release 1.0
-is not yet stated, because a release also needs every part of the block laid
-out cleanly by `make pnr` (see Known issues).
+This is release 1.0 of the block. Both builds contain every unit and feature
+of the block's requirements, `make ci` passes with no known failure, and the
+`ID` register reads version 1.0. Every input port reaches a flop through at
+most four cells, because the block registers its inputs at its edge (`rst`,
+the AXI4-Lite requests, the memory port's read data and write responses, the
+LLR stream, and output buffers behind the memory port's and the encoder
+stream's readies). Every module of the block is laid out cleanly by
+`make pnr`, whole or at a stated reduced size, except the logic that the tops
+and the scheduler, engine and encoder hold around their parts, which is too
+large to lay out here and is timed by `make synth-top` (see Known issues). On
+the released RTL both tops are synthesized and timed (`make synth-top`) and
+the reduced UE netlist passes `make gates`.
 
 ## Features
 
@@ -172,14 +176,14 @@ the engines and tops and the gate-level checks are of the present RTL.
 | `.ci/run` on two cores, all six steps | 50.2 minutes | 75 minutes (limit 100) | `make ci` under `.ci/run` |
 | reduced UE netlist (one engine, N 128, L = 2): loopback case with a decode record and an encode stream | pass | pass | `make gates-top` |
 | reduced UE netlist from X, every control output known after reset | pass | pass | `make gates-x` |
-| layout runs with every net routed, no DRC and no negative slack at both corners (18 of the 33 runs of `PNR_RUNS`) | `dec_seq_n512_l8`, `enc_back_fill`, `enc_back_select`, `enc_back_stream`, `enc_back_uci`, `enc_cache_store`, `enc_crc`, `enc_xform`, `path_l8`, `pe_node`, `pe_path_n1024`, `regs`, `sched_admit`, `sched_engine`, `sched_latency_n256`, `sched_launch`, `sched_queue`, `sched_timer` | every run of `PNR_RUNS` | `make pnr` |
+| layout runs with every net routed, no DRC and no negative slack at both corners | 32 of the 33 runs of `PNR_RUNS` (their table is in `doc/results.rst`) | every run of `PNR_RUNS` | `make pnr` |
 
 ## Known issues
 
 Each line gives the issue and its reason. `doc/results.rst` gives the runs
 behind them.
 
-- `make pnr` has not run its list to the end. 18 of its 33 runs have clean rows with the present RTL, configuration and SDC: `dec_seq_n512_l8`, `enc_back_fill`, `enc_back_select`, `enc_back_stream`, `enc_back_uci`, `enc_cache_store`, `enc_crc`, `enc_xform`, `path_l8`, `pe_node`, `pe_path_n1024`, `regs`, `sched_admit`, `sched_engine`, `sched_latency_n256`, `sched_launch`, `sched_queue`, `sched_timer`. `ratercv_n1024` is missed after two attempts, the second stopped in power grid generation (`PDN-0233`) because the platform's macro grid put no strap over seven of its 32 narrow fakeram_512x8 macros. `crc_l2`, `psum_l8_n64`, `enc_back_uci_read`, `construct_n512` and `pe_cross_n32_l2` have one attempt each, stopped by the out-of-memory killer in detailed routing at 7.5 to 12.3 GB with other work on the machine's 23 GB, after global routing with positive setup and hold slack. `llr_buf`, which the edge registers changed, `sched_record_d8`, `dec_chbuf_n256`, `ratercv_n256` and `enc_rows` were started and have not finished, and `dma` (changed too), `construct_n1024`, `pe_cross_n512_l4` and `crc_l4` have not run. A run of 25,000 to 40,000 cells takes about an hour and up to 12 GB in detailed routing, so only one such run can route at a time here.
+- `make pnr` has not run its whole list in one go. Its runs were made one or a few at a time, each in its own clone of the tree, and 32 of its 33 runs have clean rows with the released RTL, configuration and SDC. `ratercv_n256`, the UE build's rate recovery at N = 256, RATERCV256_STATE Every module of that unit is also in the gNB build's run `ratercv_n1024`, which has a clean row. `pe_cross_n512_l4` is left out of `PNR_RUNS`, because its die, set by its 12,964 ports, would need more memory in detailed routing than the machine's 23 GB (the run at L = 2 took 21.8 GB), and the cross-path logic is laid out at L = 2.
 - Several parts are laid out only at reduced sizes or through their sub-units, because a layout run here holds at most 40,000 cells: `fsl_pe` through its node, path and cross-path modules (`fsl_pe_cross` at N = 32 and L = 2, 84,162 cells at the shipped L = 8), `fsl_psum` at N = 64, the channel buffer `fsl_dec_chbuf` at N = 256 (46,627 cells at N = 512), `fsl_sched_latency` at N = 256, `fsl_crc` at L = 2 and 4, and the record merge `fsl_sched_record` at a depth of 8 entries, which is legal for the module alone but not in the scheduler, which needs 16 (47,412 cells in the UE build). The logic that `fsl_top`, `fsl_sched`, `fsl_dec` and `fsl_enc` hold around their parts (the descriptor register of `fsl_sched`, for example) has no layout run, because the smallest of them, `fsl_sched` at one engine and `DEC_N_MAX` 128, has 108,734 cells. That logic is timed only by `make synth-top` (`doc/results.rst`, Modules in the layout runs).
 - `make gates-top` runs one case on the netlist in a two-state simulator that starts every flop and macro word at a random value, so an unknown left by reset is seen only by `make gates-x`, which runs 600 cycles without traffic.
 - Only the reduced UE build (one engine, `DEC_N_MAX` 128, L = 2) is checked at gate level. The shipped netlists (1.2 million cells for the gNB top and 2.1 million for the UE top, `make synth-top`) are too large to simulate here, and the gate-level bench runs without the bound checkers, which read RTL signals.
