@@ -890,7 +890,7 @@ case, or says why there is none.
        at this size without a warning.
      - low
      - Fixed. A word wider than 64 bits goes to ``fsl_ram_sp`` inside the
-       wrapper (``g_plain``), which tiles it over its own macros.
+       wrapper (``g_wide``), which tiles it over its own macros.
      - ``make test-common``, whose bench has a packed instance of 70 x 200
        bits in both runs and checks in the macro-model run that it builds
-       ``g_plain``.
+       ``g_wide``.

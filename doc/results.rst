@@ -1267,8 +1267,8 @@ deinterleaving store moved to register files, with its rate recovery part
 built again and its engine, scheduler and construction parts built from the
 same sources in a clone of that tree. The UE build does not contain that
 store, so its netlist is unchanged. The later changes of the packed wrapper's
-branches for a small or a wide memory and of the wrappers' comments leave
-both netlists as they were. Each top's sta also finds, for every input port, the
+branch for a wide memory and of the wrappers' comments leave both netlists as
+they were. Each top's sta also finds, for every input port, the
 worst setup path that starts at it and counts its cells (``input_depth.txt``
 in the run's folder), and ``make synth-top`` fails when one has more than
 four (``SYNTH_INPUT_DEPTH_MAX``). Every slack is before placement:
@@ -1645,7 +1645,7 @@ the same rule with the run given on the command line (for example
 The runs below ran to the end on the present RTL, configuration and SDC.
 Some were started before the last changes to those files: the SDC's timing of
 a unit without a flop, runs and comments added to ``syn/config.mk``, and the
-branches of ``fsl_ram_sp_packed`` for a small or a wide memory. None of those
+branch of ``fsl_ram_sp_packed`` for a wide memory. None of those
 changes alters the constraints or the netlist of a run that was started
 before it.
 Slacks are in ps, at the end of the flow on extracted parasitics. The clock

@@ -358,7 +358,7 @@ module tb_common_packed_agent #(
 `ifdef FSL_ASAP7_MACROS
   // a mapped size must build the macro branch, not the flops
   if (WIDTH > 64) begin : g_wide
-    wire [WIDTH-1:0] wide_word = u_dut.g_plain.u_ram.rdata;
+    wire [WIDTH-1:0] wide_word = u_dut.g_wide.u_ram.rdata;
   end else if (WIDTH * DEPTH > 4096) begin : g_mapped
     wire [63:0] first_word = u_dut.g_macros.g_row[0].u_macro.rdata_out;
   end

@@ -12,7 +12,7 @@ module fsl_ram_sp_packed #(
 );
 
 `ifdef FSL_ASAP7_MACROS
-  // several words in each fakeregfile_128x64 word; a wider or a small memory is fsl_ram_sp
+  // several words in each fakeregfile_128x64 word; a wider word goes to fsl_ram_sp
   localparam MACRO_DEPTH = 128;
   localparam MACRO_WIDTH = 64;
   localparam MACRO_ADDR_W = 7;
@@ -38,11 +38,12 @@ module fsl_ram_sp_packed #(
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam PACKED_W = SLOTS * WIDTH;
 `else
+  localparam WIDE = 0;
   localparam MAPPED = 0;
 `endif
 
   generate
-    if (!MAPPED) begin : g_plain
+    if (WIDE) begin : g_wide
       fsl_ram_sp #(
           .WIDTH(WIDTH),
           .DEPTH(DEPTH)
@@ -54,6 +55,21 @@ module fsl_ram_sp_packed #(
           .wdata(wdata),
           .rdata(rdata)
       );
+    end else if (!MAPPED) begin : g_flops
+      reg [WIDTH-1:0] memory[0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_reg;
+
+      // a write also returns the old word, as the macros do
+      always @(posedge clk) begin
+        if (ce) begin
+          if (we) begin
+            memory[addr] <= wdata;
+          end
+          rdata_reg <= memory[addr];
+        end
+      end
+
+      assign rdata = rdata_reg;
     end
 
 `ifdef FSL_ASAP7_MACROS
