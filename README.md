@@ -203,6 +203,7 @@ behind them.
 - With a 16-bit cycle counter, about 1,000 decisions C_SCH apart on one tick without a strobe make the deadline compare wrap (2^26 decisions with the shipped 32-bit counter).
 - The top-level bench checks `irq` on every cycle against its own shadow of the interrupt state, except while a possible `LLR_OVERFLOW` is the only enabled cause, from the cycle that bit could be set until a read of `ERROR` or `IRQ_STATUS` shows it, because whether an over-long occasion sets it depends on the release watermark, which the ports do not show (20 cycles over the committed cases).
 - The top-level bench tells encode descriptor reads from payload reads by the encode ring's address range, so cases must not place payloads inside that ring. Every committed case follows this rule.
+- The register-file wrappers `fsl_ram_1r1w` and `fsl_ram_sp_packed` rely on two properties of the platform's register files that come from the project's macro models (`dv/gates/fsl_macro_models.v`) and not from the platform, whose behavioural model of these macros has one port and no mask: a read of a word written on the same edge returns the old word, and a mask bit of one enables the write of its bit. Every write of the packed wrapper depends on the first.
 - The engine's schedule store still maps to `fakeram_64x20`, which is 5.32 um wide, narrower than the 5.4 um pitch of the platform's M5 power straps, so the power grid reaches such a macro only where its placement puts a strap of each net over it. No layout run contains `fsl_dec` whole, so no run of `make pnr` depends on it, but a layout of an engine would.
 - The top-level bench keeps armed read-error injections across a reset, and its ring checker matches records to jobs by `TAG`, so cases must not read one payload address again after a reset or reuse an open decode `TAG`. Every committed case follows both rules.
 - A RAW code at N <= 64 whose root is a node cannot be decoded. RAW is refused at the top level, and the engine bench's `a_no_root_node` flags such a schedule, but the engine does not refuse it at its input.
