@@ -1991,6 +1991,20 @@ sinks at each corner.
      - 0
      - 0
      - 100 min
+   * - ``ratercv_n256``
+     - 30,704
+     - 0
+     - 41 %
+     - 210.5
+     - 38.8
+     - 1216.6
+     - 24.6
+     - 0
+     - 185 to 218
+     - 111 to 134
+     - 0
+     - 0
+     - 161 min
    * - ``regs``
      - 6,039
      - 0
@@ -2128,11 +2142,12 @@ own global routing result after an interruption, and their wall time is the
 sum of the flow's stage times. The runs of ``pe_cross_n32_l2``,
 ``construct_n512`` and ``construct_n1024`` were placed side by side, and each
 was routed alone, after the one before it had finished, so their wall times
-include that wait, as do those of ``crc_l4`` and ``ratercv_n1024``, which
-followed in the same way. Their detailed routing took 21.8 GB at its peak in
+include that wait, as do those of ``crc_l4``, ``ratercv_n1024`` and
+``ratercv_n256``, which followed in the same way (``ratercv_n256`` waited
+about an hour). Their detailed routing took 21.8 GB at its peak in
 ``pe_cross_n32_l2``, whose die its ports set, 17.5 GB in ``ratercv_n1024``,
-13.7 GB in ``crc_l4``, 13.1 GB in ``construct_n1024`` and 10.6 GB in
-``construct_n512`` (the router's log).
+13.7 GB in ``crc_l4``, 13.1 GB in ``construct_n1024``, 10.6 GB in
+``construct_n512`` and 10.1 GB in ``ratercv_n256`` (the router's log).
 
 Only the runs with macros have hold buffers. Those of ``sched_queue``,
 ``sched_launch`` and ``enc_cache_store`` sit on paths from input ports to the
@@ -2161,14 +2176,15 @@ The worst setup paths of ``path_l8``, ``pe_path_n1024``, ``pe_cross_n32_l2``,
 CRC table's low word register). That of ``llr_buf`` runs from its
 ``occ_query_seq`` input to its ``occ_query_length`` output. Those of
 ``regs``, ``dma``, ``sched_latency_n256``, ``construct_n512``,
-``construct_n1024`` and ``ratercv_n1024`` start at a flop: the write data
+``construct_n1024``, ``ratercv_n1024`` and ``ratercv_n256`` start at a flop: the write data
 holding register of ``regs`` into the decode ring's producer index, the
 registered reset of ``dma`` into its record queue, a latency term register
 of ``sched_latency_n256`` into its ``lat_t_sum`` output, a leaf-map base
 register of ``construct_n512`` into the interleaver's read window, the tree
-walk's stage register of ``construct_n1024`` into the node classifier, and a
+walk's stage register of ``construct_n1024`` into the node classifier, a
 bundle size register of ``ratercv_n1024`` into the read unit's address
-register. The worst paths of ``crc_l2``, ``dec_chbuf_n256``,
+register, and the read unit's index register of ``ratercv_n256`` into the
+same address register. The worst paths of ``crc_l2``, ``dec_chbuf_n256``,
 ``enc_back_uci_read``, ``enc_rows``, ``psum_l8_n64`` and ``sched_record_d8``
 were not read from their reports, and those of the other runs run from a flop
 or a macro to a flop or an output.
@@ -2176,25 +2192,13 @@ or a macro to a flop or an output.
 Runs without a clean row
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each run of ``PNR_RUNS`` without a row above is listed with its state and its
-best figure. A run stopped by the kernel's out-of-memory killer counts as an
-attempt. The figures after global routing are the flow's worst over both
-corners, on estimated parasitics.
-
-.. list-table::
-   :header-rows: 1
-
-   * - run
-     - state
-   * - ``ratercv_n256``
-     - Started once, stopped unfinished, not run again. The ratercv units
-       fsl_ratercv_bundle and fsl_ratercv_rows are laid out at N = 256 inside
-       ``sched_latency_n256``.
-   * - ``pe_cross_n512_l4``
-     - Not run, and left out of ``PNR_RUNS``. Its die is set by its 12,964
-       ports, about 3.6 times the area of that of ``pe_cross_n32_l2``, whose
-       detailed routing already took 21.8 GB of the machine's 23 GB. The
-       cross-path logic is laid out at L = 2 in ``pe_cross_n32_l2``.
+Every run of ``PNR_RUNS`` has a row above. Three runs of ``syn/config.mk``
+are outside ``PNR_RUNS``. ``pe_cross_n512_l4`` has not been run, because its
+die is set by its 12,964 ports, about 3.6 times the area of that of
+``pe_cross_n32_l2``, whose detailed routing already took 21.8 GB of the
+machine's 23 GB. The cross-path logic is laid out at L = 2 in
+``pe_cross_n32_l2``. ``path_l4`` (the default of ``FSL_UNIT``) and
+``dec_n32_l2`` are kept for runs by hand and have no row.
 
 Macros and the power grid
 ~~~~~~~~~~~~~~~~~~~~~~~~~

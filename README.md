@@ -176,14 +176,14 @@ the engines and tops and the gate-level checks are of the present RTL.
 | `.ci/run` on two cores, all six steps | 50.2 minutes | 75 minutes (limit 100) | `make ci` under `.ci/run` |
 | reduced UE netlist (one engine, N 128, L = 2): loopback case with a decode record and an encode stream | pass | pass | `make gates-top` |
 | reduced UE netlist from X, every control output known after reset | pass | pass | `make gates-x` |
-| layout runs with every net routed, no DRC and no negative slack at both corners | 32 of the 33 runs of `PNR_RUNS` (their table is in `doc/results.rst`) | every run of `PNR_RUNS` | `make pnr` |
+| layout runs with every net routed, no DRC and no negative slack at both corners | all 33 runs of `PNR_RUNS` (their table is in `doc/results.rst`) | every run of `PNR_RUNS` | `make pnr` |
 
 ## Known issues
 
 Each line gives the issue and its reason. `doc/results.rst` gives the runs
 behind them.
 
-- `make pnr` has not run its whole list in one go. Its runs were made one or a few at a time, each in its own clone of the tree, and 32 of its 33 runs have clean rows with the released RTL, configuration and SDC. `ratercv_n256`, the UE build's rate recovery at N = 256, had not finished its second attempt when this list was written. Every module of that unit is also in the gNB build's run `ratercv_n1024`, which has a clean row. `pe_cross_n512_l4` is left out of `PNR_RUNS`, because its die, set by its 12,964 ports, would need more memory in detailed routing than the machine's 23 GB (the run at L = 2 took 21.8 GB), and the cross-path logic is laid out at L = 2.
+- `make pnr` has not run its whole list in one go. Its runs were made one or a few at a time, each in its own clone of the tree, and every one of its 33 runs has a clean row with the released RTL, configuration and SDC. `pe_cross_n512_l4` is left out of `PNR_RUNS`, because its die, set by its 12,964 ports, would need more memory in detailed routing than the machine's 23 GB (the run at L = 2 took 21.8 GB), and the cross-path logic is laid out at L = 2.
 - Several parts are laid out only at reduced sizes or through their sub-units, because a layout run here holds at most 40,000 cells: `fsl_pe` through its node, path and cross-path modules (`fsl_pe_cross` at N = 32 and L = 2, 84,162 cells at the shipped L = 8), `fsl_psum` at N = 64, the channel buffer `fsl_dec_chbuf` at N = 256 (46,627 cells at N = 512), `fsl_sched_latency` at N = 256, `fsl_crc` at L = 2 and 4, and the record merge `fsl_sched_record` at a depth of 8 entries, which is legal for the module alone but not in the scheduler, which needs 16 (47,412 cells in the UE build). The logic that `fsl_top`, `fsl_sched`, `fsl_dec` and `fsl_enc` hold around their parts (the descriptor register of `fsl_sched`, for example) has no layout run, because the smallest of them, `fsl_sched` at one engine and `DEC_N_MAX` 128, has 108,734 cells. That logic is timed only by `make synth-top` (`doc/results.rst`, Modules in the layout runs).
 - `make gates-top` runs one case on the netlist in a two-state simulator that starts every flop and macro word at a random value, so an unknown left by reset is seen only by `make gates-x`, which runs 600 cycles without traffic.
 - Only the reduced UE build (one engine, `DEC_N_MAX` 128, L = 2) is checked at gate level. The shipped netlists (1.2 million cells for the gNB top and 2.1 million for the UE top, `make synth-top`) are too large to simulate here, and the gate-level bench runs without the bound checkers, which read RTL signals.
