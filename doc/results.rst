@@ -2315,7 +2315,7 @@ them.
    * - fsl_sched_latency
      - ``sched_latency_n256``
    * - fsl_ratercv_bundle
-     - ``ratercv_n1024``, ``sched_latency_n256``
+     - ``ratercv_n1024``, ``ratercv_n256``, ``sched_latency_n256``
    * - fsl_construct, fsl_construct_walk, fsl_construct_leaf,
        fsl_construct_prefrozen, fsl_construct_class, fsl_construct_dfs,
        fsl_construct_pi, fsl_rel_rom, fsl_il_rom
@@ -2362,8 +2362,11 @@ them.
    * - fsl_enc_front, fsl_enc_back, fsl_enc_cache
      - None. Each contains only wiring between its parts.
    * - fsl_ratercv, fsl_ratercv_read, fsl_ratercv_deil, fsl_ratercv_pack,
-       fsl_ratercv_gold, fsl_ratercv_gold_table, fsl_ratercv_triangle
-     - ``ratercv_n1024``, the gNB build
+       fsl_ratercv_gold, fsl_ratercv_gold_table
+     - ``ratercv_n1024`` (the gNB build) and ``ratercv_n256`` (the UE build
+       at N = 256)
+   * - fsl_ratercv_triangle
+     - ``ratercv_n1024``
 
 fsl_top, fsl_sched, fsl_dec and fsl_enc
 have flops and gates of their own around their parts (the registered resets
