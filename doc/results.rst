@@ -195,6 +195,9 @@ The run was of the tree before the top-level bench gained its per-cycle
 checks of ``irq`` and of unrequested responses and ``make test-common`` its
 packed instance of 70 x 200 bits. It meets the aim of 75 minutes on two cores
 and the limit of 100. The
+released tree, with those checks, then passed ``.ci/run`` on four cores
+(``taskset -c 0,1,6,7``) beside a layout run in 1,541 s (25.7 minutes), with
+5,945 CPU s over ``make ci``, so the added checks cost about 30 CPU s. The
 present code has not been run on eight idle cores, where the aim is 20
 minutes. The last eight-core run, of code with six fewer top-level cases and
 with the steps and the test targets one after another, took 26.1 minutes
