@@ -58,27 +58,26 @@ TB_COMMON_DIR   := $(INFRA_BUILD)/tb_common
 TB_COMMON_SRCS  := dv/tb/tb_common.sv dv/sva/fsl_fifo_chk.sv dv/sva/fsl_ram_chk.sv \
                    $(shell sed -n 's|^\(rtl/.*\.v\)$$|\1|p' rtl/fsl_common.f)
 
-$(TB_COMMON_DIR)/Vtb_common: rtl/fsl_common.f $(TB_COMMON_SRCS)
-	@mkdir -p $(TB_COMMON_DIR)
+# $(call tb_common_build,FLAGS,FILES): verilate tb_common into the target's folder and compile it
+define tb_common_build
+	@mkdir -p $(@D)
 	@rm -f $@
-	$(VERILATOR) $(BENCH_VFLAGS) --assert --timescale 1ns/1ps $(BENCH_NO_IMPLICIT) \
-	  --x-assign unique --x-initial unique -Mdir $(TB_COMMON_DIR) --top-module tb_common \
-	  -f rtl/fsl_common.f \
+	$(VERILATOR) $(1) --assert --timescale 1ns/1ps $(BENCH_NO_IMPLICIT) \
+	  --x-assign unique --x-initial unique -Mdir $(@D) --top-module tb_common \
+	  -f rtl/fsl_common.f $(2) \
 	  dv/sva/fsl_fifo_chk.sv dv/sva/fsl_ram_chk.sv dv/tb/tb_common.sv
 	+@$(call BENCH_COMPILE,$(@D),Vtb_common) >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+endef
+
+$(TB_COMMON_DIR)/Vtb_common: rtl/fsl_common.f $(TB_COMMON_SRCS)
+	$(call tb_common_build,$(BENCH_VFLAGS))
 
 # The same bench again with the wrappers on the macro simulation models, which is the only
 # run of their macro branches before synthesis. It has no coverage data.
 TB_MACROS_DIR := $(INFRA_BUILD)/tb_common_macros
 
 $(TB_MACROS_DIR)/Vtb_common: rtl/fsl_common.f $(TB_COMMON_SRCS) dv/gates/fsl_macro_models.v
-	@mkdir -p $(TB_MACROS_DIR)
-	@rm -f $@
-	$(VERILATOR) --cc --exe --main --timing --assert --timescale 1ns/1ps $(BENCH_NO_IMPLICIT) \
-	  --x-assign unique --x-initial unique -Mdir $(TB_MACROS_DIR) --top-module tb_common \
-	  +define+FSL_ASAP7_MACROS -f rtl/fsl_common.f dv/gates/fsl_macro_models.v \
-	  dv/sva/fsl_fifo_chk.sv dv/sva/fsl_ram_chk.sv dv/tb/tb_common.sv
-	+@$(call BENCH_COMPILE,$(@D),Vtb_common) >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+	$(call tb_common_build,--cc --exe --main --timing +define+FSL_ASAP7_MACROS,dv/gates/fsl_macro_models.v)
 
 # the seeds of both benches run at the same time
 TB_COMMON_RUNS := $(foreach seed,$(TB_COMMON_SEEDS),$(TB_COMMON_DIR):$(seed) $(TB_MACROS_DIR):$(seed))
