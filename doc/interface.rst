@@ -129,9 +129,11 @@ Ports
      - in
      - 1
      - One strobe for every cycle on which it is high. The timer pulses it
-       for one cycle per OFDM symbol, and successive strobes carry
-       increasing ``slot_time`` values. The cycle on which the block takes
-       a strobe is given under Cycle counter and strobes.
+       for one cycle per OFDM symbol. Successive strobes must carry
+       increasing ``slot_time`` values in serial order. After a value that
+       repeats or steps back, every rule still holds except those for a
+       late job (see Late jobs). The cycle on which the block takes a
+       strobe is given under Cycle counter and strobes.
    * - ``irq``
      - out
      - 1
@@ -1310,7 +1312,7 @@ A record is 64 bytes. Bytes that no field covers are written as zero.
      - ``slot_time`` of the latest strobe on the cycle the record is
        produced, counting a strobe on that cycle. For ``DONE`` the cycle
        is the one on which the last beat is accepted, the cycle before the
-       record is produced.
+       record is produced. Zero when no strobe has been taken since reset.
    * - 0x18
      - [31:0]
      - ``START_OFFSET``
@@ -1512,6 +1514,9 @@ read returns the latest strobe whose cycle is before its read cycle.
 
 A job's start tick, tick_k for the k-th decode job, is the cycle of the
 strobe whose ``slot_time`` equals the job's ``START``.
+``slot_time`` and ``START`` values are compared in serial order modulo 2^32.
+A ``slot_time`` s is at or past ``START`` when (s - START) mod 2^32 is at
+most 2^31, and ``START`` is behind s when that difference is 1 to 2^31 - 1.
 Because the latest strobe is held, a job that reaches the head of its queue
 after its strobe still knows its tick. Jobs must be submitted in start-time
 order within each ring, because a queue never lets a later job pass an
@@ -1638,10 +1643,15 @@ scheduler's construction cache, which keeps the figures of eight
 configurations keyed by mode, A and E. A descriptor enters the decode job
 queue on the third cycle after the handshake of the fourth beat of its read.
 The scheduler then computes the figures of the queued jobs in order, in 4
-cycles for a cache hit or a descriptor that fails its checks and in T_cons + 5
-cycles for a miss, or 14 cycles for a miss whose N exceeds ``DEC_N_MAX``. An
-interleaved PDCCH candidate takes up to about 60 cycles more, because its LLR
-extent depends on its highest bundle index. A job is at the head of the queue
+cycles for a cache hit or a descriptor that fails a check other than the
+legality of its code, in T_cons + 5 cycles for a miss, and in 14 cycles for a
+miss whose code is illegal or whose N exceeds ``DEC_N_MAX``. An interleaved
+PDCCH candidate of B = 6 x 2^AL_LOG2 / L bundles of L REGs that passes those
+other checks takes 15 + B cycles in place of 4 or 14, and T_cons + 6 in place
+of T_cons + 5, because its LLR extent depends on its highest bundle index.
+The cache is empty after reset. Each miss takes the next of the eight slots in
+round-robin order, also when the job is then refused ``BAD_DESCRIPTOR`` or
+``UNSUPPORTED``, and a hit changes nothing. A job is at the head of the queue
 with its figure 3 cycles after the later of its own figure and the previous
 job's decision.
 
@@ -1724,9 +1734,9 @@ every job j behind it be at the head of the queue with its checks and latency
 figure done by d_(j-1) + C_ADM, so that r_j = d_(j-1) + C_ADM. The figures
 are computed in queue order (see Decisions), so this holds when each job
 behind was queued in time and its figure was done by then. A job whose
-figure misses the construction cache gets it T_cons + 5 cycles after the
-figure of the job ahead, which can be after d_(j-1) + C_ADM, and then the
-bound below does not apply to it. While the jobs between are late, job k + i has
+figure takes more than 4 cycles (see Decisions) can get it after
+d_(j-1) + C_ADM, and then the bound below does not apply to it. While the
+jobs between are late, job k + i has
 r_(k+i) = s_k + x + i C_ADM and s_(k+i) >= s_k + i C_SCH, so it is late only
 when x > i (C_SCH - C_ADM). At most ceil(x / (C_SCH - C_ADM)) - 1 jobs behind
 job k are therefore late, and the first of them that is on schedule is
@@ -1801,9 +1811,9 @@ reset at or past its ``START`` as a_k, so it finds its strobes no longer kept
 more often than in true time. Both need the same gap.
 
 Finding s_k after the fact relies on strobes carrying increasing
-``slot_time`` values, as the port requires. Where they do not, a late job is
-still refused ``LATE``, but the time it reserves and the schedule term it
-leaves to the next job are not specified.
+``slot_time`` values, as the port requires. Where they do not, the outcome
+of a late job, the time it reserves and the schedule term it leaves to the
+next job are not specified.
 
 Durations
 ---------
