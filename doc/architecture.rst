@@ -403,7 +403,10 @@ For a job cancelled at load start the scheduler does not start fsl_ratercv,
 because the job's occasion may already be released and refilled. The engine's
 load start, decode start and done still come, and the engine
 decodes whatever its shadow channel buffer holds, so later commitments hold.
-Its result is replaced by the cancellation status.
+Its result is replaced by the cancellation status. A buffer that no load has
+written since power-up can hold -128, which a load never writes, so the
+channel buffer clamps its read data to -127 to +127 and every LLR of the
+engine stays in the range of a load.
 
 The decode start cycle D is an initialization cycle, at whose end the stores
 swap. Instruction 0 starts on D + 1, each instruction takes exactly its cost,

@@ -2123,6 +2123,99 @@ CASES += [occ_last_beat_before_load_ue, occ_last_beat_on_load_ue]
 GNB_CASES += [occ_last_beat_before_load_gnb, occ_last_beat_on_load_gnb]
 
 
+# cancellations before any load
+
+MISSING_SEQ = 40
+FOUND_SEQ = 41
+
+
+def plain_dci(a, e, tag, occasion, offset=0, last=False):
+    return job.DecodeDescriptor(mode=0, a=a, e=e, start=10, budget=BIG_BUDGET,
+                                occasion=occasion, tag=tag, last_of_occasion=last, rnti_count=2,
+                                rntis=(UE_RNTI, CS_RNTI, 0, 0), llr_offset=offset)
+
+
+def missing_first(name, seed, build, codes):
+    """Jobs of one tick whose occasion never arrives, so that every engine's first decode
+    after power-up and reset is of a job cancelled INPUT_MISSING at its load start, and the
+    engine decodes a shadow buffer that no load has written. One job per engine behind them
+    reads an occasion that does arrive and must decode it. codes gives (mode, A, E) of the
+    cancelled jobs in ring order."""
+    case = TopCase(name, seed, build)
+    case.program()
+    tag = 0x7C00 if build.uplink else 0x7B80
+    descs = []
+    for index, (mode, a, e) in enumerate(codes):
+        if mode == UCI:
+            descs.append(uci(a, e, 10, BIG_BUDGET, MISSING_SEQ, tag + index))
+        else:
+            descs.append(plain_dci(a, e, tag + index, MISSING_SEQ))
+    descs[-1].last_of_occasion = True
+
+    llrs = case.noise(build.engines * 512)
+    found = []
+    for engine in range(build.engines):
+        tag_found = tag + 0x40 + engine
+        if build.uplink:
+            desc = uci(40, 400, 10, BIG_BUDGET, FOUND_SEQ, tag_found, offset=512 * engine)
+            payload = case.transmit(llrs, desc, es_n0_db=6.0)
+        else:
+            desc = plain_dci(40, 400, tag_found, FOUND_SEQ, offset=512 * engine)
+            payload = case.transmit(llrs, desc, rnti=UE_RNTI, es_n0_db=6.0)
+        found.append((desc, payload))
+    found[-1][0].last_of_occasion = True
+    case.occasion(FOUND_SEQ, llrs, present=100)
+
+    # the tick comes after the last figure can be ready, every configuration a cache miss
+    ready = 300 + topcase.READY_MARGIN
+    for desc in descs + [d for d, _ in found]:
+        code = job.check_decode(desc, build)[1]
+        ready += job.t_cons(code, schedule.decompose(code.leafmap)) + 5
+    case.tick(ready + 1000, 10)
+    case.submit(descs + [d for d, _ in found], 300, ready=(300, ready))
+    case.consume(len(descs) + len(found))
+    case.expect_reg(REG_OCC_DROPS, 0)
+    case.poll(REG_OCC_STATUS, 0)
+    case.finish()
+
+    case.solve()
+    records = by_index(case)
+    assert all(r.decision.admitted and not r.decision.late for r in records.values())
+    assert all(records[k].status == job.INPUT_MISSING for k in range(len(descs)))
+    first = {}
+    for k in sorted(records):
+        first.setdefault(records[k].record.engine, k)
+    assert sorted(first) == list(range(build.engines))
+    assert all(k < len(descs) for k in first.values())
+    for engine in range(build.engines):
+        lengths = {descs[k].e for k in range(len(descs)) if records[k].record.engine == engine}
+        assert lengths == {d.e for d in descs}, f"{name}: engine {engine} misses an E"
+    for index, (desc, payload) in enumerate(found):
+        record = records[len(descs) + index]
+        assert record.status == job.FOUND and record.record.payload == payload
+    assert sorted({records[len(descs) + i].record.engine for i in range(len(found))}) \
+        == list(range(build.engines))
+    return case
+
+
+MISSING_FIRST_UE = [(0, 12, 40), (0, 12, 40), (0, 20, 100), (0, 20, 100), (0, 40, 216),
+                    (0, 40, 216), (0, 64, 432), (0, 64, 432), (0, 136, 1728), (0, 136, 1728)]
+MISSING_FIRST_GNB = [(0, 12, 40), (0, 20, 100), (0, 40, 216), (0, 64, 432), (0, 136, 1728),
+                     (UCI, 100, 3000)]
+
+
+def missing_first_ue():
+    return missing_first("top_missing_first_ue", 170, job.UE_BUILD, MISSING_FIRST_UE)
+
+
+def missing_first_gnb():
+    return missing_first("top_missing_first_gnb", 172, GNB, MISSING_FIRST_GNB)
+
+
+CASES += [missing_first_ue]
+GNB_CASES += [missing_first_gnb]
+
+
 # the radio timer at its cycle boundaries
 
 TIMER_GAP = 20000
@@ -3533,6 +3626,91 @@ def occ_seq_wrap(name="top_occ_seq_wrap_ue", seed=145):
 PROBE_CASES = [fetch_beat_errors, ring_races, error_w1c_race, ring_index_wrap, stray_responses,
                occ_seq_wrap]
 CASES += PROBE_CASES
+
+
+# a descriptor read of a halted ring falling due on the cycle its read error takes effect
+
+HALT_JOBS = 10
+HALT_RESUME = 5000
+HALT_TICK = 9000
+
+
+def fetch_halt_due(name, seed, build, ring, slot, latency):
+    """Ten descriptors of one ring behind one doorbell, every read answered latency cycles
+    after its address handshake, and the read of slot answered SLVERR on its second beat. The
+    error takes effect on h + 2, h the handshake of that read's last beat, and slot and
+    latency put the earliest cycle that the spacing of descriptor reads allows for the ring's
+    next read on h + 2 as well. The bench fails any read of the ring issued from h + 2 until
+    the restart, and cfg.txt requires the one halt, at that boundary. Firmware finds the
+    HALTED and FETCH bits and the consumer index on the failed descriptor, restarts the ring,
+    and every job runs once on a tick after the restart."""
+    decode = ring == "dec"
+    error = ERROR_DEC_FETCH if decode else ERROR_ENC_FETCH
+    halted = STATUS_DEC_HALTED if decode else STATUS_ENC_HALTED
+    enable = CTRL_DEC_EN if decode else topcase.CTRL_ENC_EN
+    case = EncodeTopCase(name, seed, build, encode=1, allowed_errors=error,
+                         read_latency_min=latency, read_latency_max=latency,
+                         fetch_halts_dec=int(decode), fetch_halts_enc=int(not decode),
+                         fetch_halts_due=1)
+    case.program(dec_size_log=4)
+    case.program_encode(enc_size_log=4)
+    case.tick(HALT_TICK, 2)
+    resume = (HALT_RESUME, HALT_RESUME + topcase.READY_MARGIN)
+    if decode:
+        if build.uplink:
+            descs = [uci(12, 100, 2, BIG_BUDGET, 1, 0x7D00 + k, offset=100 * k,
+                         last=k == HALT_JOBS - 1) for k in range(HALT_JOBS)]
+            llrs = case.noise(100 * HALT_JOBS)
+            case.transmit(llrs, descs[0], es_n0_db=4.0)
+        else:
+            descs = [timer_job(2, 0x7D00 + k, first=2 * (k % 4), last=k == HALT_JOBS - 1)
+                     for k in range(HALT_JOBS)]
+            llrs = case.noise(8 * 108)
+            case.transmit(llrs, timer_job(2, 0, first=2), rnti=UE_RNTI, es_n0_db=4.0)
+        case.occasion(1, llrs, present=100)
+        beat_error(case, DEC_BASE + 64 * slot, 1)
+        case.submit(descs, 300, ready=[None if k < slot else resume for k in range(HALT_JOBS)])
+    else:
+        items = [plain(case, 0, 20, 100, 2, 0xED00 + k, rnti=UE_RNTI) for k in range(HALT_JOBS)]
+        beat_error(case, topcase.ENC_BASE + 64 * slot, 1)
+        case.submit_encode(items, 300, ready=(300, resume[1]))
+    case.poll(REG_STATUS, halted, halted)
+    case.expect_reg(REG_DEC_CONS if decode else REG_ENC_CONS, slot)
+    case.expect_reg(REG_ERROR, error, error)
+    case.write(REG_ERROR, error)
+    case.wait(HALT_RESUME)
+    case.write(REG_CTRL, CTRL_ALL & ~enable)
+    case.expect_reg(REG_STATUS, 0, halted)
+    case.write(REG_CTRL, CTRL_ALL)
+    if decode:
+        case.consume(HALT_JOBS)
+    else:
+        case.consume_encode(HALT_JOBS)
+        case.finish_encode()
+    case.finish()
+    return case
+
+
+# Descriptor reads go out three cycles apart while arready stays high, so a two-beat encode
+# read puts its ring's next read on h + 2 at latencies 2, 5 and 8 from slots 2 to 5. Four-beat
+# decode reads queue behind one another on the read data channel, so there the latencies that
+# do so hang on the slot (3, 6 and 9 from slot 3, 2 and 5 from slot 4). Each case takes the
+# longest such latency of its slot, so that the most later reads of the ring are in flight
+# and discarded, and fetch_halts_due has the bench confirm the boundary from the ports.
+def fetch_halt_due_enc_ue():
+    return fetch_halt_due("top_fetch_halt_due_enc_ue", 150, job.UE_BUILD, "enc", 5, 8)
+
+
+def fetch_halt_due_dec_ue():
+    return fetch_halt_due("top_fetch_halt_due_dec_ue", 151, job.UE_BUILD, "dec", 3, 9)
+
+
+def fetch_halt_due_dec_gnb():
+    return fetch_halt_due("top_fetch_halt_due_dec_gnb", 152, GNB, "dec", 4, 5)
+
+
+CASES += [fetch_halt_due_enc_ue, fetch_halt_due_dec_ue]
+GNB_CASES += [fetch_halt_due_dec_gnb]
 
 def status_summary(phases, enc_phases=()):
     """Count of each record status over a case's decode and encode phases, for the log."""

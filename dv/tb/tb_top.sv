@@ -804,6 +804,7 @@ module tb_top;
   localparam bit [5:0] ERROR_DOORBELL = 6'h08;
   localparam bit [5:0] ERROR_LLR_OVERFLOW = 6'h10;
   localparam int IRQ_TIMER_MAX = 65535;
+  localparam longint DESC_READ_SPACING = 3;
 
   typedef struct {
     longint due;
@@ -865,6 +866,18 @@ module tb_top;
   longint irq_checked;
   longint irq_open;
 
+  // A ring whose descriptor read failed issues no read from the effect cycle, the read's
+  // retire cycle, through the write cycle of the CTRL write that sets its enable again after
+  // one that cleared HALTED. A descriptor read is issued on the cycle before its address is
+  // first presented. The counts survive resets, so a case can require its halts.
+  longint halt_effect[2];
+  bit halt_cleared[2];
+  longint halt_restart[2];
+  int halt_windows[2];
+  int halt_windows_due;
+  int halt_reads_after;
+  longint halt_desc_first;
+
   function automatic bit shadow_in_enc_ring(bit [63:0] address);
     return address >= shadow_enc_base &&
         address < shadow_enc_base + (64'd64 << shadow_size[RING_ENC]);
@@ -910,7 +923,35 @@ module tb_top;
     port_writes_done = 0;
     port_occasion_beat = 0;
     port_ar_prev_valid = 1'b0;
+    for (int r = RING_DEC; r <= RING_ENC; r++) begin
+      halt_effect[r] = -1;
+      halt_cleared[r] = 1'b0;
+      halt_restart[r] = -1;
+    end
+    halt_desc_first = -1000;
   endtask
+
+  // a descriptor read issued on the given cycle
+  task automatic check_halted_read(int ring, longint issue);
+    if (halt_effect[ring] < 0) return;
+    if (halt_restart[ring] >= 0 && issue > halt_restart[ring]) begin
+      halt_effect[ring] = -1;
+      halt_reads_after++;
+    end else if (issue >= halt_effect[ring]) begin
+      fail($sformatf("%s descriptor read %h issued on cycle %0d, halted by a read error on %0d %s",
+                     ring == RING_DEC ? "decode" : "encode", m_axi_araddr, issue,
+                     halt_effect[ring], halt_restart[ring] >= 0 ?
+                     $sformatf("and restarted on %0d", halt_restart[ring]) : "and not restarted"));
+    end
+  endtask
+
+  // The spacing rule and the ring's count allow its next read on the effect cycle. Credits
+  // and the eight outstanding reads are left out, so a case that counts on this keeps them
+  // free.
+  function automatic bit halt_read_due(int ring);
+    return cyc == halt_desc_first + DESC_READ_SPACING - 1 &&
+        int'(16'(shadow_prod[ring] - shadow_cons[ring])) > shadow_busy[ring] + 1;
+  endfunction
 
   // a register write performed on this cycle, judged on the state at its start
   task automatic shadow_write(bit [11:0] address, bit [31:0] data, bit [3:0] strobes,
@@ -924,7 +965,16 @@ module tb_top;
     bit [15:0] count;
     if (strobes != 4'hF) return;
     case ({address[11:2], 2'b00})
-      12'h008: shadow_ctrl = data[2:0];
+      12'h008: begin
+        // HALTED is cleared by a write with the enable clear after the effect cycle, and the
+        // error wins on that cycle
+        for (int r = RING_DEC; r <= RING_ENC; r++)
+        if (halt_effect[r] >= 0 && halt_restart[r] < 0) begin
+          if (!data[r] && cyc > halt_effect[r]) halt_cleared[r] = 1'b1;
+          else if (data[r] && halt_cleared[r]) halt_restart[r] = cyc;
+        end
+        shadow_ctrl = data[2:0];
+      end
       12'h010: begin
         error_clear = data[5:0];
         shadow_error_write_cycle = cyc;
@@ -1015,6 +1065,8 @@ module tb_top;
       if (m_axi_arvalid && !(port_ar_prev_valid && !port_ar_prev_accepted)) begin
         port_ar_first = cyc;
         if (m_axi_arlen == 8'd3 || shadow_in_enc_ring(m_axi_araddr)) begin
+          check_halted_read(m_axi_arlen == 8'd3 ? RING_DEC : RING_ENC, cyc - 1);
+          halt_desc_first = cyc;
           shadow_busy[m_axi_arlen == 8'd3 ? RING_DEC : RING_ENC]++;
           shadow_busy[RING_CPL]++;
         end
@@ -1079,6 +1131,11 @@ module tb_top;
         end else if (done.error) begin
           shadow_busy[RING_CPL]--;
           shadow_halt[done.ring] = cyc;
+          halt_effect[done.ring] = cyc;
+          halt_cleared[done.ring] = 1'b0;
+          halt_restart[done.ring] = -1;
+          halt_windows[done.ring]++;
+          if (halt_read_due(done.ring)) halt_windows_due++;
           error_set |= done.ring == RING_DEC ? ERROR_DEC_FETCH : ERROR_ENC_FETCH;
         end else begin
           shadow_cons[done.ring]++;
@@ -1947,7 +2004,6 @@ module tb_top;
   longint ar_prev_first;
   longint ar_first;
   bit [63:0] enc_captured[int][$];
-  localparam longint DESC_READ_SPACING = 3;
   longint desc_last_first;
 
   bit [511:0] enc_expect_record[$];
@@ -2368,6 +2424,13 @@ module tb_top;
       fail($sformatf("loopback occasion %0d never filled", loop_seq[i]));
   endtask
 
+  // a count of read-error halts that the case requires, where cfg.txt gives one
+  task automatic check_halt_count(string key, int seen);
+    if (cfg.get(key, -1) >= 0 && longint'(seen) != cfg.get(key, -1))
+      fail($sformatf("%s: %0d read-error halts watched, the case requires %0d", key, seen,
+                     cfg.get(key, -1)));
+  endtask
+
   // run
   longint timeout_cycles;
 
@@ -2394,6 +2457,9 @@ module tb_top;
     response_ids = cfg.get("response_ids", 0) != 0;
     stray_taken = 0;
     irq_checked = 0;
+    halt_windows = '{0, 0};
+    halt_windows_due = 0;
+    halt_reads_after = 0;
     irq_open = 0;
     mem = new();
     cpl_base = longint'(cfg.get("cpl_base", 0));
@@ -2446,6 +2512,11 @@ module tb_top;
              waited_starts);
     $display("tb_top irq checked on %0d cycles, left open on %0d cycles with LLR_OVERFLOW in doubt",
              irq_checked, irq_open);
+    $display("tb_top read-error halts watched: decode %0d, encode %0d, %0d with the ring's next read allowed on the effect cycle, %0d ended by a read after restart",
+             halt_windows[RING_DEC], halt_windows[RING_ENC], halt_windows_due, halt_reads_after);
+    check_halt_count("fetch_halts_dec", halt_windows[RING_DEC]);
+    check_halt_count("fetch_halts_enc", halt_windows[RING_ENC]);
+    check_halt_count("fetch_halts_due", halt_windows_due);
     if ((seen_errors & int'(cfg.get("required_errors", 0))) != int'(cfg.get("required_errors", 0)))
       fail($sformatf("errors seen %h, expected at least %h", seen_errors,
                      cfg.get("required_errors", 0)));

@@ -91,9 +91,28 @@ module fsl_dec_chbuf #(
     end
   endgenerate
 
-  assign rd_upper = rd_buffer_reg ? lane_rdata[2*LANES*BEAT_W+:LANES*BEAT_W] :
+  wire [LANES*BEAT_W-1:0] upper_word = rd_buffer_reg ? lane_rdata[2*LANES*BEAT_W+:LANES*BEAT_W] :
       lane_rdata[0+:LANES*BEAT_W];
-  assign rd_lower = rd_buffer_reg ? lane_rdata[3*LANES*BEAT_W+:LANES*BEAT_W] :
+  wire [LANES*BEAT_W-1:0] lower_word = rd_buffer_reg ? lane_rdata[3*LANES*BEAT_W+:LANES*BEAT_W] :
       lane_rdata[LANES*BEAT_W+:LANES*BEAT_W];
+
+  // A buffer that no load has written since power-up can hold -128, which a load never
+  // writes, so the read data is clamped to the load range of -127 to +127.
+  genvar llr;
+  generate
+    for (llr = 0; llr < `FSL_PE_COUNT; llr = llr + 1) begin : g_clamp
+      wire [`FSL_LLR_W-1:0] upper_llr = upper_word[llr*`FSL_LLR_W+:`FSL_LLR_W];
+      wire [`FSL_LLR_W-1:0] lower_llr = lower_word[llr*`FSL_LLR_W+:`FSL_LLR_W];
+      wire upper_min = upper_llr[`FSL_LLR_W-1] && (upper_llr[`FSL_LLR_W-2:0] == 0);
+      wire lower_min = lower_llr[`FSL_LLR_W-1] && (lower_llr[`FSL_LLR_W-2:0] == 0);
+
+      assign rd_upper[llr*`FSL_LLR_W+:`FSL_LLR_W] = {
+        upper_llr[`FSL_LLR_W-1:1], upper_llr[0] | upper_min
+      };
+      assign rd_lower[llr*`FSL_LLR_W+:`FSL_LLR_W] = {
+        lower_llr[`FSL_LLR_W-1:1], lower_llr[0] | lower_min
+      };
+    end
+  endgenerate
 
 endmodule

@@ -117,8 +117,9 @@ module fsl_dma_fetch #(
 
   always @* begin
     for (r = 0; r < 2; r = r + 1) begin
+      // a failed read halts its ring on the cycle it retires, before HALTED shows it
       eligible[r] = ((r == 0) || (ENCODER != 0)) && ring_enable[r] && !ring_halted[r]
-          && avail_reg[r] && can_reserve[r];
+          && !fetch_error[r] && avail_reg[r] && can_reserve[r];
     end
     issue = address_empty && (spacing_reg == 2'b00) && (total_reg != COUNT_MAX)
         && (eligible != 2'b00) && !pay_valid;
