@@ -43,6 +43,13 @@ bench per build and counter width, as named by the ``build`` and ``cycle_w`` lin
 of each case's ``cfg.txt`` (and, for a case of a reduced build, one per engine
 count, ``n_max`` and ``list_size``), and reports the cases listed in
 ``dv/tests/known_failures.txt`` (one line and reason each) without failing.
+Every top-level case runs with ``+verilator+rand+reset+2`` and
+``+verilator+seed+<seed>``, where ``<seed>`` is the ``seed`` line of its
+``cfg.txt``, so every flop and memory word without an initial value starts
+from a random value drawn from that seed, as in the unit benches. A case
+whose ``cfg.txt`` has no ``seed`` line or gives seed 0, which Verilator takes
+as a request to pick a seed of its own, fails. ``make gates-top`` and the
+``mutant-top`` rows of ``make mutants`` run their cases in the same way.
 Every top-level case stops at its own cycle limit, the model's last event in
 each phase plus an eighth and 10,000 cycles (see ``dv/testplan_top.rst``), so a
 case that waits for a record that never comes fails within a few tens of
@@ -1437,7 +1444,7 @@ only those five of the eighteen macro models were simulated.
      - result
      - wall time (s)
    * - ``make gates-top``
-     - ``tb_top`` with ``+define+TB_GATES`` in Verilator on the netlist, case ``top_gates_loopback`` (one DCI encode with its stream and record, one decode with its record, expected values from the model)
+     - ``tb_top`` with ``+define+TB_GATES`` in Verilator on the netlist, case ``top_gates_loopback`` (one DCI encode with its stream and record, one decode with its record, expected values from the model). This run started every flop and macro word at zero, and the case has not yet been run on the netlist from its random initial state
      - pass, 8,001 cycles as on the RTL
      - 36 for the case
    * - ``make gates-x``

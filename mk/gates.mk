@@ -90,11 +90,14 @@ $(GATES_DIR)/top/Vtb_top: $(GATES_SYNTH)/$(GATES_RUN)/netlist.v $(GATES_LIBS) $(
 	  || { tail -n 40 $(@D)/build.log; exit 1; }; \
 	echo "gates-top: bench built in $$(($$(date +%s) - begin)) s"
 
-# the case's expected records and stream come from the model, as in make test-top
+# the case's expected records and stream come from the model, and it runs from the random
+# initial state of its seed, as in make test-top
 gates-top: $(GATES_DIR)/top/Vtb_top
 	@test -f $(GATES_CASE)/cfg.txt || { echo "FAIL gates-top: $(GATES_CASE) missing"; exit 1; }
-	@log=$(GATES_DIR)/top/$(notdir $(GATES_CASE)).log; begin=$$(date +%s); \
-	timeout 3600 $< +case=$(GATES_CASE) </dev/null >$$log 2>&1; status=$$?; \
+	@case=$(GATES_CASE); $(TOP_SEED_OF); \
+	test -n "$$seed" || { echo "FAIL gates-top: $(GATES_CASE)/cfg.txt has no nonzero seed line"; exit 1; }; \
+	log=$(GATES_DIR)/top/$(notdir $(GATES_CASE)).log; begin=$$(date +%s); \
+	timeout 3600 $< +case=$(GATES_CASE) $(TOP_RUN_ARGS) </dev/null >$$log 2>&1; status=$$?; \
 	grep -E '^tb_top (ERROR|PASS|FAIL)' $$log | head -n 12; \
 	echo "gates-top: $$(($$(date +%s) - begin)) s"; \
 	if [ $$status = 0 ] && grep -q '^tb_top PASS' $$log; then echo "PASS gates-top $(notdir $(GATES_CASE))"; \

@@ -8,7 +8,7 @@ MUTANT_DEC_UE   = $(shell grep -l '^list_size = 8' $(addsuffix /cfg.txt,$(DEC_CA
 MUTANT_DEC_GNB  = $(shell grep -l '^list_size = 8' $(addsuffix /cfg.txt,$(DEC_CASES)) | \
                     xargs grep -l -e '^mode = 2' -e '^n_log = 10' | xargs -n 1 dirname)
 MUTANT_TOP_CASES = $(shell grep -l '^cycle_w 32' $(addsuffix /cfg.txt,$(TOP_CASES)) | \
-                     xargs grep -L '^build gnb' | xargs -n 1 dirname)
+                     xargs grep -L -e '^build gnb' -e '^n_max ' | xargs -n 1 dirname)
 
 .PHONY: mutants mutant-construct mutant-path mutant-dec-ue mutant-dec-gnb mutant-ratercv mutant-ratercv-gnb \
         mutant-top
@@ -60,12 +60,14 @@ mutant-ratercv:
 mutant-ratercv-gnb:
 	@$(MAKE) --no-print-directory test-ratercv RATERCV_RUNS=gnb:1024:1:1024:1:200
 
-# stops at the first failing case; a wall-clock time-out is reported as such and is no kill
+# each case runs with the run-time arguments of make test-top, and the first failing case
+# stops the target; a wall-clock time-out is reported as such and is no kill
 mutant-top:
 	@$(call build_parallel,$(TOP_DIR)/ue_w32/Vtb_top) || { echo "FAIL mutant-top: bench build"; exit 1; }
 	@for case in $(MUTANT_TOP_CASES); do \
-	  log=$(TOP_DIR)/$$(basename $$case).log; \
-	  timeout 1200 $(TOP_DIR)/ue_w32/Vtb_top +case=$$case </dev/null >$$log 2>&1; status=$$?; \
+	  log=$(TOP_DIR)/$$(basename $$case).log; $(TOP_SEED_OF); \
+	  test -n "$$seed" || { echo "FAIL $$case: cfg.txt has no nonzero seed line"; exit 1; }; \
+	  timeout 1200 $(TOP_DIR)/ue_w32/Vtb_top +case=$$case $(TOP_RUN_ARGS) </dev/null >$$log 2>&1; status=$$?; \
 	  if [ $$status -eq 124 ]; then echo "FAIL $$case: wall-clock time-out"; exit 1; fi; \
 	  if [ $$status -ne 0 ] || ! grep -q '^tb_top PASS' $$log; then \
 	    grep -E '^tb_top (ERROR|FAIL)' $$log | head -n 5; echo "FAIL $$case (exit $$status)"; exit 1; \

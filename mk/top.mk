@@ -18,6 +18,13 @@ TOP_BENCH_OF = build=$$(sed -n "s/^build //p" $$case/cfg.txt); \
   n_max=$$(sed -n "s/^n_max //p" $$case/cfg.txt); \
   [ -z "$$n_max" ] || bench=$${bench}_e$$(sed -n "s/^engines //p" $$case/cfg.txt)_n$${n_max}_l$$(sed -n "s/^list_size //p" $$case/cfg.txt)
 
+# every case starts each flop and memory word at a random value of the seed in its cfg.txt.
+# TOP_SEED_OF leaves seed empty, and the case fails, when that line is missing, is not a
+# decimal number or is 0, which Verilator takes as a request to pick a seed of its own.
+TOP_SEED_OF = seed=$$(sed -n "s/^seed //p" $$case/cfg.txt); \
+  case "$$seed" in ""|0*|*[!0-9]*) seed=;; esac
+TOP_RUN_ARGS = +verilator+rand+reset+2 +verilator+seed+$$seed
+
 .PHONY: test-top top-cases top-random-cases
 
 # one bench per build and counter width; the gnb bench is the gNB file list with TB_GNB
@@ -52,12 +59,16 @@ test-top:
 	@benches=$$(for case in $(TOP_CASES); do $(TOP_BENCH_OF); echo $(TOP_DIR)/$$bench/Vtb_top; done | sort -u); \
 	$(call build_parallel,$$benches) || echo "test-top: a bench does not build"
 	@$(call run_parallel,$(TOP_BY_LENGTH),case=$$0; $(TOP_BENCH_OF); log=$(TOP_DIR)/$$(basename $$case).log; \
-	  rm -f $$log.status $${log%.log}.dat; test -x $(TOP_DIR)/$$bench/Vtb_top || exit 0; \
-	  timeout 1800 $(TOP_DIR)/$$bench/Vtb_top +case=$$case $(call cov_file,$${log%.log}.dat) \
-	    </dev/null >$$log 2>&1; echo $$? >$$log.status)
+	  rm -f $$log.status $${log%.log}.dat; $(TOP_SEED_OF); test -n "$$seed" || exit 0; \
+	  test -x $(TOP_DIR)/$$bench/Vtb_top || exit 0; \
+	  timeout 1800 $(TOP_DIR)/$$bench/Vtb_top +case=$$case $(TOP_RUN_ARGS) \
+	    $(call cov_file,$${log%.log}.dat) </dev/null >$$log 2>&1; echo $$? >$$log.status)
 	@passed=0; failed=0; known=0; \
 	for case in $(TOP_CASES); do \
-	  $(TOP_BENCH_OF); name=$$(basename $$case); log=$(TOP_DIR)/$$name.log; \
+	  $(TOP_BENCH_OF); $(TOP_SEED_OF); name=$$(basename $$case); log=$(TOP_DIR)/$$name.log; \
+	  if [ -z "$$seed" ]; then \
+	    echo "FAIL $$name: cfg.txt has no nonzero seed line"; failed=$$((failed + 1)); continue; \
+	  fi; \
 	  if [ ! -f $$log.status ]; then \
 	    echo "FAIL $$name: bench $$bench does not build"; failed=$$((failed + 1)); continue; \
 	  fi; \

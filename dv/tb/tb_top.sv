@@ -312,11 +312,12 @@ module tb_top;
   logic in_reset;
 
   // The block's registered reset copies hold their power-up values until the first clock edge
-  // with rst high, so on that first cycle every unit runs from its random initial state, and
-  // the bound checkers wait for the second cycle.
+  // with rst high, so up to the second edge every unit runs from its random initial state and
+  // can drive its RAM wrappers with any address. The bound checkers, some of which (the RAM
+  // address checks) have no reset, wait for the third edge.
   initial begin
     $assertoff;
-    @(posedge clk);
+    repeat (2) @(posedge clk);
     @(negedge clk);
     $asserton;
   end

@@ -133,7 +133,7 @@ of each step and ends with a `N passed, N failed` line over the six steps.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every file list with a `// top:` line, and Verilator's lint warnings (style off) on every testbench and bound checker with the file set and parameters of each bench build, with the waivers of `rtl/lint_waivers.vlt` and `dv/lint_waivers.vlt`, each with its reason |
-| `make test` | model tests (`test-model`, `test-scl`), unit benches (`test-common`, `test-construct`, `test-path`, `test-ratercv`, `test-enc-front`, `test-enc`, `test-llr-buf`), the engine bench on every `dec_*` case (`test-dec`) and the top-level bench on every `top_*` case (`test-top`), all with assertions on and fixed seeds |
+| `make test` | model tests (`test-model`, `test-scl`), unit benches (`test-common`, `test-construct`, `test-path`, `test-ratercv`, `test-enc-front`, `test-enc`, `test-llr-buf`), the engine bench on every `dec_*` case (`test-dec`) and the top-level bench on every `top_*` case (`test-top`), all with assertions on and from a random initial state on fixed seeds (a top-level case's seed is the `seed` line of its `cfg.txt`) |
 | `make coverage` | merges the coverage data of the last `make test` run and reports line and branch coverage of the RTL per file and per build and the cover properties of `dv/sva`, and fails below 90% of either build's lines or branches, on a cover property never hit that `dv/tests/known_failures.txt` does not list, and on missing data (see `doc/results.rst`) |
 | `make elab` | Yosys elaboration of every build, which fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make cases`, `make top-cases` | regenerate the committed vectors from the model (`make top-random-cases` writes only the seeded random top-level cases `top_random_*`) |
@@ -185,7 +185,7 @@ behind them.
 
 - `make pnr` has not run its whole list in one go. Its runs were made one or a few at a time, each in its own clone of the tree, and every one of its 33 runs has a clean row with the released RTL, configuration and SDC. `pe_cross_n512_l4` is left out of `PNR_RUNS`, because its die, set by its 12,964 ports, would need more memory in detailed routing than the machine's 23 GB (the run at L = 2 took 21.8 GB), and the cross-path logic is laid out at L = 2.
 - Several parts are laid out only at reduced sizes or through their sub-units, because a layout run here holds at most 40,000 cells: `fsl_pe` through its node, path and cross-path modules (`fsl_pe_cross` at N = 32 and L = 2, 84,162 cells at the shipped L = 8), `fsl_psum` at N = 64, the channel buffer `fsl_dec_chbuf` at N = 256 (46,627 cells at N = 512), `fsl_sched_latency` at N = 256, `fsl_crc` at L = 2 and 4, and the record merge `fsl_sched_record` at a depth of 8 entries, which is legal for the module alone but not in the scheduler, which needs 16 (47,412 cells in the UE build). The logic that `fsl_top`, `fsl_sched`, `fsl_dec` and `fsl_enc` hold around their parts (the descriptor register of `fsl_sched`, for example) has no layout run, because the smallest of them, `fsl_sched` at one engine and `DEC_N_MAX` 128, has 108,734 cells. That logic is timed only by `make synth-top` (`doc/results.rst`, Modules in the layout runs).
-- `make gates-top` runs one case on the netlist in a two-state simulator that starts every flop and macro word at a random value, so an unknown left by reset is seen only by `make gates-x`, which runs 600 cycles without traffic.
+- `make gates-top` runs one case on the netlist in a two-state simulator that starts every flop and macro word at a random value drawn from the case's seed, so an unknown left by reset is seen only by `make gates-x`, which runs 600 cycles without traffic.
 - Only the reduced UE build (one engine, `DEC_N_MAX` 128, L = 2) is checked at gate level. The shipped netlists (1.2 million cells for the gNB top and 2.1 million for the UE top, `make synth-top`) are too large to simulate here, and the gate-level bench runs without the bound checkers, which read RTL signals.
 - The scheduler's "predicted completion equals the actual one" is proved unbounded in two parts that meet at the commit of a job (`fsl_sched_decide-prove`, `fsl_sched_issue-prove`), but only at small sizes: durations and budgets below 16 cycles, strobes at most 16 cycles apart, a two-entry load-start queue built as registers, and the latency unit's figures assumed. The `fsl_sched` glue between the parts is checked from reset only to depth 12, because no deeper whole-scheduler run has passed (`doc/results.rst`, Formal verification).
 - The whole-path ring proofs (`fsl_ring-prove`, `fsl_ring_enc-prove`) have not been run on the committed harnesses, so the fetch unit's contract, on which the unbounded completion-side proofs rest, is checked from reset to depth 17 only (two descriptors of each ring). The completion-side proofs also rest on folding record bits that are only ever written with zero, and the encode order rule is proved against a stand-in of the encoder, not the encoder's own record order.
