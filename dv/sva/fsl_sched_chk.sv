@@ -140,6 +140,7 @@ module fsl_sched_admit_chk #(
   longint strobe_cycle[$];
   logic [31:0] strobe_slot[$];
   bit monotone;
+  int unsigned strobes_taken;
   bit term_present;
   longint term_value;
   bit decided_once;
@@ -276,6 +277,7 @@ module fsl_sched_admit_chk #(
       strobe_cycle.delete();
       strobe_slot.delete();
       monotone <= 1'b1;
+      strobes_taken <= 0;
       term_present <= 1'b0;
       decided_once <= 1'b0;
       waiting <= 1'b0;
@@ -288,7 +290,8 @@ module fsl_sched_admit_chk #(
     end else begin
       now <= now + 1;
       if (strobe_enter) begin
-        if (strobe_slot.size() != 0 && reaches(strobe_enter_slot, strobe_slot[$])) monotone <= 1'b0;
+        if (strobe_slot.size() != 0 && reaches(strobe_slot[$], strobe_enter_slot)) monotone <= 1'b0;
+        if (strobes_taken < 4) strobes_taken <= strobes_taken + 1;
         strobe_cycle.push_back(now);
         strobe_slot.push_back(strobe_enter_slot);
         if (strobe_cycle.size() > KEPT) begin
@@ -373,6 +376,10 @@ module fsl_sched_admit_chk #(
   // until the next reset after a strobe that repeats or steps back.
   a_decide_rule :
   assert property (@(posedge clk) disable iff (rst) monotone |-> decide == ref_due);
+
+  // a decision still checked after four strobes with rising slot_time
+  c_checked_after_strobes :
+  cover property (@(posedge clk) disable iff (rst) monotone && strobes_taken >= 4 && decide);
 
   a_cycle_true :
   assert property (@(posedge clk) disable iff (rst) cycle == low(now));
