@@ -125,11 +125,12 @@ of ``make test-construct`` (``n512``) took 57 s instead of 38 s to build and
 compilation, so the build cost dominates. ``test-dec``
 took 1,405 CPU seconds (1,753 s wall) with ``JOBS`` = 3 on that machine.
 
-In the CI run below, each build (72 files) had 4,403 of 4,412 lines (99.8%)
-and 2,095 of 2,104 branches (99.6%) after the exclusions, and every cover
-point of the test plans was hit. The files below 100% are ``fsl_regs.v``
-(one line), ``fsl_regs_ring.v`` (91.3% of lines, 86.7% of branches) and
-``fsl_sched_parse.v`` (lines 85 to 89, the body of a constant function).
+In the last CI run of the present code (four cores, see CI run time), each
+build (73 files) had 4,415 of 4,417 lines and 2,105 of 2,108 branches
+after the exclusions, and every cover point of the test plans was hit. The
+files below 100% are ``fsl_regs.v`` (line 443), ``fsl_regs_ring.v`` (one
+branch) and ``fsl_sched_parse.v`` (line 89, the body of a constant
+function).
 ``make coverage`` reports a cover point listed in
 ``dv/tests/known_failures.txt`` (a line that starts with ``cover``) without
 failing, as ``make test-top`` does for a listed case.
@@ -204,9 +205,11 @@ packed instance of 70 x 200 bits. It meets the aim of 75 minutes on two cores
 and the limit of 100. The
 released tree, with those checks, then passed ``.ci/run`` on four cores
 (``taskset -c 0,1,6,7``) beside a layout run in 1,541 s (25.7 minutes), with
-5,945 CPU s over ``make ci``, so the added checks cost about 30 CPU s. The
-present code has not been run on eight idle cores, where the aim is 20
-minutes. The last eight-core run, of code with six fewer top-level cases and
+5,945 CPU s over ``make ci``, so the added checks cost about 30 CPU s. The present code passed ``.ci/run`` from a clean clone with an empty home
+directory on four cores (``taskset -c 0-3``, ``JOBS`` = 4) in 1,380 s for
+``make ci`` (23 minutes), with 5,382 CPU s, while a layout run and the
+gate-level build used the other cores. It has not been run on two or eight
+idle cores, where the aims are 75 and 20 minutes. The last eight-core run, of code with six fewer top-level cases and
 with the steps and the test targets one after another, took 26.1 minutes
 beside a layout run, the tops' synthesis and ``make gates``.
 
@@ -1065,8 +1068,9 @@ than on an idle machine. The runs of the table are of the RTL before the
 per-path F and G strobe registers of the engine, the registered start test and
 the credit hold of the scheduler and the input stage of the occasion buffer,
 and were not made again on the present RTL, except those of fsl_regs,
-fsl_dma, fsl_llr_buf, fsl_enc_back_stream and fsl_sched, which were made
-again after the edge registers were added, and that of the gNB rate recovery,
+fsl_llr_buf, fsl_enc_back_stream and fsl_sched, which were made
+again after the edge registers were added, that of fsl_dma, made again after
+its issue logic took the read error of the retire cycle, and that of the gNB rate recovery,
 made again with two builds and a layout run sharing the machine after its
 coded-bit deinterleaving store moved to register files:
 
@@ -1123,12 +1127,12 @@ coded-bit deinterleaving store moved to register files:
      - under 1 min
      - ``make synth-job``
    * - fsl_dma, with the encode ring and the memory port registers
-     - 14,613
+     - 14,734
      - 3,346
      - 7
-     - 1,019
+     - 1,002
      - 1 min
-     - ``make synth-job``
+     - ``build/synth/dma/summary.txt`` (a run of ``make synth-job``)
    * - fsl_llr_buf, with the stream's edge register
      - 4,712
      - 445
@@ -1239,11 +1243,11 @@ about a minute or less:
      - 0
      - 373
      - ``make synth-dec``
-   * - ``dec_chbuf_n256``, fsl_dec_chbuf at DEC_N_MAX 256
-     - 24,476
+   * - ``dec_chbuf_n256``, fsl_dec_chbuf at DEC_N_MAX 256, with the clamp of its read data
+     - 25,964
      - 6,145
      - 0
-     - 1,232
+     - 1,141
      - ``make synth-dec``
    * - ``sched_timer``, fsl_sched_timer
      - 2,126
@@ -1267,18 +1271,12 @@ about a minute or less:
 The worst setup path of ``dec_seq_n512_l8`` runs from the ``n_log`` input to
 the ``fold_next`` output through 18 cells, so it carries both port delays.
 
-The full-size runs below are of the present RTL. ``make synth-top`` built
-the engines, scheduler, rate-recovery and construction parts one after
-another, then linked and timed each top. The engine, rate-recovery and
-construction parts were synthesized from files that have not changed since,
-so only the scheduler parts and the tops were built again after the edge
-registers were added. The gNB top was built again after its coded-bit
-deinterleaving store moved to register files, with its rate recovery part
-built again and its engine, scheduler and construction parts built from the
-same sources in a clone of that tree. The UE build does not contain that
-store, so its netlist is unchanged. The later changes of the packed wrapper's
-branch for a wide memory and of the wrappers' comments leave both netlists as
-they were. Each top's sta also finds, for every input port, the
+The full-size runs below are of the present RTL. One ``make -j4 synth-top``
+in a clone of the tree built every part of both tops (the engines,
+schedulers, rate-recovery and construction parts, up to four at a time,
+while two layout runs and the top-level test shared the machine), then
+linked and timed each top, and the two engine summaries were timed from the
+same part netlists. Each top's sta also finds, for every input port, the
 worst setup path that starts at it and counts its cells (``input_depth.txt``
 in the run's folder), and ``make synth-top`` fails when one has more than
 four (``SYNTH_INPUT_DEPTH_MAX``). Every slack is before placement:
@@ -1297,44 +1295,44 @@ four (``SYNTH_INPUT_DEPTH_MAX``). Every slack is before placement:
      - wall time
      - measured by
    * - ``dec_n512_l8``, fsl_dec, N 512, L = 8, downlink
-     - 831,820
-     - 85,677
+     - 846,141
+     - 85,785
      - 35
-     - 768.8
+     - 729.8
      - 5.9
-     - ``u_seq`` stage register to a partial-sum register of ``u_psum``, 23 cells
+     - a beat register of the CRC table's scan to the write data of a row macro, 25 cells
      - 
-     - 46 min
+     - 35 min
      - ``make synth-dec``
    * - ``dec_n1024_l8_up``, fsl_dec, N 1024, L = 8, uplink
-     - 808,203
-     - 71,557
+     - 801,335
+     - 71,380
      - 139
-     - 715.9
+     - 788.5
      - 5.9
-     - channel buffer read register to a bank result register of ``u_pe``, 22 cells
+     - an order register of the selector to a metric register of ``u_sel``, 27 cells
      - 
-     - 49 min
+     - 41 min
      - ``make synth-dec``
    * - ``top_ue1``, fsl_top, two engines at N 512, L = 8, and the encoder
-     - 2,096,128
-     - 229,500
+     - 2,125,383
+     - 229,716
      - 135
-     - 234.1
+     - 238.8
      - 5.9
-     - the encoder's timer strobe register to a record entry of the scheduler's merge, 38 cells
+     - the encoder's timer strobe register to a record entry of the scheduler's merge, 41 cells
      - 4 cells, ``s_axis_llr_tvalid`` and ``m_axis_enc_tready``
-     - 14 min for the link and sta, after its parts
+     - 25 min for the link and sta, after its parts
      - ``make synth-top``
    * - ``top_gnb1``, fsl_top, one engine at N 1024, L = 8, uplink, and the encoder
-     - 1,205,544
-     - 123,625
+     - 1,198,291
+     - 123,448
      - 222
-     - 379.1
+     - 453.7
      - 5.9
      - the encoder's timer strobe register to a record entry of the scheduler's merge, 34 cells
      - 4 cells, ``s_axis_llr_tvalid`` and ``m_axis_enc_tready``
-     - 13 min for the link and sta, after its parts
+     - 18 min for the link and sta, after its parts
      - ``make synth-top``
 
 The worst path of both tops now starts at a flop. The only path from an input
@@ -1444,7 +1442,7 @@ only those five of the eighteen macro models were simulated.
      - result
      - wall time (s)
    * - ``make gates-top``
-     - ``tb_top`` with ``+define+TB_GATES`` in Verilator on the netlist, case ``top_gates_loopback`` (one DCI encode with its stream and record, one decode with its record, expected values from the model). This run started every flop and macro word at zero, and the case has not yet been run on the netlist from its random initial state
+     - ``tb_top`` with ``+define+TB_GATES`` in Verilator on the netlist, case ``top_gates_loopback`` (one DCI encode with its stream and record, one decode with its record, expected values from the model), from the random initial state of the case's seed (52)
      - pass, 8,001 cycles as on the RTL
      - 36 for the case
    * - ``make gates-x``
@@ -1452,7 +1450,7 @@ only those five of the eighteen macro models were simulated.
      - pass, 13 control outputs known in each of 600 cycles
      - 212 for the whole step
 
-The whole ``make gates`` took 2,117 s. It was run again, on two cores beside
+The whole ``make gates`` took 2,117 s. On the present RTL, with the case run from its random initial state, it passed again in 681 s after ``make synth-gates`` (JOBS = 6): 10 s for the case, 8,001 cycles as on the RTL, and 141 s for ``gates-x``. It was run again, on two cores beside
 other builds, after the top-level bench gained its per-cycle checks of
 ``irq`` and of unrequested bus responses. It passed again, in about 1,700 s,
 with 63 s for the case and 291 s for ``gates-x``. The case compares the decode record
@@ -1585,7 +1583,7 @@ the same rule with the run given on the command line (for example
      - load-start queue and launch of fsl_sched
    * - ``dma``
      - fsl_dma, ENCODER 1, 7 macros
-     - 14,613
+     - 14,734
      - whole unit
    * - ``enc_xform``
      - fsl_enc_xform
@@ -1601,7 +1599,7 @@ the same rule with the run given on the command line (for example
      - whole unit
    * - ``dec_chbuf_n256``
      - fsl_dec_chbuf, DEC_N_MAX 256, CH_AW 4, WORD_AW 1
-     - 24,476
+     - 25,964
      - channel buffer of an engine at reduced N
    * - ``enc_rows``
      - fsl_enc_rows, SLOTS 8, SLOT_W 3
@@ -1657,7 +1655,10 @@ Some were started before the last changes to those files: the SDC's timing of
 a unit without a flop, runs and comments added to ``syn/config.mk``, and the
 branch of ``fsl_ram_sp_packed`` for a wide memory. None of those
 changes alters the constraints or the netlist of a run that was started
-before it.
+before it. The ``dma`` and ``dec_chbuf_n256`` runs were made again after the
+fetch unit's issue logic took the failed read of the retire cycle and the
+channel buffer clamped its read data, and no other run contains either
+module.
 Slacks are in ps, at the end of the flow on extracted parasitics. The clock
 tree columns give the smallest and the largest insertion delay of the tree's
 sinks at each corner.
@@ -1736,19 +1737,19 @@ sinks at each corner.
      - 0
      - 123 min
    * - ``dec_chbuf_n256``
-     - 28,612
+     - 27,869
      - 0
-     - 42 %
-     - 538.3
-     - 100.4
-     - 1106.5
-     - 43.7
+     - 41 %
+     - 538.5
+     - 88.9
+     - 1095.0
+     - 37.7
      - 0
-     - 212 to 239
-     - 125 to 144
+     - 209 to 253
+     - 124 to 156
      - 0
      - 0
-     - 46 min
+     - 75 min
    * - ``dec_seq_n512_l8``
      - 1,867
      - 0
@@ -1764,19 +1765,19 @@ sinks at each corner.
      - 0
      - 5 min
    * - ``dma``
-     - 20,458
+     - 20,387
      - 7
      - 22 %
-     - 748.4
-     - 8.6
-     - 1064.5
+     - 689.1
+     - 16.8
+     - 1023.5
      - 7.1
-     - 226
-     - 223 to 289
-     - 132 to 177
+     - 78
+     - 219 to 305
+     - 128 to 192
      - 0
      - 0
-     - 40 min
+     - 48 min
    * - ``enc_back_fill``
      - 8,623
      - 0
@@ -2149,7 +2150,9 @@ Each run was its own ``make pnr PNR_RUNS=<run>`` in its own clone, beside
 other builds, so the wall times are longer than on an idle machine. The
 ``llr_buf``, ``dma`` and ``sched_latency_n256`` runs were continued from their
 own global routing result after an interruption, and their wall time is the
-sum of the flow's stage times. The runs of ``pe_cross_n32_l2``,
+sum of the flow's stage times (``dma`` was stopped in detailed routing when
+the machine ran out of memory). ``dma`` and ``dec_chbuf_n256`` ran side by
+side with two cores each, beside the synthesis of both tops. The runs of ``pe_cross_n32_l2``,
 ``construct_n512`` and ``construct_n1024`` were placed side by side, and each
 was routed alone, after the one before it had finished, so their wall times
 include that wait, as do those of ``crc_l4``, ``ratercv_n1024`` and
@@ -2167,8 +2170,10 @@ data pins. ``sched_launch`` repairs hold with a 20 ps margin
 (``syn/config.mk``), because its first run with this SDC, without the margin,
 left -3.1 ps of BC hold on such a path after routing. The worst BC hold path of
 ``pe_path_n1024`` (+3.5 ps) is one of those. The reports that show where the
-713 hold buffers of ``llr_buf`` and the 226 of ``dma`` sit were not kept, so
-their paths are not given here. The worst hold path of ``llr_buf`` starts at
+713 hold buffers of ``llr_buf`` sit were not kept, so their paths are not
+given here, and where the 78 of ``dma`` sit was not read from its layout.
+The worst BC hold path of ``dma`` runs from the record writer's staged data
+register to a data pin of its queue macro. The worst hold path of ``llr_buf`` starts at
 its ``s_axis_llr_tuser`` input. Where the 446 hold buffers of
 ``ratercv_n1024`` sit was not read from its layout. Its worst hold path runs
 from the ``start_c_init`` input to the scrambling seed register.
@@ -2180,21 +2185,22 @@ from the CORESET size field of the descriptor to ``bad``.
 
 The worst setup paths of ``path_l8``, ``pe_path_n1024``, ``pe_cross_n32_l2``,
 ``crc_l4``, ``enc_back_fill``, ``enc_xform``, ``enc_cache_store``,
-``sched_timer`` and ``dec_seq_n512_l8`` start at input ports of the unit
-(``path_l8`` at ``split_pen1`` into its selector, ``pe_cross_n32_l2`` at
-``op`` into a split metric register, ``crc_l4`` at ``fold_valid`` into the
-CRC table's low word register). That of ``llr_buf`` runs from its
+``sched_timer``, ``dec_seq_n512_l8``, ``dma`` and ``dec_chbuf_n256`` start
+at input ports of the unit (``path_l8`` at ``split_pen1`` into its selector,
+``pe_cross_n32_l2`` at ``op`` into a split metric register, ``crc_l4`` at
+``fold_valid`` into the CRC table's low word register, ``dma`` at ``rst``
+into its record queue, ``dec_chbuf_n256`` at ``wr_n_log`` into the read
+register of a lane). That of ``llr_buf`` runs from its
 ``occ_query_seq`` input to its ``occ_query_length`` output. Those of
-``regs``, ``dma``, ``sched_latency_n256``, ``construct_n512``,
+``regs``, ``sched_latency_n256``, ``construct_n512``,
 ``construct_n1024``, ``ratercv_n1024`` and ``ratercv_n256`` start at a flop: the write data
-holding register of ``regs`` into the decode ring's producer index, the
-registered reset of ``dma`` into its record queue, a latency term register
+holding register of ``regs`` into the decode ring's producer index, a latency term register
 of ``sched_latency_n256`` into its ``lat_t_sum`` output, a leaf-map base
 register of ``construct_n512`` into the interleaver's read window, the tree
 walk's stage register of ``construct_n1024`` into the node classifier, a
 bundle size register of ``ratercv_n1024`` into the read unit's address
 register, and the read unit's index register of ``ratercv_n256`` into the
-same address register. The worst paths of ``crc_l2``, ``dec_chbuf_n256``,
+same address register. The worst paths of ``crc_l2``,
 ``enc_back_uci_read``, ``enc_rows``, ``psum_l8_n64`` and ``sched_record_d8``
 were not read from their reports, and those of the other runs run from a flop
 or a macro to a flop or an output.

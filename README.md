@@ -167,13 +167,13 @@ the engines and tops and the gate-level checks are of the present RTL.
 | encoder streams against the model (DCI, BCH, UCI with PC bits, repetition, puncturing, shortening, loopback through the decoder) | exact | exact | `make test-top` (`top_enc_*`, `top_gnb_enc_*`) |
 | encoder interval, first beats of DCI jobs k and k + 2 (N = 256, E = 216) | 9 cycles at most | 2I = 9 | `make test-top` (`top_enc_rate_32`) |
 | fixed point at L = 8 against the floating-point CA-SCL decoder with exact f, Es/N0 gap at FER 1e-2 (DCI, UCI, short UCI) | 0.015, 0.095, 0.003 dB | 0.25 dB | `make fer` (seed 1) |
-| line and branch coverage of the RTL, per build | 99.8 % and 99.6 % | 90 % | `make coverage` |
+| line and branch coverage of the RTL, per build | 99.95 % and 99.86 % | 90 % | `make coverage` |
 | mutants | 30 killed, 8 equivalent, 1 waived | 30 rows, at most 2 waived | `make mutants` |
 | formal runs in CI, among them the completion ring lossless and ordered for decode and encode records and the scheduler's decision contract and launch, unbounded | 28 of 28 passed | all pass | `make formal-ci` |
-| worst setup slack before placement at 480 MHz, UE and gNB engines | +769 ps, +716 ps | 0 | `make synth-dec` (as parts of `make synth-top`) |
-| worst setup slack before placement at 480 MHz, UE and gNB tops, the worst path of each from a flop | +234 ps, +379 ps | 0 | `make synth-top` |
+| worst setup slack before placement at 480 MHz, UE and gNB engines | +730 ps, +789 ps | 0 | `make synth-dec` (as parts of `make synth-top`) |
+| worst setup slack before placement at 480 MHz, UE and gNB tops, the worst path of each from a flop | +239 ps, +454 ps | 0 | `make synth-top` |
 | cells from any input port to its first flop or to an output port, UE and gNB tops | 4, 4 | at most 4 (`SYNTH_INPUT_DEPTH_MAX`) | `make synth-top` |
-| `.ci/run` on two cores, all six steps | 50.2 minutes | 75 minutes (limit 100) | `make ci` under `.ci/run` |
+| `.ci/run` on two cores, all six steps (an earlier tree; the present one took 23 minutes on four cores) | 50.2 minutes | 75 minutes (limit 100) | `make ci` under `.ci/run` |
 | reduced UE netlist (one engine, N 128, L = 2): loopback case with a decode record and an encode stream | pass | pass | `make gates-top` |
 | reduced UE netlist from X, every control output known after reset | pass | pass | `make gates-x` |
 | layout runs with every net routed, no DRC and no negative slack at both corners | all 33 runs of `PNR_RUNS` (their table is in `doc/results.rst`) | every run of `PNR_RUNS` | `make pnr` |
@@ -191,7 +191,7 @@ behind them.
 - The whole-path ring proofs (`fsl_ring-prove`, `fsl_ring_enc-prove`) have not been run on the committed harnesses, so the fetch unit's contract, on which the unbounded completion-side proofs rest, is checked from reset to depth 17 only (two descriptors of each ring). The completion-side proofs also rest on folding record bits that are only ever written with zero, and the encode order rule is proved against a stand-in of the encoder, not the encoder's own record order.
 - The decode result credit that a late job's reservation holds, and with it the bound of the scheduler's load-start list, is checked in simulation only (`fsl_top_credit_chk` and `a_pending_room` in every top-level case), because no proof covers it. The ring proofs tie the hold inputs to zero, and the launch proof keeps a two-entry list.
 - The lazy-copy proof runs at N = 32, where no stage bank is held in SRAM, so the SRAM banks' ownership is checked in simulation only (the engine bench's ownership shadow).
-- The sequencer's F and G strobes are registered once per path, as the stage RAM controls are, so each copy drives the enables of one path of `fsl_pe` only. The `op` and `stage` fields of the running instruction still reach every path from one register each (in the last `make synth-dec` runs the worst path of the UE engine started at the stage register, and that of the gNB engine at the channel buffer's read register), and no engine has been laid out, so the fan-out after placement is not measured.
+- The sequencer's F and G strobes are registered once per path, as the stage RAM controls are, so each copy drives the enables of one path of `fsl_pe` only. The `op` and `stage` fields of the running instruction still reach every path from one register each (in the last `make synth-dec` runs the worst path of the UE engine ran from the CRC table's scan to a row macro, and that of the gNB engine through the selector, but earlier runs had them start at the stage register and the channel buffer's read register), and no engine has been laid out, so the fan-out after placement is not measured.
 - The deinterleaver's read side and the CRC row table decode their macro controls in their own cycle, and both meet the clock before placement in their synthesis runs (`make synth-job`, `make synth-crc`). The occasion buffer, which did the same from its stream port, now registers each stored beat with its bank enable and word address and writes it into its macros on the next cycle, so `s_axis_llr_tdata` drives only flops.
 - Memory that answers a record write later than 4I - 1 cycles after its address handshake paces a long encode run below 2I (interface specification, Encode timing), because the record writer keeps four writes outstanding.
 - An encode `BUS_ERROR` record can pass the `DONE` record of an earlier started encode job, as the specification states, because holding the failed job until the jobs ahead have streamed would leave its payload slot taken and refuse later jobs `LATE` (design review). The encoder's `DONE` records and every decoder engine's results keep issue order.
@@ -206,6 +206,8 @@ behind them.
 - The register-file wrappers `fsl_ram_1r1w` and `fsl_ram_sp_packed` rely on two properties of the platform's register files that come from the project's macro models (`dv/gates/fsl_macro_models.v`) and not from the platform, whose behavioural model of these macros has one port and no mask: a read of a word written on the same edge returns the old word, and a mask bit of one enables the write of its bit. Every write of the packed wrapper depends on the first.
 - The engine's schedule store still maps to `fakeram_64x20`, which is 5.32 um wide, narrower than the 5.4 um pitch of the platform's M5 power straps, so the power grid reaches such a macro only where its placement puts a strap of each net over it. No layout run contains `fsl_dec` whole, so no run of `make pnr` depends on it, but a layout of an engine would.
 - The top-level bench keeps armed read-error injections across a reset, and its ring checker matches records to jobs by `TAG`, so cases must not read one payload address again after a reset or reuse an open decode `TAG`. Every committed case follows both rules.
+- On the second clock edge after power-up, before the block's registered reset reaches the engines, an engine can drive its schedule stores with an address past their depth, a write included. No store holds a defined word before reset, so nothing is lost, but the top-level bench turns its bound checkers on only from the third edge, and the RAM address checks, which have no reset, see nothing of that cycle.
+- `top_missing_first_gnb` finds a channel buffer that reads -128 after power-up only where its random initial state puts one there, which was the case on about three of four seeds tried with the clamp taken out, its own seed among them.
 - A RAW code at N <= 64 whose root is a node cannot be decoded. RAW is refused at the top level, and the engine bench's `a_no_root_node` flags such a schedule, but the engine does not refuse it at its input.
 - In RAW mode (engine tests only) the payload output carries the first 192 information bits, so a RAW test with more information bits compares those only.
 - Testbench lint leaves Verilator's style warnings off (declaration initializers, blocking assignments in clocked bench processes, several checkers in one file, unread fields of watched buses). The RTL is linted with them on.
